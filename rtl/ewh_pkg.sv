@@ -1,0 +1,513 @@
+package ewh_pkg;
+
+  // configuration
+  typedef struct packed {
+    int unsigned PaddrWidth;
+    int unsigned LineBytes;
+    int unsigned Sets;
+    int unsigned Ways;
+    int unsigned Banks;
+    int unsigned MacrosPerBank;
+    int unsigned Threads;
+    int unsigned MshrEntries;
+    int unsigned MshrTargets;
+    int unsigned MshrReserved;
+    int unsigned MshrActiveWindow;
+    int unsigned FillBuffers;
+    int unsigned SbEntries;
+    int unsigned WbEntries;
+    int unsigned TrackerEntries;
+    int unsigned MaxNesting;
+    int unsigned CoreIdWidth;
+    int unsigned LoadIdWidth;
+    int unsigned TimeWidth;
+    int unsigned SigBits;
+    int unsigned SigFilters;
+    int unsigned CounterWidth;
+    int unsigned ReserveWait;
+    int unsigned BudgetMin;
+    int unsigned BudgetMax;
+  } ewh_cfg_t;
+
+  localparam ewh_cfg_t DefaultCfg = '{
+      PaddrWidth: 40,
+      LineBytes: 64,
+      Sets: 128,
+      Ways: 8,
+      Banks: 4,
+      MacrosPerBank: 4,
+      Threads: 2,
+      MshrEntries: 16,
+      MshrTargets: 8,
+      MshrReserved: 4,
+      MshrActiveWindow: 64,
+      FillBuffers: 4,
+      SbEntries: 16,
+      WbEntries: 8,
+      TrackerEntries: 8,
+      MaxNesting: 7,
+      CoreIdWidth: 6,
+      LoadIdWidth: 6,
+      TimeWidth: 48,
+      SigBits: 1024,
+      SigFilters: 2,
+      CounterWidth: 32,
+      ReserveWait: 4,
+      BudgetMin: 16,
+      BudgetMax: 1024
+  };
+
+  // widths of the default configuration, used by the channel structs
+  localparam int unsigned PaddrWidth = 40;
+  localparam int unsigned OffsetWidth = 6;
+  localparam int unsigned LineAddrWidth = PaddrWidth - OffsetWidth;
+  localparam int unsigned SetWidth = 7;
+  localparam int unsigned TagWidth = LineAddrWidth - SetWidth;
+  localparam int unsigned WayWidth = 3;
+  localparam int unsigned Ways = 8;
+  localparam int unsigned Threads = 2;
+  localparam int unsigned ThreadWidth = 1;
+  localparam int unsigned LoadIdWidth = 6;
+  localparam int unsigned CoreIdWidth = 6;
+  localparam int unsigned TimeWidth = 48;
+  localparam int unsigned EpochWidth = 3;
+  localparam int unsigned DepthWidth = 3;
+  localparam int unsigned AbortCountWidth = 16;
+  localparam int unsigned CodeWidth = 8;
+  localparam int unsigned LoadDataWidth = 64;
+  localparam int unsigned ChunkBytes = 16;
+  localparam int unsigned ChunkWidth = 8 * ChunkBytes;
+  localparam int unsigned ChunksPerLine = 4;
+  localparam int unsigned LineWidth = 512;
+  localparam int unsigned BeatBytes = 32;
+  localparam int unsigned BeatWidth = 8 * BeatBytes;
+  localparam int unsigned BeatsPerLine = 2;
+  localparam int unsigned Macros = 16;
+  localparam int unsigned MacroRowWidth = 8;
+  localparam int unsigned SnoopIdWidth = 8;
+  localparam int unsigned TxnIdWidth = 5;
+  localparam int unsigned BudgetWidth = 11;
+  localparam int unsigned SbIndexWidth = 4;
+
+  // fabric transaction IDs: MSHR entries, write-back entries, device writes
+  localparam int unsigned TxnMshrBase = 0;
+  localparam int unsigned TxnWbBase = 16;
+  localparam int unsigned TxnDeviceBase = 24;
+
+  typedef logic [PaddrWidth-1:0] paddr_t;
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [ThreadWidth-1:0] thread_t;
+  typedef logic [LoadIdWidth-1:0] load_id_t;
+  typedef logic [CoreIdWidth-1:0] core_id_t;
+  typedef logic [TimeWidth-1:0] timestamp_t;
+  typedef logic [EpochWidth-1:0] epoch_t;
+  typedef logic [Macros-1:0] macro_mask_t;
+  typedef logic [MacroRowWidth-1:0] macro_row_t;
+
+  typedef enum logic [1:0] {
+    MesiI = 2'd0,
+    MesiS = 2'd1,
+    MesiE = 2'd2,
+    MesiM = 2'd3
+  } mesi_e;
+
+  // age: smaller is older
+  typedef struct packed {
+    timestamp_t timestamp;
+    core_id_t   core;
+    thread_t    thread;
+  } age_t;
+
+  // serial-number compare, so that ages stay ordered across a wrap of the time base
+  function automatic logic age_older(age_t a, age_t b);
+    logic [TimeWidth-1:0] diff;
+    diff = a.timestamp - b.timestamp;
+    if (diff != '0) return diff[TimeWidth-1];
+    if (a.core != b.core) return a.core < b.core;
+    return a.thread < b.thread;
+  endfunction
+
+  // core load channel
+  typedef enum logic [1:0] {
+    SizeByte   = 2'd0,
+    SizeHalf   = 2'd1,
+    SizeWord   = 2'd2,
+    SizeDouble = 2'd3
+  } access_size_e;
+
+  typedef struct packed {
+    thread_t      thread;
+    load_id_t     id;
+    paddr_t       addr;
+    access_size_e size;
+    logic         device;
+  } load_req_t;
+
+  typedef enum logic {
+    LoadOk     = 1'b0,
+    LoadReplay = 1'b1
+  } load_status_e;
+
+  typedef struct packed {
+    thread_t                  thread;
+    load_id_t                 id;
+    logic [LoadDataWidth-1:0] data;
+    load_status_e             status;
+  } load_rsp_t;
+
+  // core store channel
+  typedef struct packed {
+    thread_t               thread;
+    paddr_t                addr;
+    logic [ChunkWidth-1:0] data;
+    logic [ChunkBytes-1:0] mask;
+    logic                  device;
+  } store_req_t;
+
+  // transaction commands and responses
+  typedef enum logic [1:0] {
+    TxBegin  = 2'd0,
+    TxCommit = 2'd1,
+    TxAbort  = 2'd2,
+    TxAck    = 2'd3
+  } tx_op_e;
+
+  typedef struct packed {
+    thread_t               thread;
+    tx_op_e                op;
+    logic [CodeWidth-1:0]  code;
+  } tx_cmd_t;
+
+  typedef enum logic [2:0] {
+    RspBegin      = 3'd0,
+    RspCommit     = 3'd1,
+    RspAbort      = 3'd2,
+    RspAck        = 3'd3,
+    RspAbortEvent = 3'd4
+  } tx_rsp_op_e;
+
+  typedef enum logic [1:0] {
+    TxOk      = 2'd0,
+    TxAborted = 2'd1,
+    TxError   = 2'd2
+  } tx_result_e;
+
+  // listed in rank order: the lower code wins among causes raised in one cycle
+  typedef enum logic [2:0] {
+    CauseNone       = 3'd0,
+    CauseConflict   = 3'd1,
+    CauseCapacity   = 3'd2,
+    CauseExplicit   = 3'd3,
+    CauseInterrupt  = 3'd4,
+    CauseNesting    = 3'd5,
+    CauseDisallowed = 3'd6
+  } abort_cause_e;
+
+  localparam int unsigned AbortCauses = 6;
+
+  typedef struct packed {
+    thread_t                    thread;
+    tx_rsp_op_e                 op;
+    tx_result_e                 result;
+    abort_cause_e               cause;
+    logic [CodeWidth-1:0]       code;
+    line_addr_t                 line;
+    logic [DepthWidth-1:0]      depth;
+    logic [AbortCountWidth-1:0] consecutive_aborts;
+  } tx_rsp_t;
+
+  // fabric request channel
+  typedef enum logic [2:0] {
+    ReqReadShared  = 3'd0,
+    ReqReadUnique  = 3'd1,
+    ReqWriteBack   = 3'd2,
+    ReqWriteClean  = 3'd3,
+    ReqReadDevice  = 3'd4,
+    ReqWriteDevice = 3'd5
+  } fab_req_op_e;
+
+  typedef struct packed {
+    fab_req_op_e            op;
+    core_id_t               source;
+    logic [TxnIdWidth-1:0]  txn;
+    paddr_t                 addr;
+    access_size_e           size;
+    age_t                   age;
+    logic                   tx;
+  } fab_req_t;
+
+  // fabric snoop channel
+  typedef enum logic {
+    SnpShared = 1'b0,
+    SnpUnique = 1'b1
+  } fab_snp_op_e;
+
+  typedef struct packed {
+    fab_snp_op_e             op;
+    logic [SnoopIdWidth-1:0] id;
+    line_addr_t              line;
+    age_t                    age;
+    logic                    tx;
+  } fab_snp_t;
+
+  // responses from the L1
+  typedef enum logic [2:0] {
+    RspSnpAck     = 3'd0,
+    RspSnpAckData = 3'd1,
+    RspSnpRetry   = 3'd2,
+    RspSnpRefuse  = 3'd3,
+    RspCompAck    = 3'd4
+  } fab_rsp_out_op_e;
+
+  typedef struct packed {
+    fab_rsp_out_op_e         op;
+    core_id_t                source;
+    logic [SnoopIdWidth-1:0] id;
+  } fab_rsp_out_t;
+
+  // responses from the home node
+  typedef enum logic [1:0] {
+    RspWbAck     = 2'd0,
+    RspDeviceAck = 2'd1,
+    RspCancel    = 2'd2
+  } fab_rsp_in_op_e;
+
+  typedef struct packed {
+    fab_rsp_in_op_e        op;
+    logic [TxnIdWidth-1:0] txn;
+  } fab_rsp_in_t;
+
+  // data beats; beat 0 holds bytes 0 to 31 of the line
+  typedef struct packed {
+    logic                    snoop;
+    core_id_t                source;
+    logic [SnoopIdWidth-1:0] id;
+    logic                    beat;
+    logic [BeatWidth-1:0]    data;
+    logic [BeatBytes-1:0]    mask;
+  } fab_dat_out_t;
+
+  typedef struct packed {
+    logic [TxnIdWidth-1:0] txn;
+    logic                  beat;
+    mesi_e                 grant;
+    logic [BeatWidth-1:0]  data;
+  } fab_dat_in_t;
+
+  // run-time modes from the register block
+  typedef enum logic {
+    PolicyRequesterWins = 1'b0,
+    PolicyOlderWins     = 1'b1
+  } conflict_policy_e;
+
+  typedef enum logic {
+    CapacityShared   = 1'b0,
+    CapacityWayMasks = 1'b1
+  } capacity_mode_e;
+
+  typedef enum logic {
+    OverflowAbort = 1'b0,
+    OverflowSpill = 1'b1
+  } overflow_mode_e;
+
+  typedef struct packed {
+    conflict_policy_e                policy;
+    capacity_mode_e                  capacity;
+    overflow_mode_e                  overflow;
+    logic [BudgetWidth-1:0]          budget;
+    logic [Threads-1:0][Ways-1:0]    way_mask;
+  } mode_cfg_t;
+
+  // per-thread transaction state seen by every unit
+  typedef struct packed {
+    logic                  active;
+    logic                  aborted;
+    logic                  draining;
+    epoch_t                epoch;
+    logic [DepthWidth-1:0] depth;
+  } tx_state_t;
+
+  // abort request from one source, for one thread
+  typedef struct packed {
+    logic         valid;
+    abort_cause_e cause;
+    line_addr_t   line;
+  } abort_req_t;
+
+  // tag array: lookup result of one port
+  typedef struct packed {
+    logic                hit;
+    way_t                way;
+    mesi_e               state;
+    logic [Threads-1:0]  read;
+    logic [Threads-1:0]  write;
+  } lookup_result_t;
+
+  // tag array: victim for a fill
+  typedef struct packed {
+    logic               valid;
+    way_t               way;
+    tag_t               tag;
+    mesi_e              state;
+    logic [Threads-1:0] read;
+  } victim_t;
+
+  // tag array: one line's state change from the control port
+  typedef struct packed {
+    logic               valid;
+    set_t               set;
+    way_t               way;
+    logic               tag_write;
+    tag_t               tag;
+    logic               state_write;
+    mesi_e              state;
+    logic [Threads-1:0] read_set;
+    logic [Threads-1:0] read_clear;
+    logic [Threads-1:0] write_set;
+    logic [Threads-1:0] write_clear;
+    logic               touch;
+  } state_update_t;
+
+  // control-port agents: snoop unit, fill path, store drain
+  typedef enum logic [1:0] {
+    AgentSnoop = 2'd0,
+    AgentFill  = 2'd1,
+    AgentDrain = 2'd2
+  } ctrl_agent_e;
+
+  localparam int unsigned CtrlAgents = 3;
+
+  // abort sources of one thread, fed to its transaction manager
+  typedef enum logic [2:0] {
+    SourceSnoop  = 3'd0,
+    SourceLoad   = 3'd1,
+    SourceDrain  = 3'd2,
+    SourceMshr   = 3'd3,
+    SourceStore  = 3'd4
+  } abort_source_e;
+
+  localparam int unsigned AbortSources = 5;
+
+  // refusal tracker users
+  localparam int unsigned TrackerPorts = 3;
+
+  // request for the control tag port in cycle t+1 and data macros in t+2 and t+3
+  typedef struct packed {
+    logic        valid;
+    logic        tag_port;
+    macro_mask_t macros_first;
+    macro_mask_t macros_second;
+  } ctrl_req_t;
+
+  // data macro access in the cycle it is driven; chunk b goes to macro {b, set_low}
+  typedef struct packed {
+    logic                                    valid;
+    logic                                    write;
+    logic [1:0]                              set_low;
+    logic [ChunksPerLine-1:0]                banks;
+    macro_row_t                              row;
+    logic [ChunksPerLine-1:0][ChunkWidth-1:0] data;
+  } line_access_t;
+
+  // miss or ownership request into the MSHR file
+  typedef enum logic [1:0] {
+    MissLoad   = 2'd0,
+    MissOwn    = 2'd1,
+    MissDevice = 2'd2
+  } miss_kind_e;
+
+  typedef struct packed {
+    logic                     valid;
+    miss_kind_e               kind;
+    thread_t                  thread;
+    logic                     tx;
+    epoch_t                   epoch;
+    load_id_t                 id;
+    paddr_t                   addr;
+    access_size_e             size;
+  } miss_req_t;
+
+  // store-buffer head and forwarding
+  typedef struct packed {
+    logic                  valid;
+    logic [SbIndexWidth-1:0] index;
+    paddr_t                addr;
+    logic [ChunkWidth-1:0] data;
+    logic [ChunkBytes-1:0] mask;
+    logic                  tx;
+    logic                  committed;
+    logic                  owned;
+    logic                  device;
+  } sb_entry_t;
+
+  typedef struct packed {
+    logic [ChunkBytes-1:0] hit;
+    logic [ChunkWidth-1:0] data;
+  } forward_t;
+
+  // write-back buffer entry request
+  typedef struct packed {
+    logic                 write_clean;
+    line_addr_t           line;
+    logic [LineWidth-1:0] data;
+  } wb_push_t;
+
+  // refusal tracker query: may this requester be refused on this line
+  typedef struct packed {
+    logic       valid;
+    age_t       requester;
+    line_addr_t line;
+    thread_t    holder;
+  } refuse_query_t;
+
+  // drain-side outcome of an ownership lookup on a store-buffer entry
+  typedef struct packed {
+    logic                    valid;
+    logic [SbIndexWidth-1:0] index;
+    logic                    owned;
+    logic                    requested;
+  } sb_mark_t;
+
+  // MSHR entry seen by a snoop of its line
+  typedef struct packed {
+    logic    hit;
+    logic    unique;
+    logic    tx;
+    thread_t thread;
+  } mshr_probe_t;
+
+  // address helpers
+  function automatic line_addr_t line_of(paddr_t addr);
+    return addr[PaddrWidth-1:OffsetWidth];
+  endfunction
+
+  function automatic set_t set_of(line_addr_t line);
+    return line[SetWidth-1:0];
+  endfunction
+
+  function automatic tag_t tag_of(line_addr_t line);
+    return line[LineAddrWidth-1:SetWidth];
+  endfunction
+
+  // a chunk lives in bank addr[5:4], macro set[1:0] of that bank
+  function automatic logic [3:0] macro_of(paddr_t addr);
+    return {addr[5:4], addr[7:6]};
+  endfunction
+
+  function automatic macro_row_t row_of(set_t set, way_t way);
+    return {set[SetWidth-1:2], way};
+  endfunction
+
+  function automatic macro_mask_t line_macros(set_t set);
+    macro_mask_t mask;
+    mask = '0;
+    for (int bank = 0; bank < ChunksPerLine; bank++) begin
+      mask[{bank[1:0], set[1:0]}] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+endpackage
