@@ -81,7 +81,6 @@ package ewh_pkg;
   localparam int unsigned LineWidth = 512;
   localparam int unsigned BeatBytes = 32;
   localparam int unsigned BeatWidth = 8 * BeatBytes;
-  localparam int unsigned BeatsPerLine = 2;
   localparam int unsigned Macros = 16;
   localparam int unsigned MacroRowWidth = 8;
   localparam int unsigned SnoopIdWidth = 8;
@@ -474,12 +473,14 @@ package ewh_pkg;
   // MSHR entry seen by a snoop of its line
   typedef struct packed {
     logic    hit;
-    logic    unique;
+    logic    exclusive;
     logic    tx;
     thread_t thread;
   } mshr_probe_t;
 
   // address helpers
+  // each helper takes a whole address and uses only its own field
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_addr_t line_of(paddr_t addr);
     return addr[PaddrWidth-1:OffsetWidth];
   endfunction
@@ -509,5 +510,6 @@ package ewh_pkg;
     end
     return mask;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
