@@ -1,0 +1,187 @@
+Design review
+=============
+
+Before design work started, the architecture plan was reviewed by reviewers
+who had no part in it and were given only the requirements and the plan.
+They tried to break it by working concrete cases through it step by step
+(operations that meet on the same state, full queues, errors and resets in
+mid-operation) and by recomputing its budgets, and they reported only faults
+they could show with a failing case. A second pass over the corrected plan
+found DR-14 to DR-19. Every finding was fixed in the plan before the RTL was
+written, and the specification states the fixed behaviour. The last column
+names the test or run that covers each finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 34 16
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - critical
+     - A snoop aborts a thread that holds line L in its write set. The snoop
+       had found L valid and answered with the cache copy, which held the
+       aborted transaction's data.
+     - A snoop that aborts a write-set holder of its line answers as if the
+       line were invalid, from the youngest write-back entry or with no data.
+     - no test yet
+   * - DR-2
+     - critical
+     - A snoop reads L with no R bit, a transactional load then sets R and
+       returns the old value, and the snoop invalidates L a few cycles later
+       without a conflict. An increment is lost. A store write setting W in
+       the same window fails the same way.
+     - Every read, decision and write of line state is made on the live state
+       flops in one cycle. A load or store write whose line is changed by a
+       snoop in flight replays.
+     - no test yet
+   * - DR-3
+     - critical
+     - An interrupt aborts a thread while its partial transactional store is
+       between read and write in the drain pipe. The write lands after the
+       invalidate and the aborted bytes become visible later.
+     - Loads and store writes carry the thread's abort epoch, and a write of
+       an older epoch is dropped, also in the abort cycle. A W bit set in the
+       abort cycle is covered by the invalidate.
+     - no test yet
+   * - DR-4
+     - critical
+     - L has an unacknowledged write-back with v1 and a waiting one with v2.
+       A snoop takes v1 from the older entry, v2 is later dropped as stale
+       and a store is lost.
+     - The youngest entry of the line, sent or waiting, supplies snoop data,
+       and older entries of the line are marked stale.
+     - no test yet
+   * - DR-5
+     - critical
+     - A snoop aborts thread 0, and before the core sees it a nested BEGIN
+       arrives at depth 0 and starts a new transaction. The fallback path's
+       stores become transactional and are discarded.
+     - From the abort until ACK every command other than ACK is answered
+       aborted and changes nothing.
+     - no test yet
+   * - DR-6
+     - critical
+     - A holder aborts and reads line X again every thousand cycles. Its
+       tracker entry was freed at each abort, so a non-transactional
+       requester was refused forever.
+     - Tracker entries are freed only at the request's final answer or at
+       the holder's commit. The timestamp is kept only across conflict
+       aborts.
+     - no test yet
+   * - DR-7
+     - major
+     - With all 8 tracker entries in use, a younger transactional request
+       found no entry, was not refused and aborted the oldest transaction on
+       every retry.
+     - A request that finds no free entry is handled as if its budget were
+       spent.
+     - no test yet
+   * - DR-8
+     - major
+     - The oldest thread merges into the other thread's younger transactional
+       MSHR entry. The snoop carries the younger age, is refused for the whole
+       budget and then cancelled, and the oldest transaction aborts or its
+       load hangs.
+     - Transactional targets merge only into an entry of their own thread and
+       transaction, non-transactional targets only into non-transactional
+       entries, which keep the older age. Other misses replay.
+     - no test yet
+   * - DR-9
+     - major
+     - Data macros were chosen by way. After reset a small working set lay
+       in way 0, every load met on one macro per bank and throughput fell to
+       1.48 loads per cycle.
+     - The macro is chosen by address bits [7:4] and addressed by set[6:2]
+       and way, so two accesses meet with probability 1/16 whatever the
+       placement.
+     - no test yet
+   * - DR-10
+     - major
+     - A load that lost its data macro in its third cycle delayed itself and
+       the two loads behind it by a cycle, so about a fifth of the hits
+       missed the latency target.
+     - Macros are claimed at acceptance. Port 1's ready drops for a macro
+       conflict with port 0 or a reserved macro, and other agents use
+       unclaimed macros and reserve after a short wait.
+     - no test yet
+   * - DR-11
+     - major
+     - A COMMIT with 16 buffered partial stores to lines dirty before BEGIN
+       took 36 cycles plus a home round trip.
+     - W is set when a transactional entry gains ownership, with the
+       WriteClean taken then. COMMIT waits until every entry is owned, the
+       commit point marks them committed, and they drain afterwards with
+       priority while snoops to their lines get SnpRetry. Each thread has
+       its own command ready.
+     - no test yet
+   * - DR-12
+     - major
+     - A thread whose transactions always overflow and fall back to a lock
+       kept its first timestamp for ever and aborted other tenants without
+       bound.
+     - The timestamp is kept only across conflict aborts.
+     - no test yet
+   * - DR-13
+     - minor
+     - With 4 MSHR entries kept for each thread, a thread running alone could
+       have only 12 misses in flight.
+     - The reservation applies only while the other thread holds an entry or
+       has allocated one in the last 64 cycles.
+     - no test yet
+   * - DR-14
+     - critical
+     - A store from before BEGIN waits in the store buffer while a
+       transactional store to the same line sets W. The older store is then
+       written into the write-set line, and an abort invalidates the line
+       with it.
+     - An outer BEGIN is accepted only when the thread's store buffer is
+       empty, so every entry of an active thread is transactional.
+     - no test yet
+   * - DR-15
+     - critical
+     - A dirty line is evicted and its WriteBack waits behind another
+       write-back of the same line. A new miss to the line reaches the home
+       node first and returns the stale memory copy.
+     - A ReadShared or ReadUnique is held in the MSHR until every write-back
+       entry of its line has its WbAck.
+     - no test yet
+   * - DR-16
+     - critical
+     - Both threads hold committed stores behind older non-transactional
+       stores. Each older store needs a line in the other thread's committed
+       write set, which refuses it until that thread drains, so neither
+       drain moves.
+     - An outer BEGIN is accepted only when the thread's store buffer is
+       empty, so committed entries are never behind older stores.
+     - no test yet
+   * - DR-17
+     - critical
+     - Every allowed way of a set holds a write-set line or an S line with an
+       upgrade in flight. A fill cannot pick a victim, and the upgrades'
+       fills wait behind it.
+     - An S line with an upgrade in flight is evictable, and ReadUnique
+       always returns data so its fill can use a new way. The victim choice
+       excludes only write-set lines and ways outside the thread's mask.
+     - no test yet
+   * - DR-18
+     - major
+     - One thread offers a load hit on both ports every cycle. Its loads
+       claim the store's macro in every cycle and fill every response slot,
+       so the other thread's stores and miss responses wait without bound.
+     - A store drain that has waited a few cycles reserves its macro like a
+       fill, and a miss response that has waited a few cycles holds off one
+       load acceptance to free a response slot.
+     - no test yet
+   * - DR-19
+     - major
+     - Ages compared as plain 48-bit numbers reverse order when the time
+       base wraps, which happens after about 10.2 days at 320 MHz. A
+       transaction that begins just after the wrap looks older than every
+       running one.
+     - Timestamps compare by the sign of their difference modulo 2^48, then
+       by core ID and thread.
+     - no test yet

@@ -1,0 +1,1440 @@
+Interface
+=========
+
+ewh_l1d is the level-one data cache of one core that runs two hardware
+threads. It holds 64 KiB in 8 ways of 128 sets with 64-byte lines, is
+non-blocking and supports hardware transactions with per-thread read and
+write sets. The core side has two load ports, one store port, a
+transaction command port and per-thread interrupt inputs. The fabric side
+speaks a MESI protocol with a home node over six channels. Run-time modes and
+counters are reached through an APB slave.
+
+This chapter specifies everything seen at the ports of ewh_l1d. It is written
+so that the block can be verified without reading its RTL. Where the
+chapter leaves an order free, any order is correct and a testbench must accept
+all of them.
+
+Conventions
+-----------
+
+The block has one clock (``clk_i``) and every input is sampled at its rising
+edge. A cycle is the interval between two rising edges. A transfer on a
+valid/ready pair happens in a cycle in which both are high. Cycle numbers in
+this chapter count such cycles. An address is a byte address of
+``ewh_pkg::PaddrWidth`` (40) bits. Bytes are little-endian on every data
+field, so byte *i* of a field is bits ``[8*i+7:8*i]``.
+
+The address of a line splits into the following fields.
+
+============  ===========  ===============================================
+Field         Bits         Use
+============  ===========  ===============================================
+offset        [5:0]        byte within the line
+chunk         [5:4]        16-byte chunk within the line, also the bank
+set           [12:6]       one of 128 sets
+tag           [39:13]      27 bits
+line address  [39:6]       34 bits (``line_addr_t``)
+============  ===========  ===============================================
+
+The default configuration ``ewh_pkg::DefaultCfg`` is the one specified here.
+The figures that a testbench needs are listed below. Other configuration
+fields are internal.
+
+=====================  =======  =============================================
+Cfg field              Value    Meaning at the ports
+=====================  =======  =============================================
+``MshrEntries``        16       misses in flight, shared by both threads
+``MshrTargets``        8        loads or ownership requests waiting on one miss
+``MshrReserved``       4        entries kept for an active other thread
+``MshrActiveWindow``   64       cycles a thread stays active after a miss
+``FillBuffers``        4        fills gathered at one time
+``SbEntries``          16       store-buffer entries per thread
+``WbEntries``          8        write-back buffer entries
+``TrackerEntries``     8        refusal tracker entries
+``MaxNesting``         7        deepest transaction nesting
+``ReserveWait``        4        cycles before a waiting agent reserves a macro
+``BudgetMin``          16       smallest refusal budget
+``BudgetMax``          1024     largest refusal budget
+=====================  =======  =============================================
+
+Ports
+-----
+
+Every struct type comes from ``ewh_pkg``, and the channel structs are also
+type parameters of ewh_l1d with the same names. ``T`` is the number of
+threads (2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low (section Reset)
+   * - ``core_id_i``
+     - in
+     - ``core_id_t`` (6)
+     - this core's ID, static after reset and unique in the system
+   * - ``time_i``
+     - in
+     - ``timestamp_t`` (48)
+     - chip-wide time base, the same in every L1 in a cycle, counting up by
+       at most one a cycle and wrapping modulo 2^48
+   * - ``load_req_valid_i``
+     - in
+     - logic [1:0]
+     - a load is presented on port p
+   * - ``load_req_ready_o``
+     - out
+     - logic [1:0]
+     - port p accepts its load in this cycle
+   * - ``load_req_i``
+     - in
+     - ``load_req_t`` [1:0]
+     - load of port p
+   * - ``load_rsp_valid_o``
+     - out
+     - logic [1:0]
+     - a load response is on port p
+   * - ``load_rsp_o``
+     - out
+     - ``load_rsp_t`` [1:0]
+     - load response of port p
+   * - ``store_req_valid_i``
+     - in
+     - logic
+     - a store is presented
+   * - ``store_req_ready_o``
+     - out
+     - logic [T-1:0]
+     - a store of thread t would be accepted in this cycle
+   * - ``store_req_i``
+     - in
+     - ``store_req_t``
+     - the store
+   * - ``store_buffer_empty_o``
+     - out
+     - logic [T-1:0]
+     - thread t has no store in its store buffer
+   * - ``tx_cmd_valid_i``
+     - in
+     - logic
+     - a transaction command is presented
+   * - ``tx_cmd_ready_o``
+     - out
+     - logic [T-1:0]
+     - the command presented is accepted if it belongs to thread t
+   * - ``tx_cmd_i``
+     - in
+     - ``tx_cmd_t``
+     - the command
+   * - ``tx_rsp_valid_o``
+     - out
+     - logic [T-1:0]
+     - a transaction response for thread t
+   * - ``tx_rsp_o``
+     - out
+     - ``tx_rsp_t`` [T-1:0]
+     - transaction response of thread t
+   * - ``interrupt_i``
+     - in
+     - logic [T-1:0]
+     - an interrupt is pending for thread t (level)
+   * - ``apb_psel_i``
+     - in
+     - logic
+     - APB select
+   * - ``apb_penable_i``
+     - in
+     - logic
+     - APB enable (access phase)
+   * - ``apb_pwrite_i``
+     - in
+     - logic
+     - APB write
+   * - ``apb_paddr_i``
+     - in
+     - logic [11:0]
+     - APB byte address
+   * - ``apb_pwdata_i``
+     - in
+     - logic [31:0]
+     - APB write data
+   * - ``apb_prdata_o``
+     - out
+     - logic [31:0]
+     - APB read data
+   * - ``apb_pready_o``
+     - out
+     - logic
+     - APB ready
+   * - ``apb_pslverr_o``
+     - out
+     - logic
+     - APB error
+   * - ``fab_req_valid_o``
+     - out
+     - logic
+     - request channel valid
+   * - ``fab_req_ready_i``
+     - in
+     - logic
+     - request channel ready
+   * - ``fab_req_o``
+     - out
+     - ``fab_req_t``
+     - request to the home node
+   * - ``fab_snp_valid_i``
+     - in
+     - logic
+     - snoop channel valid
+   * - ``fab_snp_ready_o``
+     - out
+     - logic
+     - snoop channel ready
+   * - ``fab_snp_i``
+     - in
+     - ``fab_snp_t``
+     - snoop from the home node
+   * - ``fab_rsp_out_valid_o``
+     - out
+     - logic
+     - outgoing response channel valid
+   * - ``fab_rsp_out_ready_i``
+     - in
+     - logic
+     - outgoing response channel ready
+   * - ``fab_rsp_out_o``
+     - out
+     - ``fab_rsp_out_t``
+     - snoop response or CompAck
+   * - ``fab_rsp_in_valid_i``
+     - in
+     - logic
+     - incoming response channel valid
+   * - ``fab_rsp_in_ready_o``
+     - out
+     - logic
+     - incoming response channel ready
+   * - ``fab_rsp_in_i``
+     - in
+     - ``fab_rsp_in_t``
+     - WbAck, DeviceAck or Cancel
+   * - ``fab_dat_out_valid_o``
+     - out
+     - logic
+     - outgoing data channel valid
+   * - ``fab_dat_out_ready_i``
+     - in
+     - logic
+     - outgoing data channel ready
+   * - ``fab_dat_out_o``
+     - out
+     - ``fab_dat_out_t``
+     - write-back, snoop or device-write data beat
+   * - ``fab_dat_in_valid_i``
+     - in
+     - logic
+     - incoming data channel valid
+   * - ``fab_dat_in_ready_o``
+     - out
+     - logic
+     - incoming data channel ready
+   * - ``fab_dat_in_i``
+     - in
+     - ``fab_dat_in_t``
+     - fill or device-read data beat
+
+Core interface
+--------------
+
+Handshakes
+~~~~~~~~~~
+
+The load ports, the store port and the command port use valid and ready. The
+ready of a load port may depend on both load ports' valid and request in the
+same cycle, and the ready of the command port may depend on the command
+presented. The core must therefore never derive a load's or a command's valid
+or fields from a ready in the same cycle. ``store_req_ready_o`` depends on no
+input of the same cycle, so the core may pick the thread whose store it
+presents from it. A request that is not accepted may be withdrawn or replaced
+in the next cycle. Responses (``load_rsp_valid_o``, ``tx_rsp_valid_o``) are
+valid only and cannot be stalled.
+
+While a transaction command of a thread is presented or awaits its response,
+the core presents no load or store of that thread. It may present them again
+from the cycle after the response.
+
+Loads
+~~~~~
+
+.. list-table:: ``load_req_t``
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``thread``
+     - ``thread_t`` (1)
+     - issuing thread
+   * - ``id``
+     - ``load_id_t`` (6)
+     - load ID, echoed in the response
+   * - ``addr``
+     - ``paddr_t`` (40)
+     - byte address, naturally aligned to ``size``
+   * - ``size``
+     - ``access_size_e``
+     - ``SizeByte`` 0 (1 byte), ``SizeHalf`` 1 (2), ``SizeWord`` 2 (4),
+       ``SizeDouble`` 3 (8)
+   * - ``device``
+     - logic
+     - device (non-cacheable) access
+
+.. list-table:: ``load_rsp_t``
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``thread``
+     - ``thread_t``
+     - thread of the load
+   * - ``id``
+     - ``load_id_t``
+     - load ID of the load
+   * - ``data``
+     - logic [63:0]
+     - the loaded bytes in bytes 0 up to size minus one and zero above, with
+       no meaning for a replay
+   * - ``status``
+     - ``load_status_e``
+     - ``LoadOk`` 0, ``LoadReplay`` 1 (the core must reissue the load)
+
+Load IDs are per thread. The core must not reuse a load ID of a thread while
+a load of that thread with that ID awaits its response. A load whose address
+is not naturally aligned is not allowed.
+
+A load accepted in cycle t is answered in one of three ways:
+
+* A hit answers with ``LoadOk`` in cycle t+4 on the port that accepted it. A
+  load hits when its line is valid in the cache (S, E or M) or when its own
+  thread's store buffer covers all its bytes.
+* A replay answers with ``LoadReplay`` in cycle t+4 on the port that accepted
+  it. The cases are listed below.
+* A miss is answered later with ``LoadOk`` on either response port, in any
+  order against other misses and hits, and matched by thread and load ID.
+
+Hits and replays are never answered earlier or later than that. A response
+port carries at most one response a cycle. Miss responses use cycles in which the port has no hit
+or replay due.
+
+A load is replayed when:
+
+* it misses and the MSHR file cannot take it (section Misses and the MSHR
+  file), which covers the entries available to its thread being exhausted,
+  the target list of the line's entry being full, an entry for the line
+  that it may not merge into and a miss of port 1 to the line that port 0
+  sends to the MSHR file in the same cycle;
+* its own thread's store buffer covers some but not all of its bytes and the
+  line misses;
+* it meets a local conflict (section Conflicts), whatever the outcome for the
+  holder;
+* its line hits and the other thread is draining a committed transaction
+  with the W bit on the line;
+* in cycle t+2 the snoop unit, the fill path or the store drain writes the
+  state of the set and way that the load hits (a snoop, a fill that installs
+  into that way or evicts it, a store write or an ownership change), or a
+  fill installs the load's line into its set;
+* it is a device load and its own thread's store buffer holds a store to any
+  of its bytes.
+
+The case of a state write in cycle t+2 is the only one that depends on
+internal timing. A testbench that cannot see it must accept a replay of a
+load whose line is snooped, filled, evicted or written by a store drain
+within two cycles of the load's acceptance.
+
+No response is given for:
+
+* a load of a thread in the aborted state (section Aborts), which is accepted
+  and discarded;
+* a transactional load after its thread's abort cycle, whether it hit or
+  missed. A hit accepted in cycle t whose thread aborts in a cycle from t to
+  t+3 gets no response. A transactional load response in the abort cycle
+  itself is allowed.
+
+A load is transactional when its thread is in a transaction in the cycle the
+load is accepted. A transactional load that hits sets its thread's R bit on
+the line. A transactional load that misses sets R when its fill installs,
+unless its thread has aborted by then.
+
+The data of a load is the youngest value of each byte in this order: its own
+thread's store buffer (youngest entry first), then the cache line. A load
+sees every store of its thread accepted before it or in the same cycle, so
+the core must not present in one cycle a load and a younger store of the same
+thread with overlapping bytes. A load never reads the other thread's store
+buffer.
+
+Load port ready
+~~~~~~~~~~~~~~~
+
+Each 16-byte chunk lives in one of 16 data macros, ``macro_of(addr) =
+{addr[5:4], addr[7:6]}``, and a load uses its macro two cycles after
+acceptance. One of the two ports has precedence in a cycle. Port 1 has it in
+the first cycle after reset and the ports swap it in every cycle after that,
+whatever the traffic.
+
+The port without precedence has its ready low when the port with precedence
+accepts a load in the same cycle that needs the same macro and reads a
+different chunk (address bits [39:4] differ). Two loads of the same chunk of
+the same line share one read and are both accepted, whatever their threads.
+
+Either port may also have its ready low in a cycle because
+
+* the snoop unit, the fill path or the store drain has waited
+  ``ReserveWait`` cycles for the macro and reserves it,
+* an agent was granted the macro for its second access slot in the previous
+  cycle, or
+* a miss response has waited ``ReserveWait`` cycles for that port, which
+  holds off one load acceptance there.
+
+With no snoop, fill, eviction, store or miss response pending, ready follows
+the precedence rule alone. Ready never depends on a thread's state, on the
+MSHR file or on the load's hit or miss, so one thread's misses never hold off
+the other thread's hits. Device loads claim their macro like any other load.
+
+Stores
+~~~~~~
+
+.. list-table:: ``store_req_t``
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``thread``
+     - ``thread_t``
+     - issuing thread
+   * - ``addr``
+     - ``paddr_t``
+     - address of the 16-byte chunk, bits [3:0] zero
+   * - ``data``
+     - logic [127:0]
+     - byte i is written to ``addr`` plus i
+   * - ``mask``
+     - logic [15:0]
+     - byte enables, at least one set
+   * - ``device``
+     - logic
+     - device (non-cacheable) store
+
+A store is accepted when ``store_req_valid_i`` and
+``store_req_ready_o[store_req_i.thread]`` are both high. Ready for thread t is
+high whenever its store buffer has a free entry or thread t is in the aborted
+state. A store has no response.
+
+An accepted store enters its thread's store buffer. A non-transactional
+store merges into the youngest entry of the buffer when that entry holds the
+same chunk, so plain stores keep their order. A transactional store merges
+into the youngest transactional entry of its chunk that is not committed.
+Device stores never merge, and the oldest entry takes no merge. A store is transactional when its thread
+is in a transaction in the cycle it is accepted. Stores are written into the
+cache in the order they were accepted, each once its line is owned (E or M).
+A store of a thread in the aborted state is accepted and discarded.
+
+``store_buffer_empty_o[t]`` is high when thread t's store buffer holds no
+entry. It falls in the cycle after a store of t is accepted (unless the store
+is discarded) and rises in the cycle after the last entry has been written
+into the cache or, for a device store, acknowledged. When it is high, every
+store of t accepted before that cycle is visible to every other thread and
+core. It serves as the fence.
+
+Transaction commands
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``tx_cmd_t``
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``thread``
+     - ``thread_t``
+     - thread the command belongs to
+   * - ``op``
+     - ``tx_op_e``
+     - ``TxBegin`` 0, ``TxCommit`` 1, ``TxAbort`` 2, ``TxAck`` 3
+   * - ``code``
+     - logic [7:0]
+     - code of an explicit abort, ignored for other ops
+
+.. list-table:: ``tx_rsp_t``
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``thread``
+     - ``thread_t``
+     - thread of the response
+   * - ``op``
+     - ``tx_rsp_op_e``
+     - ``RspBegin`` 0, ``RspCommit`` 1, ``RspAbort`` 2 and ``RspAck`` 3
+       answer the command of that op. ``RspAbortEvent`` 4 reports an abort
+       that no command caused.
+   * - ``result``
+     - ``tx_result_e``
+     - ``TxOk`` 0, ``TxAborted`` 1, ``TxError`` 2
+   * - ``cause``
+     - ``abort_cause_e``
+     - abort cause with result ``TxAborted``, else ``CauseNone``
+   * - ``code``
+     - logic [7:0]
+     - the code with cause explicit, else 0
+   * - ``line``
+     - ``line_addr_t``
+     - line address with causes conflict, capacity and disallowed access,
+       else 0
+   * - ``depth``
+     - logic [2:0]
+     - nesting depth after the command or event, 0 after an abort
+   * - ``consecutive_aborts``
+     - logic [15:0]
+     - aborts of the thread since its last commit, counting this one,
+       saturating
+
+A command is accepted when ``tx_cmd_valid_i`` and
+``tx_cmd_ready_o[tx_cmd_i.thread]`` are both high. Each thread has its own
+ready, so a command held off for one thread never holds off the other
+thread's. The ready of the other thread carries no meaning in that cycle.
+
+Every accepted command gets exactly one response on ``tx_rsp_o`` of its
+thread, one to four cycles after acceptance. A thread's responses come in the
+order of the commands and events that cause them, at most one a cycle.
+
+A thread is in one of four states. It is idle outside a transaction, active
+in a transaction, aborted from its abort cycle until its ACK is accepted, and
+draining from its commit point until the stores of the committed transaction
+are written. A draining thread answers commands as an idle one, except that
+an outer BEGIN waits until the drain has ended.
+
+The table gives when each command is accepted and what it does. Depth is the
+nesting depth before the command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 26 36
+
+   * - Command
+     - State
+     - Accepted
+     - Effect and response
+   * - BEGIN
+     - idle, depth 0
+     - when the store buffer of the thread is empty, the thread is not
+       draining and no mode write takes effect in that cycle
+     - starts a transaction (the outer BEGIN), depth 1, ``TxOk``
+   * - BEGIN
+     - active, depth 1 to 6
+     - at once
+     - depth plus one, ``TxOk``
+   * - BEGIN
+     - active, depth 7
+     - at once
+     - abort with cause nesting overflow, ``TxAborted``
+   * - COMMIT
+     - active, depth 2 to 7
+     - at once
+     - depth minus one, ``TxOk``
+   * - COMMIT
+     - active, depth 1
+     - once every transactional store of the thread is owned and no
+       transactional load of the thread awaits its response, or in an abort
+       cycle of the thread
+     - commit point in the cycle of acceptance, depth 0, ``TxOk``
+   * - COMMIT
+     - idle
+     - at once
+     - nothing, ``TxError``
+   * - ABORT
+     - active
+     - at once
+     - abort with cause explicit and the command's code, ``TxAborted``
+   * - ABORT
+     - idle
+     - at once
+     - nothing, ``TxError``
+   * - ACK
+     - aborted
+     - at once
+     - leaves the aborted state, ``TxOk``
+   * - ACK
+     - idle or active
+     - at once
+     - nothing, ``TxError``
+   * - BEGIN, COMMIT, ABORT
+     - aborted
+     - at once
+     - nothing, ``TxAborted`` with the cause, code and line of the pending
+       abort
+
+A transaction may nest to depth 7, and a BEGIN at depth 7 would be the
+eighth level, so it aborts the transaction. Only the outer BEGIN and the outer COMMIT act on the cache, and
+inner commits only count down.
+
+At the outer BEGIN the thread takes its age (section Age) and from the next
+cycle its loads and stores are transactional. Because the store buffer is
+empty at the outer BEGIN, every store-buffer entry of an active thread is
+transactional.
+
+At the commit point the thread's read set and signature are cleared and its
+buffered stores are marked committed. The thread then drains them into the
+cache with priority over loads and no longer aborts. The W bits of the
+committed lines stay set until the last committed store is written, and the
+lines are protected until then (section Requests that meet). The commit
+counter of the thread counts the commit in that cycle.
+
+A command accepted in the abort cycle of its thread (section Aborts) does
+not take effect. A waiting outer COMMIT is accepted in that cycle for this
+reason. It is answered ``TxAborted`` with the abort's cause and
+reports that abort, so no ``RspAbortEvent`` is given for it. This covers a
+COMMIT accepted in a cycle in which an abort cause is raised, which aborts
+instead of committing.
+
+Aborts
+~~~~~~
+
+An abort cause raised for an active thread aborts its transaction in the
+same cycle, the abort cycle. Causes raised for a thread that is not active
+(idle, draining or already aborted) are ignored, so the first cause wins.
+When several causes are raised for one thread in one cycle, the one listed
+first in the table below wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 44 28
+
+   * - Rank
+     - Cause
+     - Raised by
+     - Extra field
+   * - 1
+     - ``CauseConflict`` 1
+     - a snoop or the other thread's access that the holder loses, or a
+       Cancel of the thread's miss
+     - line
+   * - 2
+     - ``CauseCapacity`` 2
+     - a fill that finds no evictable way, or the eviction of a read-set line
+       with overflow mode abort
+     - line
+   * - 3
+     - ``CauseExplicit`` 3
+     - the ABORT command
+     - code
+   * - 4
+     - ``CauseInterrupt`` 4
+     - ``interrupt_i`` high while the thread is active
+     - none
+   * - 5
+     - ``CauseNesting`` 5
+     - the eighth nested BEGIN
+     - none
+   * - 6
+     - ``CauseDisallowed`` 6
+     - a device load or store of an active thread
+     - line
+
+The line of a capacity abort is the line being filled when no way is
+evictable, and the evicted line when a read-set line leaves the cache. When
+one cause comes from several places in one cycle, the line is taken from the
+first of the snoop unit, the load pipes, the store drain, the fill path and
+the store port.
+
+In the abort cycle the thread's write-set lines are invalidated, its R bits
+and signature are cleared, its buffered stores are discarded, its
+transactional loads and store writes in flight are dropped and its
+transactional miss targets are marked dead. Write-set lines that were dirty
+before the transaction keep their old data in a WriteClean (section Fabric
+interface), so no committed data is lost.
+
+An abort that no command caused is reported by an ``RspAbortEvent`` with
+result ``TxAborted``, within the same bound after the abort cycle as a
+command response after acceptance. The abort counter of its cause and the
+consecutive-abort count of the thread count it in the abort cycle.
+
+From the abort cycle until its ACK is accepted the thread is in the aborted
+state. Its loads and stores are accepted and discarded and every command
+other than ACK is answered ``TxAborted`` without effect. A store or a nested
+BEGIN that the core issued before it saw the abort therefore never takes
+effect.
+
+Interrupts
+~~~~~~~~~~
+
+``interrupt_i[t]`` is a level. In every cycle in which it is high and thread
+t is active, an interrupt cause is raised for t. It has no effect on a thread
+that is idle, draining or aborted. A BEGIN is accepted while the interrupt is
+high, and the transaction aborts in the next cycle.
+
+Device accesses
+~~~~~~~~~~~~~~~
+
+An address is either always accessed as a device or never. A device access
+of a thread outside a transaction is performed on the fabric without
+allocating in the cache.
+
+* A device load takes an MSHR entry of its own, never merges and is answered
+  later like a miss. It is replayed when its thread may not take an entry, its
+  line already has an entry or a buffered store of its thread covers any of
+  its bytes. It passes buffered stores to other addresses, so the core must
+  wait for ``store_buffer_empty_o`` before a device load that must follow
+  all its thread's stores.
+* A device store enters the store buffer like any store and leaves it in
+  order as a WriteDevice. It stays the oldest entry until its DeviceAck, so
+  every later store of the thread is written after it.
+
+Device loads of one thread are not ordered against each other by the L1.
+
+A device load or store of an active thread aborts the transaction with cause
+disallowed access and its line, and is not performed. The load gets no
+response and the store is discarded.
+
+Memory ordering
+~~~~~~~~~~~~~~~
+
+Stores of one thread become visible to other threads and cores in the order
+they were accepted, and every core sees the writes to one location in one
+order. A load may complete before an older load or store of its thread to a
+different address, and the L1 does not order loads against each other.
+
+A transaction sees its own stores, through forwarding and then in the
+cache, and stores of other threads that were committed or non-transactional
+and written into the cache before its loads read them. It never sees another
+transaction's store that has not reached its commit point.
+
+Three invariants hold at the ports and are what the scoreboard checks:
+
+1. Committed transactions are serializable in commit order against a golden
+   memory.
+2. No store of an aborted transaction is ever visible to another thread or
+   core, or in memory.
+3. A line in one thread's write set is valid nowhere else, neither in the
+   other thread's view of the same cache nor in any other cache.
+
+Misses and the MSHR file
+------------------------
+
+A cacheable load that misses, and a store whose line is not owned, takes or
+joins an MSHR entry. An entry holds one line, its request type (ReadShared
+for loads, ReadUnique for ownership, ReadDevice), its age, its transactional
+flag, the thread that allocated it and up to 8 targets.
+
+A thread may allocate an entry while the free entries outnumber those kept
+for the other thread. The other thread is active while it holds an entry or
+has sent a miss to the MSHR file (a load that missed or a store asking for
+ownership) in the current cycle or the last ``MshrActiveWindow`` cycles.
+While it is active it keeps ``MshrReserved`` entries less those it holds,
+and none otherwise. A thread running alone can therefore use all 16 entries.
+When several misses allocate in one cycle, port 0 goes first, then port 1,
+then the store buffers.
+
+A miss joins an existing entry of its line as a new target only when all of
+these hold:
+
+* the entry is ReadShared or ReadUnique and the miss is a load, or the entry
+  is ReadUnique and the miss is an ownership request;
+* a transactional miss joins an entry of its own thread and transaction, and
+  a non-transactional miss joins a non-transactional entry of either thread,
+  which keeps its age;
+* the entry has fewer than 8 targets.
+
+Any other miss to a line with an entry is refused until the entry ends, which
+replays a load and makes the store buffer ask again later.
+
+An entry's request is not sent while the write-back buffer holds an entry of
+the same line. It waits for the WbAck of every such entry, so a miss never
+overtakes a write-back of its own line. Its targets are answered after the
+fill is installed.
+
+Fabric interface
+----------------
+
+Channels
+~~~~~~~~
+
+Every channel uses valid and ready. A sender holds its valid and payload
+until the transfer, and neither side derives valid from ready. The request,
+outgoing response and outgoing data channels carry messages from the L1, the
+snoop, incoming response and incoming data channels messages from the home
+node.
+
+.. list-table:: ``fab_req_t``
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``op``
+     - ``fab_req_op_e``
+     - ``ReqReadShared`` 0, ``ReqReadUnique`` 1, ``ReqWriteBack`` 2,
+       ``ReqWriteClean`` 3, ``ReqReadDevice`` 4, ``ReqWriteDevice`` 5
+   * - ``source``
+     - ``core_id_t``
+     - ``core_id_i``
+   * - ``txn``
+     - logic [4:0]
+     - transaction ID (below)
+   * - ``addr``
+     - ``paddr_t``
+     - line address with offset zero for coherent requests and write-backs,
+       the byte address for ReadDevice, the chunk address for WriteDevice
+   * - ``size``
+     - ``access_size_e``
+     - size of a ReadDevice, ignored otherwise
+   * - ``age``
+     - ``age_t``
+     - requester age of a ReadShared or ReadUnique (section Age), ignored
+       otherwise
+   * - ``tx``
+     - logic
+     - the ReadShared or ReadUnique is transactional and its transaction has
+       not aborted before the request is sent, 0 for other requests
+
+.. list-table:: ``age_t``
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``timestamp``
+     - ``timestamp_t`` (48)
+     - time of the age
+   * - ``core``
+     - ``core_id_t``
+     - core of the requester
+   * - ``thread``
+     - ``thread_t``
+     - thread of the requester
+
+.. list-table:: ``fab_snp_t``
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``op``
+     - ``fab_snp_op_e``
+     - ``SnpShared`` 0 (the requester reads), ``SnpUnique`` 1 (the requester
+       takes ownership)
+   * - ``id``
+     - logic [7:0]
+     - snoop ID, chosen by the home node and unique among this L1's
+       unanswered snoops
+   * - ``line``
+     - ``line_addr_t``
+     - line address
+   * - ``age``
+     - ``age_t``
+     - requester age, copied from the request
+   * - ``tx``
+     - logic
+     - the request is transactional, copied from the request
+
+.. list-table:: ``fab_rsp_out_t``
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``op``
+     - ``fab_rsp_out_op_e``
+     - ``RspSnpAck`` 0, ``RspSnpAckData`` 1, ``RspSnpRetry`` 2,
+       ``RspSnpRefuse`` 3, ``RspCompAck`` 4
+   * - ``source``
+     - ``core_id_t``
+     - ``core_id_i``
+   * - ``id``
+     - logic [7:0]
+     - the snoop ID for a snoop response, the MSHR transaction ID (zero
+       extended) for CompAck
+
+.. list-table:: ``fab_rsp_in_t``
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``op``
+     - ``fab_rsp_in_op_e``
+     - ``RspWbAck`` 0, ``RspDeviceAck`` 1, ``RspCancel`` 2
+   * - ``txn``
+     - logic [4:0]
+     - transaction ID of the request answered
+
+.. list-table:: ``fab_dat_out_t``
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``snoop``
+     - logic
+     - 1 for snoop data, 0 for write-back and device-write data
+   * - ``source``
+     - ``core_id_t``
+     - ``core_id_i``
+   * - ``id``
+     - logic [7:0]
+     - the snoop ID for snoop data, else the transaction ID zero extended
+   * - ``beat``
+     - logic
+     - beat number, beat 0 holds bytes 0 to 31 of the line and beat 1 bytes
+       32 to 63
+   * - ``data``
+     - logic [255:0]
+     - the 32 bytes of the beat
+   * - ``mask``
+     - logic [31:0]
+     - valid bytes, all ones for line data, the store's byte enables for a
+       WriteDevice
+
+.. list-table:: ``fab_dat_in_t``
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``txn``
+     - logic [4:0]
+     - transaction ID of the ReadShared, ReadUnique or ReadDevice
+   * - ``beat``
+     - logic
+     - beat number, as for outgoing data
+   * - ``grant``
+     - ``mesi_e``
+     - state granted by a fill, ``MesiS`` 1 or ``MesiE`` 2, equal in both
+       beats and ignored for ReadDevice
+   * - ``data``
+     - logic [255:0]
+     - the 32 bytes of the beat
+
+``mesi_e`` encodes ``MesiI`` 0, ``MesiS`` 1, ``MesiE`` 2 and ``MesiM`` 3.
+
+Transaction IDs
+~~~~~~~~~~~~~~~
+
+=========  ========================================================
+ID         Owner
+=========  ========================================================
+0 to 15    MSHR entry of that number (ReadShared, ReadUnique, ReadDevice)
+16 to 23   write-back buffer entry 0 to 7 (WriteBack, WriteClean)
+24 to 31   device writes
+=========  ========================================================
+
+An ID is reused only after its request has ended. A ReadShared or ReadUnique
+ends with CompAck or Cancel, a ReadDevice with its data beat, a write-back
+with WbAck and a WriteDevice with DeviceAck.
+
+Messages
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Request
+     - Sequence
+   * - ReadShared
+     - The home node answers with a fill of two beats granting S or E, then
+       the L1 installs the line and sends CompAck. The home node may instead
+       end it with Cancel.
+   * - ReadUnique
+     - As ReadShared, always with data and granting E, also when the L1 still
+       holds the line in S.
+   * - WriteBack
+     - A dirty line leaves the cache. The L1 sends two data beats and the
+       home node answers WbAck.
+   * - WriteClean
+     - A copy of a dirty line taken when a transaction first writes it, while
+       the line stays in the cache as E. Two data beats, then WbAck.
+   * - ReadDevice
+     - The home node answers with one data beat numbered ``addr[5]`` that
+       holds the loaded bytes at their byte positions in the beat. No
+       CompAck.
+   * - WriteDevice
+     - One data beat numbered ``addr[5]`` holds the 16 bytes at bytes
+       ``16*addr[4]`` up to plus 15, with the store's mask there and zero
+       mask elsewhere. The home node answers DeviceAck.
+
+The data beats of a write-back or WriteDevice may come before, with or after
+its request, and the home node matches them by source and ID. The two beats
+of a line on the outgoing data channel are sent beat 0 first and beat 1 next
+with no other beat between them. The home node sends the two beats of a fill
+in either order but with no beat of another fill between them, because the
+L1 gathers fills in ``FillBuffers`` buffers and holds off the first beat
+of a new fill while they are full. Clean lines leave the cache silently.
+
+A snoop is answered by exactly one response with the snoop's ID. SnpAckData
+is followed, on the outgoing data channel, by two beats with ``snoop`` set.
+Snoops of different lines may be answered in any order.
+
+Obligations of the home node
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L1 relies on the following behaviour of the home node. The testbench's
+home-node model must obey it, and the fabric's model check assumes it.
+
+1. It processes one coherent request per line at a time, from its receipt
+   until its CompAck or WbAck, and requests of one cache to one line in
+   arrival order. It never snoops the requester of the request it is
+   processing.
+2. It answers ReadUnique with data.
+3. Its fills are clean and grant S or E. It absorbs dirty data itself.
+4. It keeps a cache that evicted a line silently, or by WriteBack, on the
+   line's sharer list, so a read-set line that has left the cache is still
+   snooped.
+5. It treats a write-back from a cache that no longer owns the line as
+   stale, acknowledges it and drops its data.
+6. It resends a snoop answered SnpRetry, with the same op, line, age and
+   transactional flag, until the snoop is answered otherwise. It never
+   holds requests for other lines behind a retried snoop.
+7. On SnpRefuse it ends the request with Cancel to the requester and sends
+   no fill.
+8. It accepts every request, snoop response, CompAck and data beat of the
+   L1 without waiting for the L1 to accept a snoop or fill beat. In
+   particular write-backs are accepted without waiting on a fill.
+9. It answers every WriteBack and WriteClean with one WbAck, every
+   WriteDevice with one DeviceAck and every ReadDevice with one data beat.
+
+The L1 accepts WbAck, DeviceAck and Cancel in every cycle after reset. It
+may hold off a fill beat while its fill buffers are full and accepts it once
+a fill has been installed, which needs nothing from the home node except
+obligation 8.
+
+Snoop answers
+~~~~~~~~~~~~~
+
+A snoop is decided in one cycle on the live state of its line, the R and W
+bits and signatures of both threads and the write-back buffer. When it meets
+no transaction, or the transactions it meets lose (section Conflicts), it is
+answered as follows. A line whose holder lost with its W bit on the line is
+answered as invalid, because the cache copy holds speculative data.
+
+==========  =========  =============================================
+Snoop       State      Answer and new state
+==========  =========  =============================================
+SnpShared   I          SnpAck, or SnpAckData from the write-back buffer
+SnpShared   S          SnpAck, stays S
+SnpShared   E          SnpAck, becomes S
+SnpShared   M          SnpAckData, becomes S
+SnpUnique   I          SnpAck, or SnpAckData from the write-back buffer
+SnpUnique   S          SnpAck, becomes I
+SnpUnique   E          SnpAck, becomes I
+SnpUnique   M          SnpAckData, becomes I
+==========  =========  =============================================
+
+For a line that is invalid, the youngest write-back buffer entry of the line,
+sent or still waiting, supplies the data, and older entries of the line are
+marked stale. An entry whose data went to a snoop is still sent, and the home
+node drops it as stale (obligation 5). Without an entry the answer carries no
+data.
+
+When the snoop is refused the state does not change and the answer is
+SnpRetry, or SnpRefuse when the requester's budget is spent (section
+Conflicts). A snoop of a line with the W bit of a thread that is draining a
+committed transaction is answered SnpRetry, whatever the policy.
+
+An MSHR entry of the snooped line takes no part in the answer. The home node
+has ordered the snooped request before that entry's request (obligation 1),
+so the answer is given from the cache state as it is, and the entry's fill
+arrives later with data that includes the snooping requester's write.
+
+Requester age and transactional flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transactional ReadShared or ReadUnique carries ``tx`` 1 and its thread's
+transaction age. A non-transactional one carries ``tx`` 0 and the age
+{``time_i`` at allocation, ``core_id_i``, allocating thread}, kept for the
+life of the entry and across every retry of its snoops. An entry whose
+transaction aborted before its request was sent carries ``tx`` 0 and keeps
+its transaction's age. A snoop carries the age and flag of the request that
+caused it.
+
+Conflicts
+---------
+
+A conflict is an access by another agent that meets a transaction's set. The
+holder is the thread whose set is met and the requester is the agent whose
+access meets it.
+
+==============================  ==========================================
+Access of the requester         Meets the holder's
+==============================  ==========================================
+SnpShared                       W
+SnpUnique                       R, signature or W
+load of the other thread        W
+store of the other thread       R, signature or W
+==============================  ==========================================
+
+A store meets a set at its ownership lookup and, for a non-transactional
+store, again when it is written. The install of a transactional ReadUnique
+fill into a line that is still present (an upgrade) is checked against the
+other thread's R and W bits before it sets the requester's W bit. The fill
+cannot be refused and retried, so where the requester would be refused, or
+the holder is draining, the requester's transaction aborts with cause
+conflict instead and the line is installed without the W bit. A conflict
+between the two threads of one core is a local conflict and follows the same
+rules as a snoop, with a replay of the load or a later retry of the store in
+place of SnpRetry.
+
+Conflict policy
+~~~~~~~~~~~~~~~
+
+=========================  =================================  ==============
+Policy                     Holder older than requester        Requester older
+=========================  =================================  ==============
+requester wins             holder aborts                      holder aborts
+older wins, budget left    refused                            holder aborts
+older wins, budget spent   see below                          holder aborts
+=========================  =================================  ==============
+
+With the budget spent, a non-transactional requester wins and the holder
+aborts. A transactional requester loses. A remote one is answered
+SnpRefuse and its home node cancels its request, and a local one aborts its
+own thread with cause conflict.
+
+A holder that aborts does so with cause conflict and the line. When a snoop
+meets both threads, each is decided alone, and if either refuses, the snoop
+is refused and neither thread aborts. A local access that wins over a holder
+that aborts is still replayed (load) or retried (store) once, and goes ahead
+on its next attempt. A thread draining a committed transaction is never
+aborted and refuses every access to its W lines until it has drained. That
+refusal uses no budget.
+
+Refusal budget
+~~~~~~~~~~~~~~
+
+The budget (register BUDGET) is a number of cycles. The refusal tracker has
+8 entries, each for one requester (core and thread) on one line. The first
+refusal of a requester on a line records the time. The requester is refused
+again only while fewer than budget cycles have passed since then, after
+which its budget is spent. A requester that finds no free entry is handled
+as if its budget were spent. An entry is freed when its request is finally
+answered (any snoop answer other than SnpRetry, or the local access
+performed) or when the holder commits, never when the holder aborts. A
+refused requester is therefore refused for at most the budget, however often
+the holder aborts and reads the line again.
+
+Age
+~~~
+
+An age is {timestamp, core ID, thread}, and the smaller age is the older.
+Ages compare by the sign of the difference of the timestamps taken modulo
+2^48, then by core ID, then by thread (``ewh_pkg::age_older``). The
+comparison stays correct across a wrap of the time base as long as the two
+timestamps are less than 2^47 cycles apart (about 5.1 days at 320 MHz).
+
+A thread's transaction age takes a fresh timestamp (``time_i`` in that cycle)
+at an outer BEGIN, unless the thread's previous transaction ended by a
+conflict abort, in which case it keeps the earlier timestamp so that a
+retried transaction ages. Any other abort cause, a commit and reset make the
+next outer BEGIN take a fresh timestamp. A local non-transactional access
+takes ``time_i`` of the cycle it is checked, so it is younger than every
+transaction in progress.
+
+Capacity and way masks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The victim of a fill is chosen when the fill is installed. A way is
+evictable when it holds no write-set line of either thread and, in way-mask
+mode, is in the mask of the thread that allocated the MSHR entry. An S line
+with an upgrade in flight is evictable. An invalid evictable way is taken
+first, else the tree-PLRU choice among the evictable ways. Which valid way
+the PLRU picks is not part of this interface. Hits are allowed in every way
+in either mode.
+
+When no way is evictable:
+
+* a live transactional entry aborts its own thread with cause capacity and
+  the line being filled;
+* a non-transactional entry aborts every active transaction of the core,
+  with cause capacity and the line being filled, and is installed afterwards.
+  Write-set lines of a draining thread are waited for;
+* an entry whose transaction has aborted is not installed. The line is
+  dropped like a silent clean eviction and CompAck is sent.
+
+Read-set overflow
+~~~~~~~~~~~~~~~~~
+
+When a line with a thread's R bit is evicted, overflow mode abort aborts
+that thread with cause capacity and the evicted line. Overflow mode spill
+inserts the line into the thread's signature instead. The signature is two
+1,024-bit filters with H3 hashes of the line address, cleared at commit and
+abort. It has false positives, which can abort a transaction with cause
+conflict but never give wrong data. A testbench must accept a conflict abort
+of a thread that has spilled as long as its data checks pass.
+
+Registers
+---------
+
+The APB slave decodes ``apb_paddr_i[11:0]``. Every access takes zero wait
+states. ``apb_pready_o`` is high in every access phase after reset, and
+``apb_prdata_o`` and ``apb_pslverr_o`` are valid in the access phase. A write
+takes effect at the end of its access phase, and the new value is used from
+the next cycle. Registers are 32 bits. Bits not listed read as zero and
+ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4557_4801
+     - identification
+   * - 0x008
+     - CONTROL
+     - RW
+     - 0
+     - [0] policy (0 requester wins, 1 older wins), [1] capacity (0 shared
+       ways, 1 way masks), [2] overflow (0 abort, 1 spill to signature)
+   * - 0x00C
+     - BUDGET
+     - RW
+     - 256
+     - [10:0] refusal budget in cycles, 16 to 1,024
+   * - 0x010
+     - WAY_MASK
+     - RW
+     - 0x0000_FFFF
+     - [7:0] thread 0 mask, [15:8] thread 1 mask, each nonzero
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - per thread t at bit 16*t: [2:0] depth, [3] active, [4] aborted
+       (awaiting ACK), [5] draining committed stores
+   * - 0x018
+     - ABORT_RUN
+     - RO
+     - 0
+     - [15:0] thread 0 and [31:16] thread 1 consecutive aborts since the
+       last commit, saturating
+   * - 0x040 + 0x20*t
+     - COMMITS
+     - RO
+     - 0
+     - commits of thread t
+   * - 0x044 + 0x20*t
+     - ABORTS_CONFLICT
+     - RO
+     - 0
+     - aborts of thread t with cause conflict
+   * - 0x048 + 0x20*t
+     - ABORTS_CAPACITY
+     - RO
+     - 0
+     - with cause capacity
+   * - 0x04C + 0x20*t
+     - ABORTS_EXPLICIT
+     - RO
+     - 0
+     - with cause explicit
+   * - 0x050 + 0x20*t
+     - ABORTS_INTERRUPT
+     - RO
+     - 0
+     - with cause interrupt
+   * - 0x054 + 0x20*t
+     - ABORTS_NESTING
+     - RO
+     - 0
+     - with cause nesting overflow
+   * - 0x058 + 0x20*t
+     - ABORTS_DISALLOWED
+     - RO
+     - 0
+     - with cause disallowed access
+
+The counters are 32 bits and wrap. A commit counts at its commit point and an
+abort at its abort cycle. The STATUS fields of a thread follow its state
+(section Transaction commands), with active and aborted never both set.
+
+An access is answered with PSLVERR, and changes nothing, in these cases:
+
+* a write to a read-only register;
+* a read or write of an offset not in the table, which includes every offset
+  with bits [1:0] nonzero and the gaps at 0x004, 0x01C to 0x03C, 0x05C and
+  0x07C to 0xFFC;
+* a write to CONTROL, BUDGET or WAY_MASK while either thread is active;
+* a write to BUDGET whose bits [10:0] are below 16 or above 1,024;
+* a write to WAY_MASK with bits [7:0] or bits [15:8] zero.
+
+A read answered with PSLVERR returns zero. Whether a thread is active is
+taken from its state at the start of the access cycle. A write to CONTROL,
+BUDGET or WAY_MASK that takes effect is a mode write, and no outer BEGIN is
+accepted in its access cycle. A mode write therefore always sees both
+threads outside transactions.
+
+Reset
+-----
+
+The block has one reset domain. ``rst_ni`` is asserted asynchronously and
+released through a two-stage synchronizer, so the logic leaves reset at the
+second rising edge of ``clk_i`` at which ``rst_ni`` is sampled high. Every
+ready output is enabled by a register that is set one cycle later. The first
+cycle after reset is therefore the cycle that begins at the third rising edge
+at which ``rst_ni`` is sampled high.
+
+While ``rst_ni`` is low, and until the first cycle after reset, every ready
+output (``load_req_ready_o``, ``store_req_ready_o``, ``tx_cmd_ready_o``,
+``apb_pready_o``, ``fab_snp_ready_o``, ``fab_rsp_in_ready_o``,
+``fab_dat_in_ready_o``) and every valid output (``load_rsp_valid_o``,
+``tx_rsp_valid_o``, ``fab_req_valid_o``, ``fab_rsp_out_valid_o``,
+``fab_dat_out_valid_o``) is low, and ``apb_pslverr_o`` is low.
+``store_buffer_empty_o`` is high. No port accepts a transfer.
+
+In the first cycle after reset the block accepts a load on
+each port (subject to the precedence rule, with port 1 first), a store of
+either thread, any command of either thread including an outer BEGIN, a
+snoop, an incoming response or data beat and an APB access.
+
+After reset every line is invalid, no R, W or signature bit is set, every
+buffer and MSHR entry is free, every counter and consecutive-abort count is
+zero, no thread is in a transaction, no timestamp is kept and the registers
+hold their reset values. The data and tag macros are not reset, and nothing
+depends on their contents before they are written.
+
+A reset forgets every request in flight, dirty line and buffered store.
+The core and the home node must be reset with the block, and memory contents
+after a reset in mid-traffic are those the home node keeps.
+
+Requests that meet
+------------------
+
+Every decision that reads the state of a line and changes it (a load's tag
+compare, a store write or ownership lookup, a fill install, a snoop) is made
+on the live state in one cycle, and these decisions are ordered one after
+another. The table gives the outcome wherever requests meet on one address
+or resource. "Free" means that either order is correct and a testbench must
+accept both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Meeting
+     - Outcome
+   * - Two loads in one cycle to one chunk of one line
+     - Both accepted, one read serves both.
+   * - Two loads in one cycle to one macro, different chunks
+     - The port with precedence is accepted, the other port's ready is low.
+   * - Two loads to one line in different chunks and banks
+     - Both accepted.
+   * - Load and a buffered store of its own thread
+     - Forwarded per byte, youngest store first. All bytes covered answers
+       like a hit even when the line misses. Some bytes covered answers with
+       merged data when the line hits and replays when it misses.
+   * - Load and a buffered store of the other thread
+     - No forwarding. The load reads the cache and sees the store only after
+       it is written. Free.
+   * - Load and a store drain write to its line
+     - Free. The load returns the old or new bytes, or replays when the write
+       changes the line's state in the load's tag-compare cycle.
+   * - Store drain and snoop on one line
+     - Free. With the snoop first the store loses ownership and asks again.
+       With the drain first the store is written and the snoop takes the new
+       data. A drain whose line was snooped between its lookup and its write
+       repeats its lookup.
+   * - Snoop and a pending fill of the same line
+     - The snoop is answered from the cache state without regard to the
+       MSHR entry, also when the entry is a transactional read. The fill
+       installs later with the snooping requester's data. An S line with an
+       upgrade in flight is invalidated by SnpUnique, and the ReadUnique fill
+       brings data.
+   * - Snoop and a write-back or WriteClean of the line
+     - A line valid in the cache is answered from the cache. A line invalid
+       in the cache is answered from the youngest write-back entry of the
+       line. The write-back is still sent and the home node
+       drops it as stale.
+   * - Two write-backs of one line
+     - At most one is sent and unacknowledged, the second waits for the
+       WbAck. A snoop takes the youngest entry's data and marks the older
+       stale.
+   * - Miss and a waiting write-back of its line
+     - The entry is allocated and its request held until every write-back
+       of the line has its WbAck.
+   * - Snoop and commit
+     - A snoop decided in the cycle of the commit point sees the thread
+       active. If it aborts the thread, the commit does not happen and the
+       COMMIT is answered ``TxAborted``. A snoop after the commit point to a
+       line with the committed W bit gets SnpRetry until the last committed
+       store is written. Each committed store takes at most two data-macro
+       slots, so the wait is bounded by the store-buffer depth.
+   * - Other thread's access and a committed drain
+     - The load replays and the store retries until the drain ends.
+   * - Abort and transactional loads in flight
+     - No response after the abort cycle, no R bit set.
+   * - Abort and transactional store writes in flight
+     - Dropped, including a write in the abort cycle. A W bit set in the
+       abort cycle is cleared with the invalidate.
+   * - Abort and a pending fill
+     - The targets of the thread's transaction are dead. The fill installs
+       as an ordinary line with the granted state and no R or W bit, and
+       CompAck is sent. A Cancel of the entry aborts nothing.
+   * - Abort and a write-back
+     - Unaffected. A WriteClean keeps the data from before the transaction.
+   * - Conflict between the two threads of one core
+     - Local check with the rules of section Conflicts.
+   * - Mode write and outer BEGIN
+     - The mode write takes effect and the BEGIN waits for the next cycle.
+       A mode write while a thread is active gets PSLVERR.
+   * - Abort causes in one cycle
+     - The highest-ranked cause wins. Causes after the abort cycle are
+       ignored until the thread's next transaction.
+   * - Abort cause and a command of the thread in one cycle
+     - The abort wins and answers the command.
+   * - Fill with no evictable way
+     - See section Capacity and way masks.
+   * - Miss and an MSHR entry of the line
+     - Joins it when the merge rules allow, else replays until the entry
+       ends.
+   * - Two misses to one line in one cycle
+     - The miss of port 0 is taken, and the miss of port 1 replays. An
+       ownership miss of the store buffers in that cycle is asked again
+       later.
+   * - Cancel and an MSHR entry
+     - The entry ends without a fill or CompAck. If its transaction is still
+       active, its thread aborts with cause conflict and the line.
+   * - Store and an abort in the same cycle
+     - A store accepted in the abort cycle is transactional and discarded.
+   * - Two snoops to different lines
+     - Independent, answered in any order.

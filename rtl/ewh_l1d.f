@@ -1,0 +1,25 @@
+rtl/ewh_pkg.sv
+rtl/ewh_rst_sync.sv
+rtl/ewh_sram_1rw.sv
+rtl/ewh_regfile_1r1w.sv
+rtl/ewh_fifo.sv
+rtl/ewh_rr_arb.sv
+rtl/ewh_h3_hash.sv
+rtl/ewh_plru.sv
+rtl/ewh_tag_array.sv
+rtl/ewh_data_array.sv
+rtl/ewh_signature.sv
+rtl/ewh_macro_sched.sv
+rtl/ewh_load_pipe.sv
+rtl/ewh_lsu.sv
+rtl/ewh_fill.sv
+rtl/ewh_mshr.sv
+rtl/ewh_wb_buffer.sv
+rtl/ewh_store_buffer.sv
+rtl/ewh_drain.sv
+rtl/ewh_tx_mgr.sv
+rtl/ewh_age_fair.sv
+rtl/ewh_apb_regs.sv
+rtl/ewh_snoop.sv
+rtl/ewh_fabric.sv
+rtl/ewh_l1d.sv

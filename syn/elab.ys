@@ -1,0 +1,7 @@
+read_slang -f rtl/ewh_l1d.f --top ewh_l1d
+hierarchy -check -top ewh_l1d
+proc
+flatten
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
