@@ -1,0 +1,434 @@
+module ewh_load_pipe
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    parameter type load_req_t = ewh_pkg::load_req_t,
+    parameter type load_rsp_t = ewh_pkg::load_rsp_t,
+    parameter type miss_req_t = ewh_pkg::miss_req_t,
+    localparam int unsigned NumThreads = Cfg.Threads,
+    localparam int unsigned WaitWidth = $clog2(Cfg.ReserveWait + 1)
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions sample the asynchronous reset on the clock
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic      accept_i,
+    input load_req_t req_i,
+
+    input tx_state_t [NumThreads-1:0] tx_state_i,
+    input logic      [NumThreads-1:0] tx_abort_i,
+
+    output logic           tag_lookup_o,
+    output set_t           tag_set_o,
+    output tag_t           tag_tag_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // a load needs no state or read bits, the hit implies a valid line
+    input  lookup_result_t tag_result_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           tag_read_set_o,
+    output thread_t        tag_thread_o,
+    output logic           tag_touch_o,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // only the line address of an update is compared
+    input state_update_t ctrl_update_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output paddr_t                    forward_addr_o,
+    input  forward_t [NumThreads-1:0] forward_i,
+
+    output logic                                     macro_read_o,
+    output macro_mask_t                              macro_select_o,
+    output macro_row_t                               macro_row_o,
+    input  logic        [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+
+    output miss_req_t miss_req_o,
+    input  logic      miss_ack_i,
+
+    input  logic      fill_rsp_valid_i,
+    input  load_rsp_t fill_rsp_i,
+    output logic      fill_rsp_ready_o,
+    output logic      hold_o,
+
+    output abort_req_t [NumThreads-1:0] abort_o,
+    output logic       [NumThreads-1:0] tx_busy_o,
+
+    output logic      rsp_valid_o,
+    output load_rsp_t rsp_o
+);
+
+  localparam int unsigned LoadBytes = LoadDataWidth / 8;
+  localparam int unsigned ChunkOffsetWidth = $clog2(ChunkBytes);
+
+  typedef logic [LoadBytes-1:0] load_mask_t;
+  typedef logic [LoadDataWidth-1:0] load_data_t;
+  typedef logic [ChunkOffsetWidth-1:0] chunk_offset_t;
+
+  typedef enum logic [1:0] {
+    ActionNone,
+    ActionData,
+    ActionReplay,
+    ActionMiss
+  } action_e;
+
+  function automatic load_mask_t size_mask(access_size_e size);
+    case (size)
+      SizeByte: return load_mask_t'(8'h01);
+      SizeHalf: return load_mask_t'(8'h03);
+      SizeWord: return load_mask_t'(8'h0f);
+      default:  return load_mask_t'(8'hff);
+    endcase
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the shifted chunk is wider than the load
+  function automatic load_data_t chunk_bytes(logic [ChunkWidth-1:0] chunk, chunk_offset_t offset);
+    logic [ChunkWidth-1:0] shifted;
+    shifted = chunk >> {offset, 3'b000};
+    return shifted[LoadDataWidth-1:0];
+  endfunction
+
+  function automatic load_mask_t chunk_mask(logic [ChunkBytes-1:0] mask, chunk_offset_t offset);
+    logic [ChunkBytes-1:0] shifted;
+    shifted = mask >> offset;
+    return shifted[LoadBytes-1:0];
+  endfunction
+
+  function automatic chunk_offset_t offset_of(paddr_t addr);
+    return addr[ChunkOffsetWidth-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic killed(logic tx, logic abort, epoch_t epoch, epoch_t current);
+    return tx && (abort || epoch != current);
+  endfunction
+
+  logic running_q;
+
+  // c1
+  logic c1_valid_q;
+  logic c1_dead_q;
+  logic c1_tx_q;
+  load_req_t c1_req_q;
+  epoch_t c1_epoch_q;
+
+  // c2
+  logic c2_valid_q;
+  logic c2_dead_q;
+  logic c2_tx_q;
+  load_req_t c2_req_q;
+  epoch_t c2_epoch_q;
+  macro_mask_t c2_select_q;
+  logic c2_forward_all_q;
+  logic c2_forward_any_q;
+  load_data_t c2_forward_data_q;
+  load_mask_t c2_forward_mask_q;
+
+  // c3
+  logic c3_valid_q;
+  logic c3_dead_q;
+  logic c3_tx_q;
+  action_e c3_action_q;
+  load_req_t c3_req_q;
+  epoch_t c3_epoch_q;
+  load_data_t c3_forward_data_q;
+  load_mask_t c3_forward_mask_q;
+
+  // c4
+  logic rsp_valid_q;
+  load_rsp_t rsp_q;
+  logic [NumThreads-1:0] c4_busy_q;
+  abort_req_t [NumThreads-1:0] abort_q;
+
+  logic [WaitWidth-1:0] fill_wait_q;
+  logic [WaitWidth-1:0] fill_wait_d;
+
+  // c0
+  logic c0_launch;
+  logic c0_tx;
+  logic c0_dead;
+
+  assign c0_tx = tx_state_i[req_i.thread].active && !tx_state_i[req_i.thread].aborted;
+  assign c0_launch = accept_i && !tx_state_i[req_i.thread].aborted;
+  assign c0_dead = c0_tx && tx_abort_i[req_i.thread];
+
+  // c1: tag read and forward query
+  logic c1_killed;
+  forward_t c1_forward;
+  logic [ChunkBytes-1:0] c1_need;
+  logic [ChunkBytes-1:0] c1_covered;
+  load_mask_t c1_forward_mask;
+
+  assign tag_lookup_o = c1_valid_q && !c1_req_q.device;
+  assign tag_set_o = set_of(line_of(c1_req_q.addr));
+  assign forward_addr_o = c1_req_q.addr;
+
+  assign c1_killed = killed(
+      c1_tx_q, tx_abort_i[c1_req_q.thread], c1_epoch_q, tx_state_i[c1_req_q.thread].epoch
+  );
+  assign c1_forward = forward_i[c1_req_q.thread];
+  assign c1_need = ChunkBytes'(size_mask(c1_req_q.size)) << offset_of(c1_req_q.addr);
+  assign c1_covered = c1_forward.hit & c1_need;
+  assign c1_forward_mask = chunk_mask(
+      c1_forward.hit, offset_of(c1_req_q.addr)
+  ) & size_mask(
+      c1_req_q.size
+  );
+
+  // c2: tag compare, state checks, macro read
+  logic c2_killed;
+  logic c2_live;
+  logic c2_hit;
+  logic c2_update_set;
+  logic c2_update_way;
+  logic c2_update_tag;
+  logic c2_update_clash;
+  logic [NumThreads-1:0] c2_holder;
+  logic c2_conflict;
+  logic c2_hit_done;
+  action_e c2_action;
+  abort_req_t [NumThreads-1:0] c2_abort;
+  line_addr_t c2_line;
+
+  assign c2_line = line_of(c2_req_q.addr);
+  assign tag_tag_o = tag_of(c2_line);
+
+  assign c2_killed = killed(
+      c2_tx_q, tx_abort_i[c2_req_q.thread], c2_epoch_q, tx_state_i[c2_req_q.thread].epoch
+  );
+  assign c2_live = c2_valid_q && !c2_dead_q && !c2_killed;
+  assign c2_hit = c2_valid_q && !c2_req_q.device && tag_result_i.hit;
+
+  // the state changes under the load in this cycle, so its view is not ordered
+  assign c2_update_set = ctrl_update_i.valid && (ctrl_update_i.set == set_of(c2_line));
+  assign c2_update_way = tag_result_i.hit && (ctrl_update_i.way == tag_result_i.way);
+  assign c2_update_tag = ctrl_update_i.tag_write && (ctrl_update_i.tag == tag_of(c2_line));
+  assign c2_update_clash = c2_update_set && (c2_update_way || c2_update_tag);
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      c2_holder[thread] = tag_result_i.write[thread] && (c2_req_q.thread != thread_t'(thread));
+    end
+  end
+
+  assign c2_conflict = c2_hit && (c2_holder != '0);
+  assign c2_hit_done = c2_live && c2_hit && !c2_update_clash && !c2_conflict;
+
+  assign macro_read_o = c2_hit;
+  assign macro_select_o = c2_select_q;
+  assign macro_row_o = row_of(set_of(c2_line), tag_result_i.way);
+
+  assign tag_read_set_o = c2_hit_done && c2_tx_q;
+  assign tag_thread_o = c2_req_q.thread;
+  assign tag_touch_o = c2_hit_done;
+
+  always_comb begin
+    if (!c2_live) begin
+      c2_action = ActionNone;
+    end else if (c2_req_q.device) begin
+      if (c2_tx_q) c2_action = ActionNone;
+      else if (c2_forward_any_q) c2_action = ActionReplay;
+      else c2_action = ActionMiss;
+    end else if (c2_update_clash || c2_conflict) begin
+      c2_action = ActionReplay;
+    end else if (c2_hit || c2_forward_all_q) begin
+      c2_action = ActionData;
+    end else if (c2_forward_any_q) begin
+      c2_action = ActionReplay;
+    end else begin
+      c2_action = ActionMiss;
+    end
+  end
+
+  // requester wins: a conflicting holder aborts unless it is past its commit point
+  always_comb begin
+    c2_abort = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (c2_live && c2_hit && !c2_update_clash && c2_holder[thread]
+          && !tx_state_i[thread].draining) begin
+        c2_abort[thread].valid = 1'b1;
+        c2_abort[thread].cause = CauseConflict;
+        c2_abort[thread].line  = c2_line;
+      end
+    end
+    if (c2_live && c2_req_q.device && c2_tx_q) begin
+      c2_abort[c2_req_q.thread].valid = 1'b1;
+      c2_abort[c2_req_q.thread].cause = CauseDisallowed;
+      c2_abort[c2_req_q.thread].line  = c2_line;
+    end
+  end
+
+  // c3: macro output, alignment, forwarding merge, miss request
+  logic c3_live;
+  logic c3_due;
+  logic c3_respond;
+  logic [ChunkWidth-1:0] c3_chunk;
+  load_data_t c3_cache_data;
+  load_data_t c3_data;
+  load_mask_t c3_size_mask;
+  logic fill_take;
+  load_rsp_t rsp_d;
+
+  assign c3_live = !c3_dead_q && !killed(
+      c3_tx_q, tx_abort_i[c3_req_q.thread], c3_epoch_q, tx_state_i[c3_req_q.thread].epoch
+  );
+  assign c3_chunk = macro_rdata_i[macro_of(c3_req_q.addr)];
+  assign c3_cache_data = chunk_bytes(c3_chunk, offset_of(c3_req_q.addr));
+  assign c3_size_mask = size_mask(c3_req_q.size);
+
+  always_comb begin
+    for (int lane = 0; lane < LoadBytes; lane++) begin
+      c3_data[8*lane+:8] = c3_forward_mask_q[lane] ? c3_forward_data_q[8*lane+:8]
+                                                   : c3_cache_data[8*lane+:8];
+      if (!c3_size_mask[lane]) c3_data[8*lane+:8] = '0;
+    end
+  end
+
+  always_comb begin
+    miss_req_o = '0;
+    miss_req_o.valid = c3_valid_q && c3_live && (c3_action_q == ActionMiss);
+    miss_req_o.kind = c3_req_q.device ? MissDevice : MissLoad;
+    miss_req_o.thread = c3_req_q.thread;
+    miss_req_o.tx = c3_tx_q;
+    miss_req_o.epoch = c3_epoch_q;
+    miss_req_o.id = c3_req_q.id;
+    miss_req_o.addr = c3_req_q.addr;
+    miss_req_o.size = c3_req_q.size;
+  end
+
+  // a load in c3 keeps its response slot even when the MSHR takes it, which keeps the
+  // MSHR's acknowledge off the path to the miss-response ready
+  assign c3_due = c3_valid_q && !c3_dead_q && (c3_action_q != ActionNone);
+  assign c3_respond = c3_valid_q && c3_live && ((c3_action_q == ActionData)
+      || (c3_action_q == ActionReplay) || (c3_action_q == ActionMiss && !miss_ack_i));
+
+  assign fill_rsp_ready_o = running_q && !c3_due;
+  assign fill_take = fill_rsp_valid_i && fill_rsp_ready_o;
+
+  // the slot decides the payload, so the MSHR's acknowledge only reaches the valid flop
+  always_comb begin
+    if (c3_due) begin
+      rsp_d = '0;
+      rsp_d.thread = c3_req_q.thread;
+      rsp_d.id = c3_req_q.id;
+      if (c3_action_q == ActionData) begin
+        rsp_d.data   = c3_data;
+        rsp_d.status = LoadOk;
+      end else begin
+        rsp_d.status = LoadReplay;
+      end
+    end else begin
+      rsp_d = fill_rsp_i;
+    end
+  end
+
+  // a miss response that waits too long holds off one load to free a slot
+  assign hold_o = fill_rsp_valid_i && (fill_wait_q == WaitWidth'(Cfg.ReserveWait));
+
+  always_comb begin
+    if (!fill_rsp_valid_i || fill_take || hold_o) fill_wait_d = '0;
+    else fill_wait_d = fill_wait_q + WaitWidth'(1);
+  end
+
+  // control flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      c1_valid_q <= 1'b0;
+      c1_dead_q <= 1'b0;
+      c1_tx_q <= 1'b0;
+      c2_valid_q <= 1'b0;
+      c2_dead_q <= 1'b0;
+      c2_tx_q <= 1'b0;
+      c3_valid_q <= 1'b0;
+      c3_dead_q <= 1'b0;
+      c3_tx_q <= 1'b0;
+      c3_action_q <= ActionNone;
+      rsp_valid_q <= 1'b0;
+      c4_busy_q <= '0;
+      abort_q <= '0;
+      fill_wait_q <= '0;
+    end else begin
+      running_q <= 1'b1;
+      c1_valid_q <= c0_launch;
+      c1_dead_q <= c0_dead;
+      c1_tx_q <= c0_tx;
+      c2_valid_q <= c1_valid_q;
+      c2_dead_q <= c1_dead_q || c1_killed;
+      c2_tx_q <= c1_tx_q;
+      c3_valid_q <= c2_valid_q;
+      c3_dead_q <= c2_dead_q || c2_killed;
+      c3_tx_q <= c2_tx_q;
+      c3_action_q <= c2_action;
+      rsp_valid_q <= c3_respond || fill_take;
+      c4_busy_q <= '0;
+      if (c3_valid_q && c3_tx_q) c4_busy_q[c3_req_q.thread] <= 1'b1;
+      abort_q <= c2_abort;
+      fill_wait_q <= fill_wait_d;
+    end
+  end
+
+  // payload flops
+  always_ff @(posedge clk_i) begin
+    c1_req_q <= req_i;
+    c1_epoch_q <= tx_state_i[req_i.thread].epoch;
+    c2_req_q <= c1_req_q;
+    c2_epoch_q <= c1_epoch_q;
+    c2_select_q <= macro_mask_t'(1) << macro_of(c1_req_q.addr);
+    c2_forward_all_q <= c1_covered == c1_need;
+    c2_forward_any_q <= c1_covered != '0;
+    c2_forward_data_q <= chunk_bytes(c1_forward.data, offset_of(c1_req_q.addr));
+    c2_forward_mask_q <= c1_forward_mask;
+    c3_req_q <= c2_req_q;
+    c3_epoch_q <= c2_epoch_q;
+    c3_forward_data_q <= c2_forward_data_q;
+    c3_forward_mask_q <= c2_forward_mask_q;
+    rsp_q <= rsp_d;
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
+  assign abort_o = abort_q;
+
+  always_comb begin
+    tx_busy_o = c4_busy_q;
+    if (accept_i && c0_tx) tx_busy_o[req_i.thread] = 1'b1;
+    if (c1_valid_q && c1_tx_q) tx_busy_o[c1_req_q.thread] = 1'b1;
+    if (c2_valid_q && c2_tx_q) tx_busy_o[c2_req_q.thread] = 1'b1;
+    if (c3_valid_q && c3_tx_q) tx_busy_o[c3_req_q.thread] = 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  logic [2:0] accepted_q;
+  load_id_t [3:0] accepted_id_q;
+  logic hit_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+      accepted_id_q <= '0;
+      hit_done_q <= 1'b0;
+    end else begin
+      accepted_q <= {accepted_q[1:0], accept_i};
+      accepted_id_q <= {accepted_id_q[2:0], req_i.id};
+      hit_done_q <= c2_hit_done;
+    end
+  end
+
+  // a hit accepted in cycle t answers in t+4
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accepted_q[2] && hit_done_q && c3_valid_q && c3_live
+      |=> rsp_valid_o && rsp_o.status == LoadOk && rsp_o.id == accepted_id_q[3]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(c3_respond && fill_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_read_set_o |-> c2_epoch_q == tx_state_i[tag_thread_o].epoch
+                         && !tx_abort_i[tag_thread_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_req_o.valid && miss_req_o.tx |-> miss_req_o.epoch == tx_state_i[miss_req_o.thread].epoch
+                                            && !tx_abort_i[miss_req_o.thread]);
+  assert property (@(posedge clk_i) !rst_ni |-> !fill_rsp_ready_o);
+`endif
+
+endmodule

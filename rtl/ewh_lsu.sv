@@ -1,0 +1,195 @@
+module ewh_lsu
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    parameter type load_req_t = ewh_pkg::load_req_t,
+    parameter type load_rsp_t = ewh_pkg::load_rsp_t,
+    parameter type ctrl_req_t = ewh_pkg::ctrl_req_t,
+    parameter type line_access_t = ewh_pkg::line_access_t,
+    parameter type miss_req_t = ewh_pkg::miss_req_t,
+    parameter type refuse_query_t = ewh_pkg::refuse_query_t,
+    localparam int unsigned LoadPorts = 2,
+    localparam int unsigned NumThreads = Cfg.Threads
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions sample the asynchronous reset on the clock
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic      [LoadPorts-1:0] load_req_valid_i,
+    output logic      [LoadPorts-1:0] load_req_ready_o,
+    input  load_req_t [LoadPorts-1:0] load_req_i,
+    output logic      [LoadPorts-1:0] load_rsp_valid_o,
+    output load_rsp_t [LoadPorts-1:0] load_rsp_o,
+
+    output logic           [LoadPorts-1:0] tag_lookup_o,
+    output set_t           [LoadPorts-1:0] tag_set_o,
+    output tag_t           [LoadPorts-1:0] tag_tag_o,
+    input  lookup_result_t [LoadPorts-1:0] tag_result_i,
+    output logic           [LoadPorts-1:0] tag_read_set_o,
+    output thread_t        [LoadPorts-1:0] tag_thread_o,
+    output logic           [LoadPorts-1:0] tag_touch_o,
+
+    input  ctrl_req_t     [CtrlAgents-1:0] ctrl_req_i,
+    output logic          [CtrlAgents-1:0] ctrl_gnt_o,
+    input  state_update_t                  ctrl_update_i,
+    input  line_access_t  [CtrlAgents-1:0] agent_access_i,
+
+    output logic       [Macros-1:0]                 macro_req_o,
+    output logic       [Macros-1:0]                 macro_write_o,
+    output macro_row_t [Macros-1:0]                 macro_row_o,
+    output logic       [Macros-1:0][ChunkWidth-1:0] macro_wdata_o,
+    input  logic       [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+
+    output paddr_t   [ LoadPorts-1:0]                forward_addr_o,
+    input  forward_t [NumThreads-1:0][LoadPorts-1:0] forward_i,
+
+    output miss_req_t [LoadPorts-1:0] miss_req_o,
+    input  logic      [LoadPorts-1:0] miss_ack_i,
+
+    input  logic      [LoadPorts-1:0] fill_rsp_valid_i,
+    input  load_rsp_t [LoadPorts-1:0] fill_rsp_i,
+    output logic      [LoadPorts-1:0] fill_rsp_ready_o,
+
+    input tx_state_t [NumThreads-1:0] tx_state_i,
+    input logic      [NumThreads-1:0] tx_abort_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // ages, policy and the refusal answer are only read by the older-wins decision
+    input age_t      [NumThreads-1:0] tx_age_i,
+    input mode_cfg_t                  mode_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output abort_req_t [NumThreads-1:0] abort_o,
+    output logic       [NumThreads-1:0] tx_loads_busy_o,
+
+    output refuse_query_t refuse_query_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          refuse_allowed_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output refuse_query_t refuse_release_o
+);
+
+  logic [LoadPorts-1:0] load_accept;
+  logic [LoadPorts-1:0] load_hold;
+  paddr_t [LoadPorts-1:0] load_addr;
+  logic [LoadPorts-1:0] load_read;
+  macro_mask_t [LoadPorts-1:0] load_select;
+  macro_row_t [LoadPorts-1:0] load_row;
+  abort_req_t [LoadPorts-1:0][NumThreads-1:0] port_abort;
+  logic [LoadPorts-1:0][NumThreads-1:0] port_busy;
+  forward_t [LoadPorts-1:0][NumThreads-1:0] port_forward;
+
+  // requester wins, so no refusal is asked for or released
+  assign refuse_query_o = '0;
+  assign refuse_release_o = '0;
+
+  assign load_accept = load_req_valid_i & load_req_ready_o;
+
+  always_comb begin
+    for (int port = 0; port < LoadPorts; port++) begin
+      load_addr[port] = load_req_i[port].addr;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        port_forward[port][thread] = forward_i[thread][port];
+      end
+    end
+  end
+
+  // control port and data macros
+  ewh_macro_sched #(
+      .Cfg(Cfg),
+      .ctrl_req_t(ctrl_req_t),
+      .line_access_t(line_access_t)
+  ) u_macro_sched (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .load_valid_i(load_req_valid_i),
+      .load_addr_i(load_addr),
+      .load_hold_i(load_hold),
+      .load_ready_o(load_req_ready_o),
+      .ctrl_req_i(ctrl_req_i),
+      .ctrl_gnt_o(ctrl_gnt_o),
+      .load_read_i(load_read),
+      .load_select_i(load_select),
+      .load_row_i(load_row),
+      .agent_access_i(agent_access_i),
+      .macro_req_o(macro_req_o),
+      .macro_write_o(macro_write_o),
+      .macro_row_o(macro_row_o),
+      .macro_wdata_o(macro_wdata_o)
+  );
+
+  // load pipes
+  for (genvar port = 0; port < LoadPorts; port++) begin : g_port
+    ewh_load_pipe #(
+        .Cfg(Cfg),
+        .load_req_t(load_req_t),
+        .load_rsp_t(load_rsp_t),
+        .miss_req_t(miss_req_t)
+    ) u_load_pipe (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .accept_i(load_accept[port]),
+        .req_i(load_req_i[port]),
+        .tx_state_i(tx_state_i),
+        .tx_abort_i(tx_abort_i),
+        .tag_lookup_o(tag_lookup_o[port]),
+        .tag_set_o(tag_set_o[port]),
+        .tag_tag_o(tag_tag_o[port]),
+        .tag_result_i(tag_result_i[port]),
+        .tag_read_set_o(tag_read_set_o[port]),
+        .tag_thread_o(tag_thread_o[port]),
+        .tag_touch_o(tag_touch_o[port]),
+        .ctrl_update_i(ctrl_update_i),
+        .forward_addr_o(forward_addr_o[port]),
+        .forward_i(port_forward[port]),
+        .macro_read_o(load_read[port]),
+        .macro_select_o(load_select[port]),
+        .macro_row_o(load_row[port]),
+        .macro_rdata_i(macro_rdata_i),
+        .miss_req_o(miss_req_o[port]),
+        .miss_ack_i(miss_ack_i[port]),
+        .fill_rsp_valid_i(fill_rsp_valid_i[port]),
+        .fill_rsp_i(fill_rsp_i[port]),
+        .fill_rsp_ready_o(fill_rsp_ready_o[port]),
+        .hold_o(load_hold[port]),
+        .abort_o(port_abort[port]),
+        .tx_busy_o(port_busy[port]),
+        .rsp_valid_o(load_rsp_valid_o[port]),
+        .rsp_o(load_rsp_o[port])
+    );
+  end
+
+  // abort requests of both ports, the lower cause code wins
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      abort_o[thread] = port_abort[1][thread];
+      if (port_abort[0][thread].valid
+          && (!port_abort[1][thread].valid
+              || port_abort[0][thread].cause <= port_abort[1][thread].cause)) begin
+        abort_o[thread] = port_abort[0][thread];
+      end
+      tx_loads_busy_o[thread] = 1'b0;
+      for (int port = 0; port < LoadPorts; port++) begin
+        tx_loads_busy_o[thread] = tx_loads_busy_o[thread] | port_busy[port][thread];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [LoadPorts-1:0][2:0] misaligned;
+
+  always_comb begin
+    for (int port = 0; port < LoadPorts; port++) begin
+      misaligned[port] = load_req_i[port].addr[2:0] & ~(3'b111 << load_req_i[port].size);
+    end
+  end
+
+  for (genvar port = 0; port < LoadPorts; port++) begin : g_port_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load_accept[port] |-> misaligned[port] == '0);
+    assert property (@(posedge clk_i) !rst_ni |-> !load_req_ready_o[port]);
+  end
+`endif
+
+endmodule
