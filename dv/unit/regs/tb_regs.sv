@@ -1,0 +1,1103 @@
+module tb_regs;
+  import ewh_pkg::*;
+
+  localparam int unsigned Threads = 2;
+  localparam int unsigned Ports = 3;
+  localparam int unsigned TrackerSize = 8;
+  localparam core_id_t CoreId = 6'h2A;
+
+  // register map
+  localparam logic [11:0] OffsetId = 12'h000;
+  localparam logic [11:0] OffsetControl = 12'h008;
+  localparam logic [11:0] OffsetBudget = 12'h00C;
+  localparam logic [11:0] OffsetWayMask = 12'h010;
+  localparam logic [11:0] OffsetStatus = 12'h014;
+  localparam logic [11:0] OffsetAbortRun = 12'h018;
+  localparam logic [31:0] IdValue = 32'h4557_4801;
+  localparam int unsigned CounterKinds = 7;
+
+  typedef enum int {
+    KindCommit     = 0,
+    KindConflict   = 1,
+    KindCapacity   = 2,
+    KindExplicit   = 3,
+    KindInterrupt  = 4,
+    KindNesting    = 5,
+    KindDisallowed = 6
+  } counter_kind_e;
+
+  function automatic logic [11:0] counter_offset(int thread, counter_kind_e kind);
+    return 12'h040 + 12'(32 * thread) + 12'(4 * int'(kind));
+  endfunction
+
+  function automatic counter_kind_e kind_of(abort_cause_e cause);
+    case (cause)
+      CauseConflict: return KindConflict;
+      CauseCapacity: return KindCapacity;
+      CauseExplicit: return KindExplicit;
+      CauseInterrupt: return KindInterrupt;
+      CauseNesting: return KindNesting;
+      CauseDisallowed: return KindDisallowed;
+      default: begin
+        $fatal(1, "abort without a cause");
+        return KindCommit;
+      end
+    endcase
+  endfunction
+
+  // clock, time base and reset
+  logic clk = 1'b0;
+  logic rst_n;
+  longint unsigned cycle = 0;
+  timestamp_t time_base = 48'h0000_1000_0000;
+  timestamp_t time_now;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  assign time_now = time_base + timestamp_t'(cycle);
+
+  task automatic set_time(timestamp_t value);
+    time_base = value - timestamp_t'(cycle);
+  endtask
+
+  // stimulus
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  tx_state_t [Threads-1:0] tx_state;
+  logic [Threads-1:0] tx_begin;
+  logic [Threads-1:0] tx_commit;
+  logic [Threads-1:0] tx_abort;
+  abort_cause_e [Threads-1:0] tx_cause;
+  age_t [Threads-1:0] tx_age;
+  logic [Threads-1:0][AbortCountWidth-1:0] consecutive_aborts;
+  refuse_query_t [Ports-1:0] query;
+  refuse_query_t [Ports-1:0] release_req;
+  logic [Ports-1:0] allowed;
+  mode_cfg_t mode;
+  logic mode_write;
+
+  ewh_apb_regs u_regs (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .tx_state_i(tx_state),
+      .tx_commit_i(tx_commit),
+      .tx_abort_i(tx_abort),
+      .tx_abort_cause_i(tx_cause),
+      .consecutive_aborts_i(consecutive_aborts),
+      .mode_o(mode),
+      .mode_write_o(mode_write)
+  );
+
+  ewh_age_fair u_age_fair (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .core_id_i(CoreId),
+      .time_i(time_now),
+      .mode_i(mode),
+      .tx_begin_i(tx_begin),
+      .tx_commit_i(tx_commit),
+      .tx_abort_i(tx_abort),
+      .tx_abort_cause_i(tx_cause),
+      .tx_age_o(tx_age),
+      .consecutive_aborts_o(consecutive_aborts),
+      .refuse_query_i(query),
+      .refuse_allowed_o(allowed),
+      .refuse_release_i(release_req)
+  );
+
+  // bookkeeping
+  int passed = 0;
+  int failed = 0;
+  int test_errors;
+  string test_name;
+  int mode_write_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && mode_write) begin
+      mode_write_count <= mode_write_count + 1;
+    end
+  end
+
+  task automatic begin_test(string name);
+    test_name   = name;
+    test_errors = 0;
+  endtask
+
+  task automatic check(bit condition, string message);
+    if (!condition) begin
+      test_errors++;
+      if (test_errors <= 10) begin
+        $display("  %s: %s (cycle %0d)", test_name, message, cycle);
+      end
+    end
+  endtask
+
+  task automatic end_test();
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", test_name, test_errors);
+    end
+  endtask
+
+  // reference state of the register map and the age unit
+  logic [2:0] model_control;
+  logic [10:0] model_budget;
+  logic [15:0] model_way_mask;
+  logic [31:0] model_counter[Threads][CounterKinds];
+  int unsigned model_run[Threads];
+  timestamp_t model_stamp[Threads];
+  bit model_keep[Threads];
+  bit model_stamp_known[Threads];
+
+  typedef struct {
+    bit valid;
+    core_id_t core;
+    thread_t thread;
+    line_addr_t line;
+    bit [Threads-1:0] holders;
+    longint unsigned first;
+  } tracker_entry_t;
+
+  tracker_entry_t model_tracker[TrackerSize];
+
+  task automatic model_reset();
+    model_control  = '0;
+    model_budget   = 11'd256;
+    model_way_mask = 16'hFFFF;
+    for (int thread = 0; thread < Threads; thread++) begin
+      for (int kind = 0; kind < CounterKinds; kind++) begin
+        model_counter[thread][kind] = '0;
+      end
+      model_run[thread] = 0;
+      model_keep[thread] = 0;
+      model_stamp_known[thread] = 0;
+    end
+    for (int entry = 0; entry < TrackerSize; entry++) begin
+      model_tracker[entry].valid = 0;
+    end
+  endtask
+
+  function automatic bit mapped(logic [11:0] offset);
+    if (offset inside {OffsetId, OffsetControl, OffsetBudget, OffsetWayMask, OffsetStatus,
+                       OffsetAbortRun}) begin
+      return 1;
+    end
+    for (int thread = 0; thread < Threads; thread++) begin
+      for (int kind = 0; kind < CounterKinds; kind++) begin
+        if (offset == counter_offset(thread, counter_kind_e'(kind))) begin
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit writable(logic [11:0] offset);
+    return offset inside {OffsetControl, OffsetBudget, OffsetWayMask};
+  endfunction
+
+  function automatic logic [31:0] model_status();
+    logic [31:0] value;
+    value = '0;
+    for (int thread = 0; thread < Threads; thread++) begin
+      value[16*thread+:3] = tx_state[thread].depth;
+      value[16*thread+3]  = tx_state[thread].active;
+      value[16*thread+4]  = tx_state[thread].aborted;
+      value[16*thread+5]  = tx_state[thread].draining;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [11:0] offset);
+    case (offset)
+      OffsetId: return IdValue;
+      OffsetControl: return {29'd0, model_control};
+      OffsetBudget: return {21'd0, model_budget};
+      OffsetWayMask: return {16'd0, model_way_mask};
+      OffsetStatus: return model_status();
+      OffsetAbortRun: return {16'(model_run[1]), 16'(model_run[0])};
+      default: begin
+        for (int thread = 0; thread < Threads; thread++) begin
+          for (int kind = 0; kind < CounterKinds; kind++) begin
+            if (offset == counter_offset(thread, counter_kind_e'(kind))) begin
+              return model_counter[thread][kind];
+            end
+          end
+        end
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function automatic bit any_active();
+    return tx_state[0].active || tx_state[1].active;
+  endfunction
+
+  function automatic bit write_error(logic [11:0] offset, logic [31:0] data);
+    if (!mapped(offset) || !writable(offset) || any_active()) begin
+      return 1;
+    end
+    if (offset == OffsetBudget && (data[10:0] < 11'd16 || data[10:0] > 11'd1024)) begin
+      return 1;
+    end
+    if (offset == OffsetWayMask && (data[7:0] == '0 || data[15:8] == '0)) begin
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // APB transfers: setup phase, then access phase
+  task automatic apb_access(input bit write, input logic [11:0] offset, input logic [31:0] data,
+                            output logic [31:0] read_data, output logic error, output logic pulse);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = offset;
+    pwdata = data;
+    #1;
+    check(!pslverr, "PSLVERR in the setup phase");
+    check(!mode_write, "mode write in the setup phase");
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready, "PREADY low in the access phase");
+    read_data = prdata;
+    error = pslverr;
+    pulse = mode_write;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    #1;
+    check(!mode_write, "mode write after the access phase");
+  endtask
+
+  task automatic apb_read_check(logic [11:0] offset);
+    logic [31:0] value;
+    logic error;
+    logic pulse;
+    apb_access(1'b0, offset, 32'hDEAD_BEEF, value, error, pulse);
+    check(!pulse, $sformatf("mode write on a read of 0x%03h", offset));
+    if (mapped(offset)) begin
+      check(!error, $sformatf("PSLVERR on a read of 0x%03h", offset));
+      check(value == model_read(offset), $sformatf(
+            "read 0x%03h: got 0x%08h, expected 0x%08h", offset, value, model_read(offset)));
+    end else begin
+      check(error, $sformatf("no PSLVERR on a read of unmapped 0x%03h", offset));
+      check(value == '0, $sformatf("read of unmapped 0x%03h returned 0x%08h", offset, value));
+    end
+  endtask
+
+  task automatic apb_write_check(logic [11:0] offset, logic [31:0] data);
+    logic [31:0] value;
+    logic error;
+    logic pulse;
+    bit expect_error;
+    mode_cfg_t mode_before;
+    expect_error = write_error(offset, data);
+    mode_before  = mode;
+    apb_access(1'b1, offset, data, value, error, pulse);
+    check(error == expect_error, $sformatf(
+          "write 0x%08h to 0x%03h: PSLVERR %0d, expected %0d", data, offset, error, expect_error));
+    check(pulse == !expect_error, $sformatf(
+          "write 0x%08h to 0x%03h: mode write %0d", data, offset, pulse));
+    if (!expect_error) begin
+      case (offset)
+        OffsetControl: model_control = data[2:0];
+        OffsetBudget: model_budget = data[10:0];
+        default: model_way_mask = data[15:0];
+      endcase
+    end else begin
+      check(mode == mode_before, $sformatf("refused write to 0x%03h changed the mode", offset));
+    end
+  endtask
+
+  task automatic check_mode();
+    check(mode.policy == conflict_policy_e'(model_control[0]), "mode policy");
+    check(mode.capacity == capacity_mode_e'(model_control[1]), "mode capacity");
+    check(mode.overflow == overflow_mode_e'(model_control[2]), "mode overflow");
+    check(mode.budget == model_budget, "mode budget");
+    check(mode.way_mask[0] == model_way_mask[7:0], "mode way mask of thread 0");
+    check(mode.way_mask[1] == model_way_mask[15:8], "mode way mask of thread 1");
+  endtask
+
+  task automatic check_all_registers();
+    apb_read_check(OffsetId);
+    apb_read_check(OffsetControl);
+    apb_read_check(OffsetBudget);
+    apb_read_check(OffsetWayMask);
+    apb_read_check(OffsetStatus);
+    apb_read_check(OffsetAbortRun);
+    for (int thread = 0; thread < Threads; thread++) begin
+      for (int kind = 0; kind < CounterKinds; kind++) begin
+        apb_read_check(counter_offset(thread, counter_kind_e'(kind)));
+      end
+    end
+  endtask
+
+  // transaction events, applied in one cycle
+  task automatic tx_event(logic [Threads-1:0] begins, logic [Threads-1:0] commits,
+                          logic [Threads-1:0] aborts, abort_cause_e cause0, abort_cause_e cause1);
+    tx_begin = begins;
+    tx_commit = commits;
+    tx_abort = aborts;
+    tx_cause[0] = cause0;
+    tx_cause[1] = cause1;
+    for (int thread = 0; thread < Threads; thread++) begin
+      if (begins[thread] && !model_keep[thread]) begin
+        model_stamp[thread] = time_now;
+        model_stamp_known[thread] = 1;
+      end
+      if (commits[thread]) begin
+        model_counter[thread][KindCommit]++;
+        model_run[thread]  = 0;
+        model_keep[thread] = 0;
+      end
+      if (aborts[thread]) begin
+        model_counter[thread][kind_of(tx_cause[thread])]++;
+        if (model_run[thread] < 16'hFFFF) begin
+          model_run[thread]++;
+        end
+        model_keep[thread] = tx_cause[thread] == CauseConflict;
+      end
+    end
+    model_tracker_commit(commits);
+    @(negedge clk);
+    tx_begin  = '0;
+    tx_commit = '0;
+    tx_abort  = '0;
+    tx_cause  = '{default: CauseNone};
+  endtask
+
+  task automatic check_ages();
+    for (int thread = 0; thread < Threads; thread++) begin
+      check(tx_age[thread].core == CoreId, $sformatf("age core of thread %0d", thread));
+      check(tx_age[thread].thread == thread_t'(thread), $sformatf("age thread of %0d", thread));
+      if (model_stamp_known[thread]) begin
+        check(tx_age[thread].timestamp == model_stamp[thread], $sformatf(
+              "timestamp of thread %0d: got %0h, expected %0h",
+              thread,
+              tx_age[thread].timestamp,
+              model_stamp[thread]
+              ));
+      end
+      check(consecutive_aborts[thread] == 16'(model_run[thread]), $sformatf(
+            "consecutive aborts of thread %0d: got %0d, expected %0d",
+            thread,
+            consecutive_aborts[thread],
+            model_run[thread]
+            ));
+    end
+  endtask
+
+  // refusal tracker reference
+  function automatic refuse_query_t make_query(bit valid, core_id_t core, thread_t thread,
+                                               line_addr_t line, thread_t holder);
+    refuse_query_t value;
+    value.valid = valid;
+    value.requester.timestamp = timestamp_t'($urandom()) << 8;
+    value.requester.core = core;
+    value.requester.thread = thread;
+    value.line = line;
+    value.holder = holder;
+    return value;
+  endfunction
+
+  function automatic int model_find(refuse_query_t request);
+    for (int entry = 0; entry < TrackerSize; entry++) begin
+      if (model_tracker[entry].valid && model_tracker[entry].core == request.requester.core &&
+          model_tracker[entry].thread == request.requester.thread &&
+          model_tracker[entry].line == request.line) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int model_free_count();
+    int count;
+    count = 0;
+    for (int entry = 0; entry < TrackerSize; entry++) begin
+      if (!model_tracker[entry].valid) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // one query in a cycle: the answer, with the tracker updated as a refusal would
+  function automatic bit model_query(refuse_query_t request);
+    int entry;
+    if (!request.valid) begin
+      return 0;
+    end
+    entry = model_find(request);
+    if (entry >= 0) begin
+      if (cycle - model_tracker[entry].first < longint'(model_budget)) begin
+        model_tracker[entry].holders[request.holder] = 1;
+        return 1;
+      end
+      return 0;
+    end
+    for (int free = 0; free < TrackerSize; free++) begin
+      if (!model_tracker[free].valid) begin
+        model_tracker[free].valid = 1;
+        model_tracker[free].core = request.requester.core;
+        model_tracker[free].thread = request.requester.thread;
+        model_tracker[free].line = request.line;
+        model_tracker[free].holders = '0;
+        model_tracker[free].holders[request.holder] = 1;
+        model_tracker[free].first = cycle;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void model_release(refuse_query_t request);
+    int entry;
+    if (request.valid) begin
+      entry = model_find(request);
+      if (entry >= 0) begin
+        model_tracker[entry].valid = 0;
+      end
+    end
+  endfunction
+
+  function automatic void model_tracker_commit(logic [Threads-1:0] commits);
+    for (int entry = 0; entry < TrackerSize; entry++) begin
+      model_tracker[entry].holders &= ~commits;
+      if (model_tracker[entry].holders == '0) begin
+        model_tracker[entry].valid = 0;
+      end
+    end
+  endfunction
+
+  task automatic idle_tracker();
+    query = '0;
+    release_req = '0;
+  endtask
+
+  // one query on port 0 in the current cycle, checked against the reference
+  task automatic query_check(refuse_query_t request, string what);
+    bit expect_allowed;
+    query = '0;
+    query[0] = request;
+    #1;
+    expect_allowed = model_query(request);
+    check(allowed[0] == expect_allowed, $sformatf(
+          "%s: allowed %0d, expected %0d", what, allowed[0], expect_allowed));
+    check(allowed[2:1] == '0, $sformatf("%s: answer on an idle port", what));
+    @(negedge clk);
+    query = '0;
+  endtask
+
+  task automatic release_now(refuse_query_t request, int port);
+    release_req = '0;
+    release_req[port] = request;
+    model_release(request);
+    @(negedge clk);
+    release_req = '0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    #1;
+    check(!pready, "PREADY high in reset");
+    check(!pslverr, "PSLVERR high in reset");
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    #1;
+    check(!pready, "PREADY high in the cycle reset ends");
+    @(negedge clk);
+  endtask
+
+  // tests
+
+  task automatic test_reset_values();
+    begin_test("reset_values");
+    check_all_registers();
+    check_mode();
+    check_ages();
+    end_test();
+  endtask
+
+  task automatic test_map_sweep();
+    logic [31:0] value;
+    logic error;
+    logic pulse;
+    begin_test("map_sweep");
+    for (int offset = 0; offset < 4096; offset += 4) begin
+      apb_read_check(12'(offset));
+    end
+    for (int offset = 1; offset < 256; offset++) begin
+      if (offset % 4 != 0) begin
+        apb_read_check(12'(offset));
+      end
+    end
+    for (int offset = 0; offset < 4096; offset += 4) begin
+      if (!writable(12'(offset))) begin
+        apb_access(1'b1, 12'(offset), 32'hFFFF_FFFF, value, error, pulse);
+        check(error, $sformatf("no PSLVERR on a write to 0x%03h", offset));
+        check(!pulse, $sformatf("mode write on a write to 0x%03h", offset));
+      end
+    end
+    for (int offset = 8; offset < 20; offset++) begin
+      if (offset % 4 != 0) begin
+        apb_access(1'b1, 12'(offset), 32'h0000_0101, value, error, pulse);
+        check(error, $sformatf("no PSLVERR on a misaligned write to 0x%03h", offset));
+      end
+    end
+    check_all_registers();
+    check_mode();
+    end_test();
+  endtask
+
+  task automatic test_control();
+    begin_test("control");
+    for (int value = 0; value < 16; value++) begin
+      apb_write_check(OffsetControl, (32'($urandom()) & ~32'hF) | 32'(value));
+      check_mode();
+      apb_read_check(OffsetControl);
+    end
+    apb_write_check(OffsetControl, 32'hFFFF_FFF8);
+    check_mode();
+    apb_read_check(OffsetControl);
+    end_test();
+  endtask
+
+  task automatic test_budget();
+    logic [31:0] values[$] = '{
+        32'd256,
+        32'd15,
+        32'd16,
+        32'd0,
+        32'd1024,
+        32'd1025,
+        32'd2047,
+        32'd100,
+        32'hFFFF_F810,
+        32'h0000_0800,
+        32'h0001_0400,
+        32'd17,
+        32'd1023,
+        32'h0000_07FF
+    };
+    begin_test("budget");
+    foreach (values[index]) begin
+      apb_write_check(OffsetBudget, values[index]);
+      check_mode();
+      apb_read_check(OffsetBudget);
+    end
+    end_test();
+  endtask
+
+  task automatic test_way_mask();
+    logic [31:0] values[$] = '{
+        32'h0000_0F0F,
+        32'h0000_FF00,
+        32'h0000_00FF,
+        32'h0000_0000,
+        32'h0000_0180,
+        32'hFFFF_0000,
+        32'h1234_0101,
+        32'h0000_8001,
+        32'hFFFF_FFFF,
+        32'h0001_0000
+    };
+    begin_test("way_mask");
+    foreach (values[index]) begin
+      apb_write_check(OffsetWayMask, values[index]);
+      check_mode();
+      apb_read_check(OffsetWayMask);
+    end
+    end_test();
+  endtask
+
+  task automatic test_write_while_active();
+    begin_test("write_while_active");
+    apb_write_check(OffsetBudget, 32'd512);
+    for (int thread = 0; thread < Threads; thread++) begin
+      tx_state = '0;
+      tx_state[thread].active = 1'b1;
+      tx_state[thread].depth = 3'd1;
+      apb_write_check(OffsetControl, 32'd7);
+      apb_write_check(OffsetBudget, 32'd64);
+      apb_write_check(OffsetWayMask, 32'h0000_0303);
+      check_mode();
+    end
+    tx_state = '0;
+    tx_state[0].aborted = 1'b1;
+    tx_state[1].draining = 1'b1;
+    apb_write_check(OffsetBudget, 32'd64);
+    check_mode();
+    tx_state = '0;
+    apb_write_check(OffsetControl, 32'd0);
+    apb_write_check(OffsetWayMask, 32'h0000_FFFF);
+    check_all_registers();
+    end_test();
+  endtask
+
+  task automatic test_setup_only();
+    int count_before;
+    begin_test("setup_phase_only");
+    count_before = mode_write_count;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = OffsetBudget;
+    pwdata = 32'd99;
+    repeat (3) begin
+      #1;
+      check(!pslverr, "PSLVERR without PENABLE");
+      @(negedge clk);
+    end
+    psel   = 1'b0;
+    pwrite = 1'b0;
+    #1;
+    check(mode_write_count == count_before, "mode write without an access phase");
+    check_all_registers();
+    end_test();
+  endtask
+
+  task automatic test_status();
+    begin_test("status");
+    repeat (40) begin
+      for (int thread = 0; thread < Threads; thread++) begin
+        tx_state[thread] = '0;
+        tx_state[thread].depth = 3'($urandom());
+        case ($urandom_range(
+            0, 3
+        ))
+          0: tx_state[thread].active = 1'b1;
+          1: tx_state[thread].aborted = 1'b1;
+          2: tx_state[thread].draining = 1'b1;
+          default: ;
+        endcase
+        tx_state[thread].epoch = 3'($urandom());
+      end
+      apb_read_check(OffsetStatus);
+    end
+    tx_state = '0;
+    end_test();
+  endtask
+
+  task automatic test_counters();
+    abort_cause_e causes[6] = '{
+        CauseConflict,
+        CauseCapacity,
+        CauseExplicit,
+        CauseInterrupt,
+        CauseNesting,
+        CauseDisallowed
+    };
+    begin_test("counters");
+    repeat (400) begin
+      logic [Threads-1:0] commits;
+      logic [Threads-1:0] aborts;
+      abort_cause_e cause[Threads];
+      for (int thread = 0; thread < Threads; thread++) begin
+        commits[thread] = 1'b0;
+        aborts[thread]  = 1'b0;
+        cause[thread]   = CauseNone;
+        case ($urandom_range(
+            0, 3
+        ))
+          0: commits[thread] = 1'b1;
+          1: begin
+            aborts[thread] = 1'b1;
+            cause[thread]  = causes[$urandom_range(0, 5)];
+          end
+          default: ;
+        endcase
+      end
+      tx_event('0, commits, aborts, cause[0], cause[1]);
+      #1;
+      check_ages();
+    end
+    check_all_registers();
+    end_test();
+  endtask
+
+  task automatic test_abort_run_saturation();
+    begin_test("abort_run_saturation");
+    tx_event('0, 2'b11, '0, CauseNone, CauseNone);
+    for (int count = 0; count < 65540; count++) begin
+      tx_event('0, '0, 2'b01, CauseInterrupt, CauseNone);
+    end
+    #1;
+    check_ages();
+    apb_read_check(OffsetAbortRun);
+    apb_read_check(counter_offset(0, KindInterrupt));
+    tx_event('0, '0, 2'b10, CauseNone, CauseCapacity);
+    tx_event('0, 2'b01, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+    apb_read_check(OffsetAbortRun);
+    end_test();
+  endtask
+
+  task automatic test_timestamps();
+    begin_test("timestamps");
+
+    // fresh at the first begin, across the wrap of the time base
+    set_time(48'hFFFF_FFFF_FFF0);
+    @(negedge clk);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+
+    // kept across a conflict abort, also over several
+    repeat (20) @(negedge clk);
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    repeat (5) @(negedge clk);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+
+    // fresh after every other cause
+    for (int cause = CauseCapacity; cause <= CauseDisallowed; cause++) begin
+      tx_event('0, '0, 2'b01, abort_cause_e'(cause), CauseNone);
+      repeat (3) @(negedge clk);
+      tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+      #1;
+      check_ages();
+      tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+      repeat (3) @(negedge clk);
+      tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+      #1;
+      check_ages();
+    end
+
+    // a conflict abort followed by a capacity abort loses the kept stamp
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    tx_event('0, '0, 2'b01, CauseCapacity, CauseNone);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+
+    // fresh after a commit
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    tx_event('0, 2'b01, '0, CauseNone, CauseNone);
+    repeat (7) @(negedge clk);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+
+    // threads are independent
+    tx_event('0, '0, 2'b10, CauseNone, CauseConflict);
+    tx_event(2'b11, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+    tx_event('0, '0, 2'b11, CauseConflict, CauseExplicit);
+    repeat (2) @(negedge clk);
+    tx_event(2'b11, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+    end_test();
+  endtask
+
+  task automatic test_reset_forgets();
+    begin_test("reset_forgets");
+    apb_write_check(OffsetControl, 32'd5);
+    apb_write_check(OffsetBudget, 32'd16);
+    apb_write_check(OffsetWayMask, 32'h0000_0F0F);
+    tx_event(2'b11, '0, '0, CauseNone, CauseNone);
+    tx_event('0, '0, 2'b11, CauseConflict, CauseConflict);
+    tx_event('0, '0, 2'b01, CauseExplicit, CauseNone);
+    idle_tracker();
+    query_check(make_query(1, 6'h01, 1'b0, 34'h1, 1'b0), "first refusal before reset");
+    repeat (20) @(negedge clk);
+    query_check(make_query(1, 6'h01, 1'b0, 34'h1, 1'b0), "budget spent before reset");
+    do_reset();
+    query_check(make_query(1, 6'h01, 1'b0, 34'h1, 1'b0), "first refusal after reset");
+    check_all_registers();
+    check_mode();
+    tx_event(2'b11, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+    end_test();
+  endtask
+
+  task automatic test_tracker_budget();
+    refuse_query_t request;
+    begin_test("tracker_budget");
+    apb_write_check(OffsetBudget, 32'd16);
+    idle_tracker();
+    request = make_query(1, 6'h05, 1'b1, 34'h12345, 1'b0);
+    for (int step = 0; step < 20; step++) begin
+      request.requester.timestamp = timestamp_t'($urandom());
+      query_check(request, $sformatf("refusal %0d of a budget of 16", step));
+    end
+
+    // the count goes on when the holder aborts and the holder still refuses
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    query_check(request, "after the holder aborted");
+
+    // the requester's final answer frees the entry
+    release_now(request, 2);
+    query_check(request, "after the release");
+    repeat (14) @(negedge clk);
+    query_check(request, "15 cycles after the first refusal");
+    query_check(request, "16 cycles after the first refusal");
+
+    // the holder's commit frees the entry
+    tx_event('0, 2'b01, '0, CauseNone, CauseNone);
+    query_check(request, "after the holder committed");
+
+    // a commit of the other thread does not
+    tx_event('0, 2'b10, '0, CauseNone, CauseNone);
+    repeat (20) @(negedge clk);
+    query_check(request, "after the other thread committed");
+    release_now(request, 0);
+
+    // a long wait never brings the budget back
+    apb_write_check(OffsetBudget, 32'd1024);
+    query_check(request, "first refusal with a budget of 1024");
+    repeat (1021) @(negedge clk);
+    query_check(request, "1023 cycles after the first refusal");
+    query_check(request, "1024 cycles after the first refusal");
+    repeat (3000) @(negedge clk);
+    query_check(request, "4000 cycles after the first refusal");
+    release_now(request, 1);
+    end_test();
+  endtask
+
+  task automatic test_tracker_full();
+    refuse_query_t requests[10];
+    begin_test("tracker_full");
+    apb_write_check(OffsetBudget, 32'd256);
+    idle_tracker();
+    for (int index = 0; index < 10; index++) begin
+      requests[index] = make_query(1, 6'(index), 1'(index), 34'(index * 3), 1'b1);
+    end
+
+    // entries are keyed by requester core, thread and line, not by the timestamp
+    for (int index = 0; index < 8; index++) begin
+      query_check(requests[index], $sformatf("requester %0d", index));
+    end
+    query_check(requests[8], "requester 8 with the tracker full");
+    query_check(requests[3], "requester 3 again");
+    requests[9].line = requests[2].line;
+    query_check(requests[9], "another requester on a tracked line");
+    requests[9] = requests[4];
+    requests[9].requester.thread = !requests[4].requester.thread;
+    query_check(requests[9], "another thread of a tracked core");
+
+    // no entry frees itself at an abort
+    tx_event('0, '0, 2'b10, CauseNone, CauseConflict);
+    query_check(requests[8], "requester 8 after the holder aborted");
+
+    release_now(requests[5], 1);
+    query_check(requests[8], "requester 8 after a release");
+    query_check(requests[5], "requester 5 after its release, tracker full");
+
+    // the holder's commit frees every entry it held
+    tx_event('0, 2'b10, '0, CauseNone, CauseNone);
+    for (int index = 0; index < 8; index++) begin
+      query_check(requests[index], $sformatf("requester %0d after the commit", index));
+    end
+    tx_event('0, 2'b10, '0, CauseNone, CauseNone);
+    end_test();
+  endtask
+
+  // several ports in one cycle: a key asked on two ports takes one entry, and new keys get
+  // the free entries that are left
+  task automatic test_tracker_ports();
+    refuse_query_t requests[12];
+    logic [Ports-1:0] granted;
+    begin_test("tracker_ports");
+    idle_tracker();
+    for (int index = 0; index < 12; index++) begin
+      requests[index] = make_query(1, 6'(10 + index), 1'b0, 34'(1000 + index), 1'b0);
+    end
+
+    query = '0;
+    query[0] = requests[0];
+    query[2] = requests[0];
+    query[2].requester.timestamp = 48'h1234;
+    #1;
+    check(allowed == 3'b101, $sformatf("one key on two ports: allowed %03b", allowed));
+    void'(model_query(requests[0]));
+    @(negedge clk);
+    query = '0;
+    for (int index = 1; index < 8; index++) begin
+      query_check(requests[index], $sformatf("filling entry %0d", index));
+    end
+    query_check(requests[8], "tracker full after a shared entry");
+
+    // three new keys with two free entries
+    release_now(requests[6], 0);
+    release_now(requests[7], 2);
+    query = '0;
+    query[0] = requests[8];
+    query[1] = requests[9];
+    query[2] = requests[10];
+    #1;
+    granted = allowed;
+    check($countones(granted) == 2, $sformatf(
+          "three new keys, two free entries: allowed %03b", granted));
+    for (int port = 0; port < Ports; port++) begin
+      if (granted[port]) begin
+        void'(model_query(requests[8+port]));
+      end
+    end
+    @(negedge clk);
+    query = '0;
+    for (int port = 0; port < Ports; port++) begin
+      query_check(requests[8+port], $sformatf("key of port %0d in a later cycle", port));
+    end
+
+    // a query without valid is never allowed and takes nothing
+    query = '0;
+    query[1] = requests[11];
+    query[1].valid = 1'b0;
+    #1;
+    check(allowed == '0, "answer without a valid query");
+    @(negedge clk);
+    query = '0;
+    tx_event('0, 2'b01, '0, CauseNone, CauseNone);
+    for (int index = 0; index < 8; index++) begin
+      query_check(requests[index], $sformatf("entry %0d after the holder committed", index));
+    end
+    tx_event('0, 2'b01, '0, CauseNone, CauseNone);
+    end_test();
+  endtask
+
+  task automatic test_tracker_random();
+    refuse_query_t keys[12];
+    begin_test("tracker_random");
+    apb_write_check(OffsetBudget, 32'($urandom_range(16, 40)));
+    idle_tracker();
+    for (int index = 0; index < 12; index++) begin
+      keys[index] = make_query(1, 6'($urandom_range(0, 3)), 1'(index), 34'(index % 5), 1'(index));
+    end
+    repeat (4000) begin
+      int pick;
+      int port;
+      pick = $urandom_range(0, 11);
+      port = $urandom_range(0, 2);
+      query = '0;
+      release_req = '0;
+      tx_commit = '0;
+      tx_abort = '0;
+      case ($urandom_range(
+          0, 19
+      ))
+        0: begin
+          release_req[port] = keys[pick];
+          model_release(keys[pick]);
+        end
+        1: begin
+          tx_commit[pick%2] = 1'b1;
+          model_tracker_commit(2'b01 << (pick % 2));
+          model_counter[pick%2][KindCommit]++;
+          model_run[pick%2]  = 0;
+          model_keep[pick%2] = 0;
+        end
+        2: begin
+          tx_abort[pick%2] = 1'b1;
+          tx_cause[pick%2] = CauseConflict;
+          model_counter[pick%2][KindConflict]++;
+          model_run[pick%2]++;
+          model_keep[pick%2] = 1;
+        end
+        default: begin
+          bit expect_allowed;
+          keys[pick].requester.timestamp = timestamp_t'($urandom());
+          query[port] = keys[pick];
+          #1;
+          expect_allowed = model_query(keys[pick]);
+          check(allowed[port] == expect_allowed, $sformatf(
+                "key %0d on port %0d: allowed %0d, expected %0d",
+                pick,
+                port,
+                allowed[port],
+                expect_allowed
+                ));
+        end
+      endcase
+      @(negedge clk);
+      tx_cause = '{default: CauseNone};
+    end
+    query = '0;
+    release_req = '0;
+    tx_commit = '0;
+    tx_abort = '0;
+    #1;
+    check_ages();
+    check_all_registers();
+    tx_event('0, 2'b11, '0, CauseNone, CauseNone);
+    end_test();
+  endtask
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    tx_state = '0;
+    tx_begin = '0;
+    tx_commit = '0;
+    tx_abort = '0;
+    tx_cause = '{default: CauseNone};
+    query = '0;
+    release_req = '0;
+    begin_test("reset");
+    do_reset();
+    end_test();
+
+    test_reset_values();
+    test_map_sweep();
+    test_control();
+    test_budget();
+    test_way_mask();
+    test_write_while_active();
+    test_setup_only();
+    test_status();
+    test_counters();
+    test_abort_run_saturation();
+    test_timestamps();
+    test_tracker_budget();
+    test_tracker_full();
+    test_tracker_ports();
+    test_tracker_random();
+    test_reset_forgets();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $stop;
+    end
+    $finish;
+  end
+
+endmodule

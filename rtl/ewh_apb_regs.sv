@@ -1,0 +1,265 @@
+module ewh_apb_regs
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    localparam int unsigned NumThreads = Cfg.Threads
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the asynchronous reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // bits outside the register fields ignore writes
+    input  logic [31:0] pwdata_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
+    input tx_state_t    [NumThreads-1:0]                      tx_state_i,
+    input logic         [NumThreads-1:0]                      tx_commit_i,
+    input logic         [NumThreads-1:0]                      tx_abort_i,
+    input abort_cause_e [NumThreads-1:0]                      tx_abort_cause_i,
+    input logic         [NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts_i,
+
+    output mode_cfg_t mode_o,
+    output logic      mode_write_o
+);
+
+  typedef logic [11:0] apb_addr_t;
+  typedef logic [31:0] apb_data_t;
+
+  localparam apb_addr_t AddrId = 12'h000;
+  localparam apb_addr_t AddrControl = 12'h008;
+  localparam apb_addr_t AddrBudget = 12'h00C;
+  localparam apb_addr_t AddrWayMask = 12'h010;
+  localparam apb_addr_t AddrStatus = 12'h014;
+  localparam apb_addr_t AddrAbortRun = 12'h018;
+
+  // counter block of thread t at 0x040 + 0x20*t, slot 0 commits, slot c aborts of cause c
+  localparam int unsigned CounterBlockShift = 5;
+  localparam int unsigned CounterSlots = AbortCauses + 1;
+  localparam int unsigned CounterWidth = Cfg.CounterWidth;
+  localparam apb_addr_t CounterBase = 12'h040;
+  localparam apb_data_t IdValue = 32'h4557_4801;
+
+  localparam int unsigned StatusStride = 16;
+  localparam logic [BudgetWidth-1:0] BudgetReset = BudgetWidth'(256);
+  localparam logic [BudgetWidth-1:0] BudgetMin = BudgetWidth'(Cfg.BudgetMin);
+  localparam logic [BudgetWidth-1:0] BudgetMax = BudgetWidth'(Cfg.BudgetMax);
+
+  typedef logic [CounterWidth-1:0] counter_t;
+
+  if (NumThreads != 2) begin : g_thread_check
+    $error("the register map is laid out for two threads");
+  end
+
+  if (CounterWidth > 32) begin : g_width_check
+    $error("counters must fit a 32-bit register");
+  end
+
+  logic ready_q;
+  conflict_policy_e policy_q;
+  capacity_mode_e capacity_q;
+  overflow_mode_e overflow_q;
+  logic [BudgetWidth-1:0] budget_q;
+  logic [NumThreads-1:0][Ways-1:0] way_mask_q;
+  counter_t [NumThreads-1:0][CounterSlots-1:0] counter_q;
+
+  // decode
+  logic access;
+  logic aligned;
+  logic sel_id;
+  logic sel_control;
+  logic sel_budget;
+  logic sel_way_mask;
+  logic sel_status;
+  logic sel_abort_run;
+  logic sel_counter;
+  logic [CounterBlockShift-3:0] counter_slot;
+  logic counter_thread;
+  logic apb_addr_in_counters;
+  apb_addr_t counter_offset;
+
+  assign access = psel_i && penable_i && ready_q;
+  assign aligned = paddr_i[1:0] == 2'b00;
+  assign sel_id = paddr_i == AddrId;
+  assign sel_control = paddr_i == AddrControl;
+  assign sel_budget = paddr_i == AddrBudget;
+  assign sel_way_mask = paddr_i == AddrWayMask;
+  assign sel_status = paddr_i == AddrStatus;
+  assign sel_abort_run = paddr_i == AddrAbortRun;
+
+  assign counter_offset = paddr_i - CounterBase;
+  assign apb_addr_in_counters = (paddr_i >= CounterBase) &&
+      (counter_offset < apb_addr_t'(NumThreads << CounterBlockShift));
+  assign counter_thread = counter_offset[CounterBlockShift];
+  assign counter_slot = counter_offset[CounterBlockShift-1:2];
+  assign sel_counter = apb_addr_in_counters && aligned && (32'(counter_slot) < CounterSlots);
+
+  // write checks
+  logic any_active;
+  logic writable;
+  logic mapped;
+  logic budget_ok;
+  logic way_mask_ok;
+  logic error;
+  logic write_ok;
+  logic [BudgetWidth-1:0] budget_wdata;
+  logic [NumThreads-1:0][Ways-1:0] way_mask_wdata;
+
+  always_comb begin
+    any_active = 1'b0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      any_active = any_active | tx_state_i[thread].active;
+    end
+  end
+
+  assign budget_wdata = pwdata_i[BudgetWidth-1:0];
+  assign way_mask_wdata = pwdata_i[NumThreads*Ways-1:0];
+  assign budget_ok = (budget_wdata >= BudgetMin) && (budget_wdata <= BudgetMax);
+
+  always_comb begin
+    way_mask_ok = 1'b1;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (way_mask_wdata[thread] == '0) begin
+        way_mask_ok = 1'b0;
+      end
+    end
+  end
+
+  assign writable = sel_control || sel_budget || sel_way_mask;
+  assign mapped   = sel_id || writable || sel_status || sel_abort_run || sel_counter;
+
+  always_comb begin
+    error = 1'b0;
+    if (!mapped) begin
+      error = 1'b1;
+    end else if (pwrite_i) begin
+      if (!writable || any_active) begin
+        error = 1'b1;
+      end else if (sel_budget && !budget_ok) begin
+        error = 1'b1;
+      end else if (sel_way_mask && !way_mask_ok) begin
+        error = 1'b1;
+      end
+    end
+  end
+
+  assign write_ok = access && pwrite_i && !error;
+
+  // mode registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      policy_q <= PolicyRequesterWins;
+      capacity_q <= CapacityShared;
+      overflow_q <= OverflowAbort;
+      budget_q <= BudgetReset;
+      way_mask_q <= '1;
+    end else begin
+      ready_q <= 1'b1;
+      if (write_ok && sel_control) begin
+        policy_q   <= conflict_policy_e'(pwdata_i[0]);
+        capacity_q <= capacity_mode_e'(pwdata_i[1]);
+        overflow_q <= overflow_mode_e'(pwdata_i[2]);
+      end
+      if (write_ok && sel_budget) begin
+        budget_q <= budget_wdata;
+      end
+      if (write_ok && sel_way_mask) begin
+        way_mask_q <= way_mask_wdata;
+      end
+    end
+  end
+
+  // event counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (tx_commit_i[thread]) begin
+          counter_q[thread][0] <= counter_q[thread][0] + counter_t'(1);
+        end
+        for (int slot = 1; slot < CounterSlots; slot++) begin
+          if (tx_abort_i[thread] && (32'(tx_abort_cause_i[thread]) == slot)) begin
+            counter_q[thread][slot] <= counter_q[thread][slot] + counter_t'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // read data
+  apb_data_t status;
+  apb_data_t abort_run;
+  apb_data_t read_data;
+
+  always_comb begin
+    status = '0;
+    abort_run = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      status[thread*StatusStride+:DepthWidth] = tx_state_i[thread].depth;
+      status[thread*StatusStride+DepthWidth] = tx_state_i[thread].active;
+      status[thread*StatusStride+DepthWidth+1] = tx_state_i[thread].aborted;
+      status[thread*StatusStride+DepthWidth+2] = tx_state_i[thread].draining;
+      abort_run[thread*AbortCountWidth+:AbortCountWidth] = consecutive_aborts_i[thread];
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    case (1'b1)
+      sel_id: read_data = IdValue;
+      sel_control: read_data = 32'({overflow_q, capacity_q, policy_q});
+      sel_budget: read_data = 32'(budget_q);
+      sel_way_mask: read_data = 32'(way_mask_q);
+      sel_status: read_data = status;
+      sel_abort_run: read_data = abort_run;
+      sel_counter: read_data = 32'(counter_q[counter_thread][counter_slot]);
+      default: read_data = '0;
+    endcase
+  end
+
+  assign prdata_o = (access && !pwrite_i) ? read_data : '0;
+  assign pready_o = ready_q;
+  assign pslverr_o = access && error;
+  assign mode_write_o = write_ok && writable;
+
+  always_comb begin
+    mode_o = '0;
+    mode_o.policy = policy_q;
+    mode_o.capacity = capacity_q;
+    mode_o.overflow = overflow_q;
+    mode_o.budget = budget_q;
+    mode_o.way_mask = way_mask_q;
+  end
+
+`ifndef SYNTHESIS
+  logic [6:0] selects;
+  logic [$bits(mode_o)-1:0] mode_q;
+
+  assign selects = {
+    sel_id, sel_control, sel_budget, sel_way_mask, sel_status, sel_abort_run, sel_counter
+  };
+  assign mode_q = mode_o;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(selects));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_write_o |-> !any_active);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (budget_q >= BudgetMin) && (budget_q <= BudgetMax));
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_mask_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni) way_mask_q[thread] != '0);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |=> $stable(mode_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !access |=> $stable(mode_q));
+`endif
+
+endmodule

@@ -1,0 +1,491 @@
+module ewh_snoop
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    parameter type fab_snp_t = ewh_pkg::fab_snp_t,
+    parameter type fab_rsp_out_t = ewh_pkg::fab_rsp_out_t,
+    parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
+    localparam int unsigned NumThreads = Cfg.Threads
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the asynchronous reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input core_id_t core_id_i,
+
+    input  logic     snp_valid_i,
+    output logic     snp_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the requester age and flag only matter to older-wins decisions
+    input  fab_snp_t snp_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic         rsp_valid_o,
+    input  logic         rsp_ready_i,
+    output fab_rsp_out_t rsp_o,
+
+    output logic         dat_valid_o,
+    input  logic         dat_ready_i,
+    output fab_dat_out_t dat_o,
+
+    output ctrl_req_t                                   ctrl_req_o,
+    input  logic                                        ctrl_gnt_i,
+    output logic                                        ctrl_lookup_o,
+    output set_t                                        ctrl_set_o,
+    output tag_t                                        ctrl_tag_o,
+    input  lookup_result_t                              ctrl_result_i,
+    output state_update_t                               ctrl_update_o,
+    output line_access_t                                access_o,
+    input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+
+    output logic                       wb_lookup_o,
+    output line_addr_t                 wb_line_o,
+    input  logic                       wb_hit_i,
+    input  logic       [LineWidth-1:0] wb_data_i,
+
+    // an MSHR entry of the snooped line takes no part in the answer
+    output line_addr_t  probe_line_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  mshr_probe_t probe_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output line_addr_t                  sig_query_line_o,
+    input  logic       [NumThreads-1:0] sig_query_hit_i,
+
+    input tx_state_t [NumThreads-1:0] tx_state_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // ages, modes and the refusal answer are used by older-wins decisions only
+    input age_t      [NumThreads-1:0] tx_age_i,
+    input mode_cfg_t                  mode_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output abort_req_t [NumThreads-1:0] abort_o,
+
+    output refuse_query_t refuse_query_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          refuse_allowed_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output refuse_query_t refuse_release_o
+);
+
+  // a snoop holds its entry from acceptance until its answer and data have left
+  localparam int unsigned Entries = 4;
+  localparam int unsigned EntryWidth = $clog2(Entries);
+
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [SnoopIdWidth-1:0] snoop_id_t;
+  typedef logic [LineWidth-1:0] line_data_t;
+
+  if (Entries != 2 ** EntryWidth) begin : g_entries_check
+    $error("the snoop entry count must be a power of two");
+  end
+
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // entries
+  logic [Entries-1:0] entry_valid_q;
+  logic [Entries-1:0] issued_q;
+  logic [Entries-1:0] decided_q;
+  logic [Entries-1:0] settled_q;
+  logic [Entries-1:0] has_data_q;
+  logic [Entries-1:0] rsp_done_q;
+  logic [Entries-1:0] dat_done_q;
+  fab_snp_op_e [Entries-1:0] op_q;
+  snoop_id_t [Entries-1:0] id_q;
+  line_addr_t [Entries-1:0] line_q;
+  fab_rsp_out_op_e [Entries-1:0] answer_q;
+  line_data_t [Entries-1:0] data_q;
+
+  entry_t alloc_ptr_q;
+  entry_t issue_ptr_q;
+  entry_t rsp_ptr_q;
+  entry_t dat_ptr_q;
+  logic dat_beat_q;
+
+  logic accept;
+  logic issue;
+  logic rsp_take;
+  logic dat_take;
+  logic dat_pending;
+  logic dat_skip;
+  logic [Entries-1:0] entry_free;
+
+  assign snp_ready_o = ready_q && !entry_valid_q[alloc_ptr_q];
+  assign accept = snp_valid_i && snp_ready_o;
+
+  // control-port request, one line read per snoop
+  set_t issue_set;
+
+  assign issue_set = set_of(line_q[issue_ptr_q]);
+
+  always_comb begin
+    ctrl_req_o = '0;
+    if (entry_valid_q[issue_ptr_q] && !issued_q[issue_ptr_q]) begin
+      ctrl_req_o.valid = 1'b1;
+      ctrl_req_o.tag_port = 1'b1;
+      ctrl_req_o.macros_first = line_macros(issue_set);
+    end
+  end
+
+  assign issue = ctrl_req_o.valid && ctrl_gnt_i;
+
+  // pipeline
+  logic   c1_valid_q;
+  entry_t c1_entry_q;
+  logic   c2_valid_q;
+  entry_t c2_entry_q;
+  logic   c3_valid_q;
+  entry_t c3_entry_q;
+  logic   c3_from_cache_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+      c1_entry_q <= '0;
+      c2_valid_q <= 1'b0;
+      c2_entry_q <= '0;
+      c3_valid_q <= 1'b0;
+      c3_entry_q <= '0;
+    end else begin
+      c1_valid_q <= issue;
+      c1_entry_q <= issue_ptr_q;
+      c2_valid_q <= c1_valid_q;
+      c2_entry_q <= c1_entry_q;
+      c3_valid_q <= c2_valid_q;
+      c3_entry_q <= c2_entry_q;
+    end
+  end
+
+  // C1 tag read
+  assign ctrl_lookup_o = c1_valid_q;
+  assign ctrl_set_o = c1_valid_q ? set_of(line_q[c1_entry_q]) : '0;
+
+  // C2 decision on the live state
+  line_addr_t c2_line;
+  set_t c2_set;
+  logic c2_unique;
+  logic [NumThreads-1:0] holds_read;
+  logic [NumThreads-1:0] holds_write;
+  logic [NumThreads-1:0] committed_write;
+  logic [NumThreads-1:0] meets;
+  logic [NumThreads-1:0] loses;
+  logic retry;
+  logic speculative;
+  logic line_valid;
+  logic from_cache;
+  logic from_wb;
+  logic change_state;
+  fab_rsp_out_op_e answer;
+
+  assign c2_line = line_q[c2_entry_q];
+  assign c2_set = set_of(c2_line);
+  assign c2_unique = op_q[c2_entry_q] == SnpUnique;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      holds_read[thread] = ctrl_result_i.hit && ctrl_result_i.read[thread];
+      holds_write[thread] = ctrl_result_i.hit && ctrl_result_i.write[thread];
+      committed_write[thread] = holds_write[thread] && !tx_state_i[thread].active;
+      meets[thread] = tx_state_i[thread].active && (holds_write[thread] ||
+          (c2_unique && (holds_read[thread] || sig_query_hit_i[thread])));
+    end
+  end
+
+  // a W line left by a committed transaction is held until its drain ends
+  assign retry = |committed_write;
+
+  // requester wins: every active holder that the snoop meets aborts
+  assign loses = retry ? '0 : meets;
+
+  // a losing holder's W line carries speculative data and is answered as invalid
+  assign speculative = |(loses & holds_write);
+  assign line_valid = ctrl_result_i.hit && !speculative;
+  assign from_cache = line_valid && (ctrl_result_i.state == MesiM);
+  assign from_wb = !line_valid && wb_hit_i;
+  assign change_state = ctrl_result_i.hit && !retry &&
+      (c2_unique || speculative || (ctrl_result_i.state != MesiS));
+
+  always_comb begin
+    if (retry) begin
+      answer = RspSnpRetry;
+    end else if (from_cache || from_wb) begin
+      answer = RspSnpAckData;
+    end else begin
+      answer = RspSnpAck;
+    end
+  end
+
+  always_comb begin
+    ctrl_update_o = '0;
+    if (c2_valid_q && change_state) begin
+      ctrl_update_o.valid = 1'b1;
+      ctrl_update_o.set = c2_set;
+      ctrl_update_o.way = ctrl_result_i.way;
+      ctrl_update_o.state_write = 1'b1;
+      if (c2_unique || speculative) begin
+        ctrl_update_o.state = MesiI;
+        ctrl_update_o.read_clear = '1;
+        ctrl_update_o.write_clear = '1;
+      end else begin
+        ctrl_update_o.state = MesiS;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      abort_o[thread] = '0;
+      if (c2_valid_q && loses[thread]) begin
+        abort_o[thread].valid = 1'b1;
+        abort_o[thread].cause = CauseConflict;
+        abort_o[thread].line  = c2_line;
+      end
+    end
+  end
+
+  assign refuse_query_o   = '0;
+  assign refuse_release_o = '0;
+
+  // C2 line read, write-back, signature and MSHR lookups
+  always_comb begin
+    access_o = '0;
+    if (c2_valid_q) begin
+      access_o.valid = 1'b1;
+      access_o.set_low = c2_set[1:0];
+      access_o.banks = '1;
+      access_o.row = row_of(c2_set, ctrl_result_i.way);
+    end
+  end
+
+  assign ctrl_tag_o = c2_valid_q ? tag_of(c2_line) : '0;
+  assign wb_lookup_o = c2_valid_q;
+  assign wb_line_o = c2_valid_q ? c2_line : '0;
+  assign sig_query_line_o = c2_valid_q ? c2_line : '0;
+  assign probe_line_o = c2_valid_q ? c2_line : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c3_from_cache_q <= 1'b0;
+    end else begin
+      c3_from_cache_q <= c2_valid_q && from_cache;
+    end
+  end
+
+  // C3 line data from the macros
+  line_data_t cache_line;
+  logic [1:0] c3_set_low;
+
+  assign c3_set_low = line_q[c3_entry_q][1:0];
+
+  always_comb begin
+    for (int bank = 0; bank < ChunksPerLine; bank++) begin
+      cache_line[bank*ChunkWidth+:ChunkWidth] = macro_rdata_i[{bank[1:0], c3_set_low}];
+    end
+  end
+
+  // The write-back data is taken for every snoop and overwritten by cache data in C3, so
+  // the late decision drives no enable of the wide registers.
+  always_ff @(posedge clk_i) begin
+    if (c2_valid_q) begin
+      data_q[c2_entry_q] <= wb_data_i;
+    end
+    if (c3_from_cache_q) begin
+      data_q[c3_entry_q] <= cache_line;
+    end
+  end
+
+  // answers
+  assign rsp_valid_o = entry_valid_q[rsp_ptr_q] && decided_q[rsp_ptr_q] && !rsp_done_q[rsp_ptr_q];
+  assign rsp_take = rsp_valid_o && rsp_ready_i;
+
+  always_comb begin
+    rsp_o = '0;
+    rsp_o.op = answer_q[rsp_ptr_q];
+    rsp_o.source = core_id_i;
+    rsp_o.id = id_q[rsp_ptr_q];
+  end
+
+  // data beats in snoop order, passing over entries without data
+  assign dat_pending = entry_valid_q[dat_ptr_q] && settled_q[dat_ptr_q] && !dat_done_q[dat_ptr_q];
+  assign dat_valid_o = dat_pending && has_data_q[dat_ptr_q];
+  assign dat_skip = dat_pending && !has_data_q[dat_ptr_q];
+  assign dat_take = dat_valid_o && dat_ready_i;
+
+  always_comb begin
+    dat_o = '0;
+    dat_o.snoop = 1'b1;
+    dat_o.source = core_id_i;
+    dat_o.id = id_q[dat_ptr_q];
+    dat_o.beat = dat_beat_q;
+    dat_o.data = dat_beat_q ? data_q[dat_ptr_q][LineWidth-1:BeatWidth] :
+        data_q[dat_ptr_q][BeatWidth-1:0];
+    dat_o.mask = '1;
+  end
+
+  // an entry is free from the cycle after its last answer leaves
+  logic [Entries-1:0] rsp_finish;
+  logic [Entries-1:0] dat_finish;
+
+  always_comb begin
+    rsp_finish = rsp_done_q;
+    dat_finish = dat_done_q;
+    if (rsp_take) begin
+      rsp_finish[rsp_ptr_q] = 1'b1;
+    end
+    if (dat_skip || (dat_take && dat_beat_q)) begin
+      dat_finish[dat_ptr_q] = 1'b1;
+    end
+  end
+
+  assign entry_free = entry_valid_q & rsp_finish & dat_finish;
+
+  // entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      issued_q <= '0;
+      decided_q <= '0;
+      settled_q <= '0;
+      has_data_q <= '0;
+      rsp_done_q <= '0;
+      dat_done_q <= '0;
+      answer_q <= '0;
+      alloc_ptr_q <= '0;
+      issue_ptr_q <= '0;
+      rsp_ptr_q <= '0;
+      dat_ptr_q <= '0;
+      dat_beat_q <= 1'b0;
+    end else begin
+      entry_valid_q <= entry_valid_q & ~entry_free;
+
+      if (accept) begin
+        entry_valid_q[alloc_ptr_q] <= 1'b1;
+        issued_q[alloc_ptr_q] <= 1'b0;
+        decided_q[alloc_ptr_q] <= 1'b0;
+        settled_q[alloc_ptr_q] <= 1'b0;
+        has_data_q[alloc_ptr_q] <= 1'b0;
+        rsp_done_q[alloc_ptr_q] <= 1'b0;
+        dat_done_q[alloc_ptr_q] <= 1'b0;
+        alloc_ptr_q <= alloc_ptr_q + entry_t'(1);
+      end
+
+      if (issue) begin
+        issued_q[issue_ptr_q] <= 1'b1;
+        issue_ptr_q <= issue_ptr_q + entry_t'(1);
+      end
+
+      if (c2_valid_q) begin
+        decided_q[c2_entry_q]  <= 1'b1;
+        has_data_q[c2_entry_q] <= answer == RspSnpAckData;
+        answer_q[c2_entry_q]   <= answer;
+      end
+
+      if (c3_valid_q) begin
+        settled_q[c3_entry_q] <= 1'b1;
+      end
+
+      if (rsp_take) begin
+        rsp_done_q[rsp_ptr_q] <= 1'b1;
+        rsp_ptr_q <= rsp_ptr_q + entry_t'(1);
+      end
+
+      if (dat_skip || (dat_take && dat_beat_q)) begin
+        dat_done_q[dat_ptr_q] <= 1'b1;
+        dat_ptr_q <= dat_ptr_q + entry_t'(1);
+      end
+
+      if (dat_take) begin
+        dat_beat_q <= !dat_beat_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      op_q[alloc_ptr_q]   <= snp_i.op;
+      id_q[alloc_ptr_q]   <= snp_i.id;
+      line_q[alloc_ptr_q] <= snp_i.line;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // answers hold until taken
+  logic rsp_stall;
+  logic dat_stall;
+
+  assign rsp_stall = rsp_valid_o && !rsp_ready_i;
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> rsp_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_stall |=> $stable(rsp_o));
+
+  assign dat_stall = dat_valid_o && !dat_ready_i;
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dat_stall |=> dat_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dat_stall |=> $stable(dat_o));
+
+  // the second beat follows the first beat of the same snoop with no other beat between
+  logic beat_open_q;
+  snoop_id_t beat_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_open_q <= 1'b0;
+      beat_id_q   <= '0;
+    end else if (dat_take) begin
+      beat_open_q <= !dat_o.beat;
+      beat_id_q   <= dat_o.id;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dat_valid_o |-> (dat_o.beat == beat_open_q) && (!dat_o.beat || (dat_o.id == beat_id_q)));
+
+  // every snoop is answered exactly once
+  logic [EntryWidth:0] unanswered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unanswered_q <= '0;
+    end else begin
+      unanswered_q <= unanswered_q + (EntryWidth + 1)'(accept) - (EntryWidth + 1)'(rsp_take);
+    end
+  end
+
+  int unsigned waiting;
+
+  assign waiting = $countones(entry_valid_q & ~rsp_done_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(unanswered_q) == waiting);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(unanswered_q) <= Entries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_take |-> entry_valid_q[rsp_ptr_q] && !rsp_done_q[rsp_ptr_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !entry_valid_q[alloc_ptr_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_take && (rsp_o.op == RspSnpAckData) |-> has_data_q[rsp_ptr_q]);
+
+  // the home node keeps snoop IDs unique among unanswered snoops
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_id_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept && entry_valid_q[entry] && !rsp_done_q[entry] |-> id_q[entry] != snp_i.id);
+  end
+
+  // control port
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> ctrl_req_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_update_o.valid |-> c2_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_valid_q && retry |-> !ctrl_update_o.valid && (loses == '0));
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_abort_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        abort_o[thread].valid |-> tx_state_i[thread].active);
+  end
+`endif
+
+endmodule
