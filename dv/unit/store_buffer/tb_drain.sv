@@ -1,0 +1,921 @@
+module tb_drain;
+  import ewh_pkg::*;
+
+  localparam int unsigned T = 2;
+  localparam int unsigned Lines = 6;
+  localparam int unsigned RandomCycles = 60000;
+
+  typedef logic [PaddrWidth-5:0] chunk_t;
+  typedef logic [7:0] byte_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // design under test: both store buffers and the drain
+  logic [T-1:0] store_valid;
+  store_req_t store;
+  logic [T-1:0] store_ready;
+  tx_state_t [T-1:0] tx_state;
+  logic [T-1:0] tx_commit;
+  logic [T-1:0] tx_abort;
+  logic [T-1:0] release_pulse;
+  sb_entry_t [T-1:0] sb_head;
+  logic [T-1:0] sb_pop;
+  sb_entry_t [T-1:0] sb_lookup;
+  sb_mark_t [T-1:0] sb_mark;
+  logic [T-1:0] own_grant;
+  line_addr_t own_grant_line;
+  forward_t [T-1:0][1:0] forward;
+  logic [T-1:0] sb_empty;
+  logic [T-1:0] sb_tx_owned;
+  logic [T-1:0] sb_committed;
+  abort_req_t [T-1:0] store_abort;
+
+  ctrl_req_t ctrl_req;
+  logic ctrl_gnt;
+  logic ctrl_lookup;
+  set_t ctrl_set;
+  tag_t ctrl_tag;
+  lookup_result_t ctrl_result;
+  state_update_t ctrl_update;
+  line_access_t access;
+  logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
+  logic wb_push_valid;
+  logic wb_push_ready;
+  wb_push_t wb_push;
+  miss_req_t miss_req;
+  logic miss_ack;
+  line_addr_t sig_line;
+  logic [T-1:0] sig_hit;
+  abort_req_t [T-1:0] drain_abort;
+  refuse_query_t refuse_query;
+  refuse_query_t refuse_release;
+  logic device_req_valid;
+  logic device_req_ready;
+  fab_req_t device_req;
+  logic device_dat_valid;
+  logic device_dat_ready;
+  fab_dat_out_t device_dat;
+  logic device_ack_valid;
+  logic [TxnIdWidth-1:0] device_ack_txn;
+
+  for (genvar t = 0; t < T; t++) begin : g_buffer
+    ewh_store_buffer u_store_buffer (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .store_valid_i(store_valid[t]),
+        .store_ready_o(store_ready[t]),
+        .store_i(store),
+        .tx_state_i(tx_state[t]),
+        .tx_commit_i(tx_commit[t]),
+        .tx_abort_i(tx_abort[t]),
+        .head_o(sb_head[t]),
+        .pop_i(sb_pop[t]),
+        .lookup_o(sb_lookup[t]),
+        .mark_i(sb_mark[t]),
+        .own_grant_i(own_grant[t]),
+        .own_grant_line_i(own_grant_line),
+        .forward_addr_i('0),
+        .forward_o(forward[t]),
+        .empty_o(sb_empty[t]),
+        .tx_owned_o(sb_tx_owned[t]),
+        .committed_o(sb_committed[t]),
+        .abort_o(store_abort[t])
+    );
+  end
+
+  ewh_drain u_drain (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .core_id_i(6'd9),
+      .sb_head_i(sb_head),
+      .sb_pop_o(sb_pop),
+      .sb_lookup_i(sb_lookup),
+      .sb_mark_o(sb_mark),
+      .ctrl_req_o(ctrl_req),
+      .ctrl_gnt_i(ctrl_gnt),
+      .ctrl_lookup_o(ctrl_lookup),
+      .ctrl_set_o(ctrl_set),
+      .ctrl_tag_o(ctrl_tag),
+      .ctrl_result_i(ctrl_result),
+      .ctrl_update_o(ctrl_update),
+      .access_o(access),
+      .macro_rdata_i(macro_rdata),
+      .wb_push_valid_o(wb_push_valid),
+      .wb_push_ready_i(wb_push_ready),
+      .wb_push_o(wb_push),
+      .miss_req_o(miss_req),
+      .miss_ack_i(miss_ack),
+      .sig_query_line_o(sig_line),
+      .sig_query_hit_i(sig_hit),
+      .tx_state_i(tx_state),
+      .tx_abort_i(tx_abort),
+      .tx_age_i('0),
+      .mode_i('0),
+      .abort_o(drain_abort),
+      .refuse_query_o(refuse_query),
+      .refuse_allowed_i(1'b0),
+      .refuse_release_o(refuse_release),
+      .device_req_valid_o(device_req_valid),
+      .device_req_ready_i(device_req_ready),
+      .device_req_o(device_req),
+      .device_dat_valid_o(device_dat_valid),
+      .device_dat_ready_i(device_dat_ready),
+      .device_dat_o(device_dat),
+      .device_ack_valid_i(device_ack_valid),
+      .device_ack_txn_i(device_ack_txn)
+  );
+
+  // environment state
+  typedef enum {
+    PhaseIdle,
+    PhaseActive,
+    PhaseAborted,
+    PhaseDraining
+  } phase_e;
+
+  line_addr_t line_addr[Lines];
+  bit present[Lines];
+  way_t way_of[Lines];
+  mesi_e state_of[Lines];
+  bit read_bit[Lines][T];
+  bit write_bit[Lines][T];
+  bit signature[Lines][T];
+  byte_t memory[Lines][64];
+  logic [ChunkWidth-1:0] macro_data[Macros][256];
+
+  phase_e phase[T];
+  epoch_t epoch[T];
+  logic [T-1:0] cause;
+  logic [T-1:0] commit_plan;
+  bit begin_plan[T];
+  bit ack_plan[T];
+  bit want_commit[T];
+  bit want_begin[T];
+  bit stop_stores;
+
+  // expected memory: each thread owns chunks 2t and 2t+1 of every line
+  byte_t expect_mem[Lines][64];
+  typedef struct {
+    int line;
+    int chunk;
+    logic [ChunkWidth-1:0] data;
+    logic [ChunkBytes-1:0] mask;
+  } spec_t;
+  spec_t speculative[T][$];
+
+  typedef struct {
+    paddr_t addr;
+    logic [ChunkWidth-1:0] data;
+    logic [ChunkBytes-1:0] mask;
+  } device_store_t;
+  device_store_t device_expect[T][$];
+
+  // MSHR model
+  typedef struct {
+    int line;
+    thread_t thread;
+    bit tx;
+    epoch_t epoch;
+    int delay;
+  } entry_t;
+  entry_t mshr[$];
+
+  longint cycle;
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+  logic [2:0] grant_history;
+
+  int unsigned seen_copy;
+  int unsigned seen_partial;
+  int unsigned seen_full;
+  int unsigned seen_conflict;
+  int unsigned seen_stale;
+  int unsigned seen_device;
+  int unsigned seen_commit;
+  int unsigned seen_abort;
+  int unsigned seen_demote_path;
+  int unsigned seen_retry_draining;
+  int unsigned seen_withheld;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic int line_index(line_addr_t line);
+    for (int i = 0; i < Lines; i++) if (line_addr[i] == line) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_line(set_t set, tag_t tag);
+    for (int i = 0; i < Lines; i++) begin
+      if (present[i] && line_addr[i] == {tag, set}) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_way(set_t set, way_t way);
+    for (int i = 0; i < Lines; i++) begin
+      if (present[i] && set_of(line_addr[i]) == set && way_of[i] == way) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [ChunkWidth-1:0] cache_chunk(int i, int chunk);
+    return macro_data[{chunk[1:0], line_addr[i][1:0]}][row_of(set_of(line_addr[i]), way_of[i])];
+  endfunction
+
+  function automatic way_t free_way(int i);
+    way_t way;
+    bit   used;
+    do begin
+      way  = way_t'($urandom);
+      used = 0;
+      for (int j = 0; j < Lines; j++) begin
+        if (j != i && present[j] && set_of(
+                line_addr[j]
+            ) == set_of(
+                line_addr[i]
+            ) && way_of[j] == way) begin
+          used = 1;
+        end
+      end
+    end while (used);
+    return way;
+  endfunction
+
+  task automatic install(int i, mesi_e grant);
+    if (!present[i]) way_of[i] = free_way(i);
+    present[i]  = 1;
+    state_of[i] = grant;
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      logic [ChunkWidth-1:0] value;
+      for (int b = 0; b < 16; b++) value[8*b+:8] = memory[i][16*chunk+b];
+      macro_data[{chunk[1:0], line_addr[i][1:0]}][row_of(set_of(line_addr[i]), way_of[i])] = value;
+    end
+  endtask
+
+  task automatic write_back(int i);
+    for (int chunk = 0; chunk < 4; chunk++) begin
+      logic [ChunkWidth-1:0] value;
+      value = cache_chunk(i, chunk);
+      for (int b = 0; b < 16; b++) memory[i][16*chunk+b] = value[8*b+:8];
+    end
+  endtask
+
+  // tag lookup on the live state in the decision cycle; the set comes from the cycle before
+  set_t set_c1;
+  always @(posedge clk) set_c1 <= ctrl_set;
+
+  always_comb begin
+    int i;
+    ctrl_result = '0;
+    i = find_line(set_c1, ctrl_tag);
+    if (i >= 0) begin
+      ctrl_result.hit   = 1;
+      ctrl_result.way   = way_of[i];
+      ctrl_result.state = state_of[i];
+      for (int t = 0; t < T; t++) begin
+        ctrl_result.read[t]  = read_bit[i][t];
+        ctrl_result.write[t] = write_bit[i][t];
+      end
+    end
+    sig_hit = '0;
+    i = line_index(sig_line);
+    if (i >= 0) for (int t = 0; t < T; t++) sig_hit[t] = signature[i][t];
+  end
+
+  // ownership requests: join an entry of the same thread and kind, else one entry per line
+  logic ack_roll;
+  always_comb begin
+    int i;
+    miss_ack = 0;
+    i = line_index(line_of(miss_req.addr));
+    if (miss_req.valid && ack_roll && i >= 0) begin
+      miss_ack = 1;
+      foreach (mshr[k]) begin
+        if (mshr[k].line == i &&
+            (mshr[k].thread != miss_req.thread || mshr[k].tx != miss_req.tx)) begin
+          miss_ack = 0;
+        end
+      end
+    end
+  end
+
+  // abort and commit in the cycle of their cause
+  always_comb begin
+    for (int t = 0; t < T; t++) begin
+      tx_abort[t] = tx_state[t].active &&
+          (cause[t] || drain_abort[t].valid || store_abort[t].valid);
+      tx_commit[t] = commit_plan[t] && !tx_abort[t];
+      release_pulse[t] = phase[t] == PhaseDraining && !sb_committed[t];
+      tx_state[t].active = phase[t] == PhaseActive;
+      tx_state[t].aborted = phase[t] == PhaseAborted;
+      tx_state[t].draining = phase[t] == PhaseDraining;
+      tx_state[t].epoch = epoch[t];
+      tx_state[t].depth = phase[t] == PhaseActive ? 3'd1 : 3'd0;
+    end
+  end
+
+  // other agents of the control port act only in cycles with no drain decision or merge write
+  typedef enum {
+    EventNone,
+    EventInstall,
+    EventSnoopUnique,
+    EventSnoopShared,
+    EventEvict,
+    EventLoad,
+    EventReadShared,
+    EventSpill
+  } event_e;
+  event_e event_kind;
+  int event_line;
+  thread_t event_thread;
+  int install_entry;
+  bit grant_next;
+  bit grant_late;
+  thread_t grant_thread;
+  line_addr_t grant_line;
+  bit grant_pending;
+  thread_t grant_pending_thread;
+  line_addr_t grant_pending_line;
+
+  // device side
+  int device_pending[T];
+  bit device_req_seen[T];
+  bit device_dat_seen[T];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_history <= '0;
+    end else begin
+      cycle++;
+      grant_history <= {grant_history[1:0], ctrl_req.valid && ctrl_gnt};
+
+      // store acceptance and the expected memory
+      for (int t = 0; t < T; t++) begin
+        if (store_valid[t] && store_ready[t]) begin
+          bit tx;
+          bit drop;
+          tx   = phase[t] == PhaseActive;
+          drop = phase[t] == PhaseAborted || (tx && (store.device || tx_abort[t]));
+          if (!drop) begin
+            if (store.device) begin
+              device_expect[t].push_back('{store.addr, store.data, store.mask});
+            end else begin
+              spec_t item;
+              item.line  = line_index(line_of(store.addr));
+              item.chunk = store.addr[5:4];
+              item.data  = store.data;
+              item.mask  = store.mask;
+              if (tx) begin
+                speculative[t].push_back(item);
+              end else begin
+                for (int b = 0; b < 16; b++) begin
+                  if (item.mask[b]) expect_mem[item.line][16*item.chunk+b] = item.data[8*b+:8];
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // drain decision
+      if (ctrl_update.valid) begin
+        int i;
+        i = find_way(ctrl_update.set, ctrl_update.way);
+        if (i < 0) begin
+          fail("state update of an absent line");
+        end else begin
+          if (ctrl_update.state_write) state_of[i] = ctrl_update.state;
+          for (int t = 0; t < T; t++) if (ctrl_update.write_set[t]) write_bit[i][t] = 1;
+          if (ctrl_update.state_write && ctrl_update.state == MesiE) seen_copy++;
+        end
+      end
+      if (wb_push_valid) begin
+        int i;
+        i = line_index(wb_push.line);
+        if (!wb_push_ready || !wb_push.write_clean || i < 0) begin
+          fail("write-back push");
+        end else begin
+          for (int b = 0; b < 64; b++) begin
+            if (wb_push.data[8*b+:8] != 8'(cache_chunk(i, b / 16) >> (8 * (b % 16)))) begin
+              fail("WriteClean data differs from the line");
+              break;
+            end
+          end
+          for (int b = 0; b < 64; b++) memory[i][b] = wb_push.data[8*b+:8];
+        end
+      end
+
+      // data macros
+      if (access.valid) begin
+        for (int bank = 0; bank < 4; bank++) begin
+          if (access.banks[bank]) begin
+            logic [3:0] macro;
+            macro = {bank[1:0], access.set_low};
+            if (access.write) begin
+              int i;
+              i = find_way({access.row[7:3], access.set_low}, access.row[2:0]);
+              if (i < 0 || state_of[i] != MesiM) begin
+                fail("data write to a line not in M");
+              end else begin
+                // only the aborting thread's own write can meet its W bit, and it must be dropped
+                for (int t = 0; t < T; t++) begin
+                  if (tx_abort[t] && write_bit[i][t]) fail("data write in the abort cycle");
+                end
+              end
+              macro_data[macro][access.row] = access.data[bank];
+            end else begin
+              macro_rdata[macro] <= macro_data[macro][access.row];
+            end
+          end
+        end
+        if (access.write) begin
+          if (u_drain.late_access.valid) seen_partial++;
+          else seen_full++;
+        end
+      end
+      if (miss_req.valid && miss_ack) begin
+        int i;
+        bit joined;
+        i = line_index(line_of(miss_req.addr));
+        joined = 0;
+        foreach (mshr[k]) if (mshr[k].line == i) joined = 1;
+        if (!joined)
+          mshr.push_back('{i, miss_req.thread, miss_req.tx, miss_req.epoch, $urandom_range(3, 30)});
+      end
+
+      // the other agent of this cycle
+      case (event_kind)
+        EventInstall: begin
+          entry_t entry;
+          int i;
+          bit live;
+          thread_t other;
+          entry = mshr[install_entry];
+          mshr.delete(install_entry);
+          i = entry.line;
+          other = ~entry.thread;
+          if (present[i] && state_of[i] == MesiM) fail("ReadUnique install over a dirty line");
+          install(i, MesiE);
+          live = entry.tx && phase[entry.thread] == PhaseActive &&
+              epoch[entry.thread] == entry.epoch && !tx_abort[entry.thread];
+          if (live && !((read_bit[i][other] || write_bit[i][other] || signature[i][other]) &&
+                        phase[other] == PhaseDraining)) begin
+            write_bit[i][entry.thread] = 1;
+          end
+        end
+        EventSnoopUnique, EventSnoopShared: begin
+          bit retry;
+          bit holder_lost;
+          int i;
+          i = event_line;
+          retry = 0;
+          holder_lost = 0;
+          for (int t = 0; t < T; t++) begin
+            bit meets;
+            meets = write_bit[i][t] ||
+                (event_kind == EventSnoopUnique && (read_bit[i][t] || signature[i][t]));
+            if (meets && phase[t] == PhaseDraining && write_bit[i][t]) retry = 1;
+          end
+          if (retry) seen_retry_draining++;
+          if (!retry) begin
+            for (int t = 0; t < T; t++) if (write_bit[i][t] && tx_abort[t]) holder_lost = 1;
+            if (!holder_lost && state_of[i] == MesiM) write_back(i);
+            if (event_kind == EventSnoopUnique || holder_lost) present[i] = 0;
+            else state_of[i] = MesiS;
+          end
+        end
+        EventEvict: begin
+          if (state_of[event_line] == MesiM) write_back(event_line);
+          present[event_line] = 0;
+        end
+        EventLoad: begin
+          if (!write_bit[event_line][~event_thread]) read_bit[event_line][event_thread] = 1;
+        end
+        EventReadShared: install(event_line, MesiS);
+        EventSpill: signature[event_line][event_thread] = 1;
+        default: ;
+      endcase
+
+      // flash clears and transaction state
+      for (int t = 0; t < T; t++) begin
+        if (tx_abort[t]) begin
+          seen_abort++;
+          for (int i = 0; i < Lines; i++) begin
+            if (write_bit[i][t]) present[i] = 0;
+            write_bit[i][t] = 0;
+            read_bit[i][t]  = 0;
+            signature[i][t] = 0;
+          end
+          speculative[t].delete();
+          phase[t] = PhaseAborted;
+          epoch[t]++;
+        end else if (tx_commit[t]) begin
+          seen_commit++;
+          for (int i = 0; i < Lines; i++) begin
+            read_bit[i][t]  = 0;
+            signature[i][t] = 0;
+          end
+          foreach (speculative[t][k]) begin
+            for (int b = 0; b < 16; b++) begin
+              if (speculative[t][k].mask[b]) begin
+                expect_mem[speculative[t][k].line][16*speculative[t][k].chunk+b] =
+                    speculative[t][k].data[8*b+:8];
+              end
+            end
+          end
+          speculative[t].delete();
+          phase[t] = PhaseDraining;
+        end else if (release_pulse[t]) begin
+          for (int i = 0; i < Lines; i++) write_bit[i][t] = 0;
+          phase[t] = PhaseIdle;
+        end else if (begin_plan[t] && phase[t] == PhaseIdle && sb_empty[t]) begin
+          phase[t] = PhaseActive;
+        end else if (ack_plan[t] && phase[t] == PhaseAborted) begin
+          phase[t] = PhaseIdle;
+        end
+        for (int i = 0; i < Lines; i++) begin
+          if (!present[i]) begin
+            read_bit[i][t]  = 0;
+            write_bit[i][t] = 0;
+          end
+        end
+        if (drain_abort[t].valid) seen_conflict++;
+      end
+      for (int i = 0; i < Lines; i++) begin
+        if (present[i] && write_bit[i][0] && write_bit[i][1]) fail("W of both threads on a line");
+      end
+
+      // device writes
+      for (int t = 0; t < T; t++) begin
+        if (device_req_valid && device_req_ready && device_req.txn == TxnIdWidth'(24 + t)) begin
+          device_req_seen[t] = 1;
+          if (device_expect[t].size() == 0 || device_req.op != ReqWriteDevice ||
+              device_req.addr != device_expect[t][0].addr) begin
+            fail("device request");
+          end
+        end
+        if (device_dat_valid && device_dat_ready && device_dat.id == 8'(24 + t)) begin
+          logic [BeatWidth-1:0] data;
+          logic [BeatBytes-1:0] mask;
+          device_dat_seen[t] = 1;
+          if (device_expect[t].size() == 0) begin
+            fail("device data without a store");
+          end else begin
+            data = '0;
+            mask = '0;
+            if (device_expect[t][0].addr[4]) begin
+              data[255:128] = device_expect[t][0].data;
+              mask[31:16]   = device_expect[t][0].mask;
+            end else begin
+              data[127:0] = device_expect[t][0].data;
+              mask[15:0]  = device_expect[t][0].mask;
+            end
+            if (device_dat.beat != device_expect[t][0].addr[5] || device_dat.mask != mask ||
+                device_dat.snoop || device_dat.data != data) begin
+              fail("device data beat");
+            end
+          end
+        end
+        if (device_req_seen[t] && device_dat_seen[t] && device_pending[t] == 0) begin
+          device_pending[t] = $urandom_range(1, 12);
+        end
+        if (device_ack_valid && device_ack_txn == TxnIdWidth'(24 + t)) begin
+          void'(device_expect[t].pop_front());
+          seen_device++;
+          device_req_seen[t] = 0;
+          device_dat_seen[t] = 0;
+          device_pending[t]  = 0;
+        end else if (device_pending[t] > 1) begin
+          device_pending[t]--;
+        end
+      end
+      foreach (mshr[k]) if (mshr[k].delay > 0) mshr[k].delay--;
+      if (event_kind == EventInstall && !grant_next) seen_withheld++;
+      if (ctrl_req.valid && ctrl_gnt && ctrl_req.tag_port == 0) fail("drain request without tag");
+    end
+  end
+
+  // stimulus for the next cycle
+  int unsigned p_store;
+  int unsigned p_device;
+  int unsigned p_event;
+  int unsigned p_begin;
+  int unsigned p_abort;
+  int unsigned p_grant;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int pick;
+      int t;
+      ctrl_gnt = $urandom_range(0, 99) < p_grant;
+      ack_roll = $urandom_range(0, 99) < 70;
+      wb_push_ready = $urandom_range(0, 99) < 80;
+      device_req_ready = $urandom_range(0, 99) < 60;
+      device_dat_ready = $urandom_range(0, 99) < 60;
+      device_ack_valid = 0;
+      for (int k = 0; k < T; k++) begin
+        if (device_pending[k] == 1 && !device_ack_valid) begin
+          device_ack_valid = 1;
+          device_ack_txn   = TxnIdWidth'(24 + k);
+        end
+      end
+
+      // commands of each thread
+      for (int k = 0; k < T; k++) begin
+        cause[k] = 0;
+        commit_plan[k] = 0;
+        begin_plan[k] = 0;
+        ack_plan[k] = 0;
+        case (phase[k])
+          PhaseIdle: begin
+            // stores of a thread that wants to begin are held back until its buffer is empty
+            if (!want_begin[k] && $urandom_range(0, 99) < p_begin) want_begin[k] = 1;
+            begin_plan[k] = !stop_stores && want_begin[k] && sb_empty[k];
+          end
+          PhaseActive: begin
+            if (!want_commit[k] && $urandom_range(0, 99) < 6) want_commit[k] = 1;
+            if (stop_stores) want_commit[k] = 1;
+            cause[k] = $urandom_range(0, 999) < p_abort;
+            commit_plan[k] = want_commit[k] && sb_tx_owned[k];
+          end
+          PhaseAborted: ack_plan[k] = $urandom_range(0, 99) < 30;
+          default: ;
+        endcase
+        if (phase[k] != PhaseActive) want_commit[k] = 0;
+        if (phase[k] != PhaseIdle || stop_stores) want_begin[k] = 0;
+      end
+
+      // one store of one thread; none while a command of that thread is in progress
+      store_valid = '0;
+      t = $urandom_range(0, 1);
+      if (!stop_stores && store_ready[t] && !want_begin[t] && !commit_plan[t] && $urandom_range(
+              0, 99
+          ) < p_store) begin
+        int line;
+        store_valid[t] = 1;
+        store.thread = thread_t'(t);
+        store.device = phase[t] != PhaseActive ? $urandom_range(0, 99) < p_device :
+            $urandom_range(0, 999) < 3;
+        line = $urandom_range(0, Lines - 1);
+        if (store.device) begin
+          store.addr = {34'h3_ffff_fff0 + 34'(t), 2'($urandom_range(0, 3)), 4'h0};
+        end else begin
+          store.addr = {line_addr[line], 1'(t), 1'($urandom), 4'h0};
+        end
+        store.data = {$urandom, $urandom, $urandom, $urandom};
+        store.mask = $urandom_range(0, 2) == 0 ? '1 : (16'($urandom) | 16'h1);
+      end
+
+      // at most one other agent on the control port
+      event_kind = EventNone;
+      install_entry = -1;
+      if (!grant_history[1] && !grant_history[2]) begin
+        foreach (mshr[k]) begin
+          if (install_entry < 0 && mshr[k].delay == 0) install_entry = k;
+        end
+        if (install_entry >= 0) begin
+          thread_t owner;
+          int i;
+          event_kind = EventInstall;
+          owner = mshr[install_entry].thread;
+          i = mshr[install_entry].line;
+          // like the fill path: a transactional target is granted only with its W bit, and the
+          // grant may come a cycle after the install
+          grant_next = !mshr[install_entry].tx ||
+              (phase[owner] == PhaseActive && epoch[owner] == mshr[install_entry].epoch &&
+               !(((present[i] && (read_bit[i][~owner] || write_bit[i][~owner])) ||
+                  signature[i][~owner]) && phase[~owner] == PhaseDraining));
+          grant_thread = owner;
+          grant_line = line_addr[i];
+          grant_late = $urandom_range(0, 1);
+        end else if ($urandom_range(0, 99) < p_event) begin
+          event_line = $urandom_range(0, Lines - 1);
+          event_thread = thread_t'($urandom_range(0, 1));
+          pick = $urandom_range(0, 9);
+          if (!present[event_line]) begin
+            bit busy;
+            busy = 0;
+            foreach (mshr[k]) if (mshr[k].line == event_line) busy = 1;
+            if (pick < 3 && !busy) event_kind = EventReadShared;
+            else if (pick < 5 && phase[event_thread] == PhaseActive) event_kind = EventSpill;
+          end else if (pick < 2) begin
+            event_kind = EventSnoopUnique;
+          end else if (pick < 3) begin
+            event_kind = EventSnoopShared;
+          end else if (pick < 5) begin
+            if (!write_bit[event_line][0] && !write_bit[event_line][1]) event_kind = EventEvict;
+          end else if (pick < 8) begin
+            if (phase[event_thread] == PhaseActive) event_kind = EventLoad;
+          end else if (phase[event_thread] == PhaseActive) begin
+            event_kind = EventSpill;
+          end
+        end
+      end
+      own_grant = '0;
+      if (grant_pending) begin
+        own_grant[grant_pending_thread] = 1;
+        own_grant_line = grant_pending_line;
+        grant_pending = 0;
+      end
+      if (event_kind == EventInstall && grant_next) begin
+        if (grant_late) begin
+          grant_pending = 1;
+          grant_pending_thread = grant_thread;
+          grant_pending_line = grant_line;
+        end else if (own_grant == '0) begin
+          own_grant[grant_thread] = 1;
+          own_grant_line = grant_line;
+        end else begin
+          grant_pending = 1;
+          grant_pending_thread = grant_thread;
+          grant_pending_line = grant_line;
+        end
+      end
+
+      // conflicts that the other agents raise in this cycle, requester wins
+      case (event_kind)
+        EventInstall: begin
+          thread_t owner;
+          thread_t other;
+          int i;
+          owner = mshr[install_entry].thread;
+          other = ~owner;
+          i = mshr[install_entry].line;
+          if (mshr[install_entry].tx && phase[owner] == PhaseActive &&
+              epoch[owner] == mshr[install_entry].epoch &&
+              ((present[i] && (read_bit[i][other] || write_bit[i][other])) ||
+               signature[i][other]) && phase[other] == PhaseActive) begin
+            cause[other] = 1;
+          end
+        end
+        EventSnoopUnique, EventSnoopShared: begin
+          bit retry;
+          retry = 0;
+          for (int k = 0; k < T; k++) begin
+            if (write_bit[event_line][k] && phase[k] == PhaseDraining) retry = 1;
+          end
+          for (int k = 0; k < T; k++) begin
+            if (!retry && phase[k] == PhaseActive &&
+                (write_bit[event_line][k] ||
+                 (event_kind == EventSnoopUnique &&
+                  (read_bit[event_line][k] || signature[event_line][k])))) begin
+              cause[k] = 1;
+            end
+          end
+        end
+        EventEvict: begin
+          for (int k = 0; k < T; k++) begin
+            if (read_bit[event_line][k] && phase[k] == PhaseActive) cause[k] = 1;
+          end
+        end
+        EventLoad: begin
+          if (write_bit[event_line][~event_thread] && phase[~event_thread] == PhaseActive) begin
+            cause[~event_thread] = 1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // final memory: the cache where the line is valid, else the memory behind it
+  task automatic check_memory();
+    for (int i = 0; i < Lines; i++) begin
+      for (int b = 0; b < 64; b++) begin
+        byte_t actual;
+        if (present[i]) actual = 8'(cache_chunk(i, b / 16) >> (8 * (b % 16)));
+        else actual = memory[i][b];
+        if (actual != expect_mem[i][b]) begin
+          fail($sformatf("line %0d byte %0d is %h, expected %h", i, b, actual, expect_mem[i][b]));
+        end
+      end
+    end
+  endtask
+
+  task automatic run(string name, int unsigned cycles);
+    int unsigned errors_before;
+    int unsigned wait_cycles;
+    errors_before = errors;
+    stop_stores   = 0;
+    repeat (cycles) @(posedge clk);
+    stop_stores = 1;
+    wait_cycles = 0;
+    while (!(sb_empty == '1 && mshr.size() == 0 && phase[0] == PhaseIdle &&
+             phase[1] == PhaseIdle) && wait_cycles < 5000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles >= 5000) fail("stores did not drain");
+    repeat (4) @(posedge clk);
+    check_memory();
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  initial begin
+    line_addr[0] = {27'h000_0001, 7'h05};
+    line_addr[1] = {27'h000_0002, 7'h05};
+    line_addr[2] = {27'h000_0001, 7'h22};
+    line_addr[3] = {27'h000_0003, 7'h7f};
+    line_addr[4] = {27'h000_1abc, 7'h40};
+    line_addr[5] = {27'h000_0005, 7'h13};
+    for (int i = 0; i < Lines; i++) begin
+      present[i] = 0;
+      for (int b = 0; b < 64; b++) begin
+        memory[i][b] = byte_t'($urandom);
+        expect_mem[i][b] = memory[i][b];
+      end
+      for (int t = 0; t < T; t++) begin
+        read_bit[i][t]  = 0;
+        write_bit[i][t] = 0;
+        signature[i][t] = 0;
+      end
+    end
+    for (int t = 0; t < T; t++) begin
+      phase[t] = PhaseIdle;
+      epoch[t] = '0;
+      want_begin[t] = 0;
+      want_commit[t] = 0;
+      device_pending[t] = 0;
+    end
+    cause = '0;
+    commit_plan = '0;
+    store_valid = '0;
+    store = '0;
+    own_grant = '0;
+    own_grant_line = '0;
+    ctrl_gnt = 0;
+    ack_roll = 0;
+    wb_push_ready = 0;
+    device_req_ready = 0;
+    device_dat_ready = 0;
+    device_ack_valid = 0;
+    device_ack_txn = '0;
+    event_kind = EventNone;
+    stop_stores = 1;
+    cycle = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+
+    p_store = 40;
+    p_device = 0;
+    p_event = 0;
+    p_begin = 0;
+    p_abort = 0;
+    p_grant = 90;
+    run("plain stores", 3000);
+
+    p_event  = 20;
+    p_device = 4;
+    run("plain stores with snoops, evictions and device stores", RandomCycles / 4);
+
+    p_begin = 5;
+    p_event = 10;
+    p_abort = 2;
+    run("transactions", RandomCycles / 4);
+
+    p_event = 40;
+    p_abort = 10;
+    p_grant = 50;
+    run("transactions with heavy conflicts", RandomCycles / 4);
+
+    p_store = 80;
+    p_event = 15;
+    p_abort = 1;
+    p_grant = 70;
+    run("transactions with full buffers", RandomCycles / 4);
+
+    p_store = 60;
+    p_event = 5;
+    p_abort = 40;
+    p_grant = 90;
+    run("transactions with frequent interrupts", RandomCycles / 4);
+
+    $display(
+        "covered: copy %0d full %0d partial %0d conflict %0d device %0d commit %0d abort %0d retry %0d withheld grant %0d",
+        seen_copy, seen_full, seen_partial, seen_conflict, seen_device, seen_commit, seen_abort,
+        seen_retry_draining, seen_withheld);
+    if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
+        seen_device == 0 || seen_commit == 0 || seen_abort == 0) begin
+      $display("coverage hole");
+      failed++;
+    end else begin
+      passed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

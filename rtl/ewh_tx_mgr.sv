@@ -1,0 +1,353 @@
+module ewh_tx_mgr
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    parameter type tx_cmd_t = ewh_pkg::tx_cmd_t,
+    parameter type tx_rsp_t = ewh_pkg::tx_rsp_t
+) (
+    input logic    clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the asynchronous reset
+    input logic    rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input thread_t thread_i,
+
+    input  logic    cmd_valid_i,
+    output logic    cmd_ready_o,
+    input  tx_cmd_t cmd_i,
+    output logic    rsp_valid_o,
+    output tx_rsp_t rsp_o,
+
+    input logic                          interrupt_i,
+    input abort_req_t [AbortSources-1:0] abort_req_i,
+
+    input logic                       sb_empty_i,
+    input logic                       sb_tx_owned_i,
+    input logic                       sb_committed_i,
+    input logic                       tx_loads_busy_i,
+    input logic                       mode_write_i,
+    input logic [AbortCountWidth-1:0] consecutive_aborts_i,
+
+    output tx_state_t    state_o,
+    output logic         begin_o,
+    output logic         commit_o,
+    output logic         abort_o,
+    output logic         release_o,
+    output abort_cause_e abort_cause_o
+);
+
+  typedef logic [DepthWidth-1:0] depth_t;
+  typedef logic [CodeWidth-1:0] code_t;
+
+  localparam depth_t MaxDepth = depth_t'(Cfg.MaxNesting);
+
+  logic running_q;
+  depth_t depth_q;
+  logic aborted_q;
+  logic draining_q;
+  epoch_t epoch_q;
+  abort_cause_e cause_q;
+  line_addr_t line_q;
+  code_t code_q;
+  logic rsp_valid_q;
+  tx_rsp_t rsp_q;
+
+  logic active;
+  logic cmd_fire;
+  logic is_begin;
+  logic is_commit;
+  logic is_abort;
+  logic is_ack;
+  logic outer_commit;
+  logic commit_ready;
+  logic begin_ready;
+
+  abort_cause_e event_cause;
+  line_addr_t event_line;
+  logic event_valid;
+  abort_cause_e command_cause;
+  abort_cause_e cause;
+  line_addr_t cause_line;
+  code_t cause_code;
+
+  logic rsp_load;
+  tx_rsp_t rsp_next;
+
+  assign active = depth_q != '0;
+
+  // command decode
+  assign is_begin = cmd_i.op == TxBegin;
+  assign is_commit = cmd_i.op == TxCommit;
+  assign is_abort = cmd_i.op == TxAbort;
+  assign is_ack = cmd_i.op == TxAck;
+  assign outer_commit = is_commit && depth_q == depth_t'(1);
+
+  // causes from the other units, lowest code first, first source on a tie
+  always_comb begin
+    event_cause = CauseNone;
+    event_line  = '0;
+    for (int source = 0; source < AbortSources; source++) begin
+      if (abort_req_i[source].valid && abort_req_i[source].cause != CauseNone &&
+          (event_cause == CauseNone || abort_req_i[source].cause < event_cause)) begin
+        event_cause = abort_req_i[source].cause;
+        event_line  = abort_req_i[source].line;
+      end
+    end
+    if (interrupt_i && (event_cause == CauseNone || CauseInterrupt < event_cause)) begin
+      event_cause = CauseInterrupt;
+      event_line  = '0;
+    end
+  end
+
+  assign event_valid = active && event_cause != CauseNone;
+
+  // acceptance
+  assign commit_ready = !outer_commit || (sb_tx_owned_i && !tx_loads_busy_i) || event_valid;
+  assign begin_ready = !is_begin || (sb_empty_i && !draining_q && !sb_committed_i && !mode_write_i);
+
+  always_comb begin
+    if (!running_q) begin
+      cmd_ready_o = 1'b0;
+    end else if (aborted_q) begin
+      cmd_ready_o = 1'b1;
+    end else if (active) begin
+      cmd_ready_o = commit_ready;
+    end else begin
+      cmd_ready_o = begin_ready;
+    end
+  end
+
+  assign cmd_fire = cmd_valid_i && cmd_ready_o;
+
+  // causes carried by the command itself
+  always_comb begin
+    command_cause = CauseNone;
+    if (cmd_fire && active) begin
+      if (is_abort) begin
+        command_cause = CauseExplicit;
+      end else if (is_begin && depth_q == MaxDepth) begin
+        command_cause = CauseNesting;
+      end
+    end
+  end
+
+  // winning cause of this cycle
+  always_comb begin
+    cause = CauseNone;
+    cause_line = '0;
+    cause_code = '0;
+    if (active) begin
+      if (event_cause != CauseNone &&
+          (command_cause == CauseNone || event_cause < command_cause)) begin
+        cause = event_cause;
+        if (event_cause inside {CauseConflict, CauseCapacity, CauseDisallowed}) begin
+          cause_line = event_line;
+        end
+      end else if (command_cause != CauseNone) begin
+        cause = command_cause;
+        if (command_cause == CauseExplicit) begin
+          cause_code = cmd_i.code;
+        end
+      end
+    end
+  end
+
+  assign abort_o = cause != CauseNone;
+  assign abort_cause_o = cause;
+  assign commit_o = cmd_fire && active && outer_commit && !abort_o;
+  assign begin_o = cmd_fire && !active && !aborted_q && is_begin;
+  assign release_o = draining_q && !sb_committed_i;
+
+  // response of this cycle, driven in the next
+  always_comb begin
+    rsp_load = 1'b0;
+    rsp_next = rsp_q;
+    rsp_next.thread = thread_i;
+    rsp_next.op = tx_rsp_op_e'({1'b0, cmd_i.op});
+    rsp_next.result = TxOk;
+    rsp_next.cause = CauseNone;
+    rsp_next.code = '0;
+    rsp_next.line = '0;
+    rsp_next.depth = depth_q;
+    rsp_next.consecutive_aborts = '0;
+
+    if (abort_o) begin
+      // a command in the abort cycle is answered with the abort instead of an event
+      rsp_load = 1'b1;
+      if (!cmd_fire) begin
+        rsp_next.op = RspAbortEvent;
+      end
+      rsp_next.result = TxAborted;
+      rsp_next.cause  = cause;
+      rsp_next.code   = cause_code;
+      rsp_next.line   = cause_line;
+      rsp_next.depth  = '0;
+    end else if (cmd_fire) begin
+      rsp_load = 1'b1;
+      if (aborted_q) begin
+        rsp_next.depth = '0;
+        if (!is_ack) begin
+          rsp_next.result = TxAborted;
+          rsp_next.cause  = cause_q;
+          rsp_next.code   = code_q;
+          rsp_next.line   = line_q;
+        end
+      end else if (active) begin
+        if (is_begin) begin
+          rsp_next.depth = depth_q + depth_t'(1);
+        end else if (is_commit) begin
+          rsp_next.depth = depth_q - depth_t'(1);
+        end else begin
+          rsp_next.result = TxError;
+        end
+      end else if (is_begin) begin
+        rsp_next.depth = depth_t'(1);
+      end else begin
+        rsp_next.result = TxError;
+      end
+    end
+  end
+
+  // thread state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      depth_q <= '0;
+      aborted_q <= 1'b0;
+      draining_q <= 1'b0;
+      epoch_q <= '0;
+      cause_q <= CauseNone;
+      line_q <= '0;
+      code_q <= '0;
+    end else begin
+      running_q <= 1'b1;
+
+      if (abort_o) begin
+        depth_q <= '0;
+        aborted_q <= 1'b1;
+        epoch_q <= epoch_q + epoch_t'(1);
+        cause_q <= cause;
+        line_q <= cause_line;
+        code_q <= cause_code;
+      end else if (cmd_fire) begin
+        if (aborted_q) begin
+          if (is_ack) begin
+            aborted_q <= 1'b0;
+          end
+        end else if (active) begin
+          if (is_begin) begin
+            depth_q <= depth_q + depth_t'(1);
+          end else if (is_commit) begin
+            depth_q <= depth_q - depth_t'(1);
+          end
+        end else if (is_begin) begin
+          depth_q <= depth_t'(1);
+        end
+      end
+
+      if (commit_o) begin
+        draining_q <= 1'b1;
+      end else if (release_o) begin
+        draining_q <= 1'b0;
+      end
+    end
+  end
+
+  // response register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
+    end else begin
+      rsp_valid_q <= rsp_load;
+      if (rsp_load) begin
+        rsp_q <= rsp_next;
+      end
+    end
+  end
+
+  // the abort counter has counted the abort by the response cycle
+  always_comb begin
+    rsp_o = rsp_q;
+    rsp_o.consecutive_aborts = consecutive_aborts_i;
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+
+  assign state_o.active = active;
+  assign state_o.aborted = aborted_q;
+  assign state_o.draining = draining_q;
+  assign state_o.epoch = epoch_q;
+  assign state_o.depth = depth_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // commands reach this thread's manager already routed by their thread field
+  logic unused_thread;
+  assign unused_thread = ^cmd_i.thread;
+  // verilator lint_on UNUSEDSIGNAL
+
+  if (Cfg.MaxNesting >= 2 ** DepthWidth) begin : g_depth_check
+    $error("the nesting limit does not fit the depth field");
+  end
+
+`ifndef SYNTHESIS
+  // previous-cycle copies for the properties
+  logic abort_d_q;
+  epoch_t epoch_d_q;
+  logic [2:0] rsp_wait_q;
+  logic [2:0] event_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_d_q <= 1'b0;
+      epoch_d_q <= '0;
+      rsp_wait_q <= '0;
+      event_wait_q <= '0;
+    end else begin
+      abort_d_q <= abort_o;
+      epoch_d_q <= epoch_q;
+      if (cmd_fire) begin
+        rsp_wait_q <= 3'd1;
+      end else if (rsp_valid_o && rsp_o.op != RspAbortEvent) begin
+        rsp_wait_q <= '0;
+      end else if (rsp_wait_q != '0 && rsp_wait_q != '1) begin
+        rsp_wait_q <= rsp_wait_q + 3'd1;
+      end
+      if (abort_o && !cmd_fire) begin
+        event_wait_q <= 3'd1;
+      end else if (rsp_valid_o && rsp_o.op == RspAbortEvent) begin
+        event_wait_q <= '0;
+      end else if (event_wait_q != '0 && event_wait_q != '1) begin
+        event_wait_q <= event_wait_q + 3'd1;
+      end
+    end
+  end
+
+  // abort cycle lasts one cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(abort_o && abort_d_q));
+
+  // epoch steps exactly after each abort cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   epoch_q == epoch_d_q + epoch_t'(abort_d_q));
+
+  // no commit point while aborting or aborted
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_o && (aborted_q || abort_o)));
+
+  // command and event responses within 4 cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_wait_q <= 3'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_wait_q <= 3'd4);
+
+  // a command is not accepted while another awaits its response
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(cmd_fire && rsp_wait_q != '0 && !(rsp_valid_o && rsp_o.op != RspAbortEvent)));
+
+  // state encoding
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(active && (aborted_q || draining_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(aborted_q && draining_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(abort_o && !active));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(release_o && commit_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_o && !sb_empty_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_o && !sb_tx_owned_i));
+`endif
+
+endmodule
