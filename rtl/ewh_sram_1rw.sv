@@ -1,0 +1,64 @@
+module ewh_sram_1rw
+  import ewh_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // taken for a uniform parameter list, the geometry comes from Rows and Width
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned Rows = 256,
+    parameter int unsigned Width = 128,
+    localparam int unsigned AddrWidth = (Rows > 1) ? $clog2(Rows) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                 req_i,
+    input  logic                 write_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+`ifdef EWH_ASAP7_MACROS
+  localparam bit UseMacro = (Rows == 256) && (Width == 128);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+    fakeram_256x128 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (write_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i),
+        .rd_out (rdata_o)
+    );
+  end else begin : g_model
+    logic [Width-1:0] mem_q[Rows];
+    logic [Width-1:0] rdata_q;
+
+    // read data is held until the next read, the macro only guarantees the cycle after
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (write_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem_q[addr_i];
+        end
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(req_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown({write_i, addr_i}));
+
+  if (Rows != 2 ** AddrWidth) begin : g_range_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> 32'(addr_i) < Rows);
+  end
+`endif
+
+endmodule

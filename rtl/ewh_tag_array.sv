@@ -1,0 +1,450 @@
+module ewh_tag_array
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    parameter type lookup_result_t = ewh_pkg::lookup_result_t,
+    parameter type victim_t = ewh_pkg::victim_t,
+    parameter type state_update_t = ewh_pkg::state_update_t,
+    localparam int unsigned LoadPorts = 2,
+    localparam int unsigned NumThreads = Cfg.Threads,
+    localparam int unsigned NumWays = Cfg.Ways
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the asynchronous reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic           [LoadPorts-1:0] load_lookup_i,
+    input  set_t           [LoadPorts-1:0] load_set_i,
+    input  tag_t           [LoadPorts-1:0] load_tag_i,
+    output lookup_result_t [LoadPorts-1:0] load_result_o,
+    input  logic           [LoadPorts-1:0] load_read_set_i,
+    input  thread_t        [LoadPorts-1:0] load_thread_i,
+    input  logic           [LoadPorts-1:0] load_touch_i,
+
+    input  logic                         ctrl_lookup_i,
+    input  set_t                         ctrl_set_i,
+    input  tag_t                         ctrl_tag_i,
+    output lookup_result_t               ctrl_result_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the fill path folds the thread into victim_mask_i
+    input  thread_t                      victim_thread_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           [NumWays-1:0] victim_mask_i,
+    output victim_t                      victim_o,
+    input  state_update_t                ctrl_update_i,
+
+    input logic [NumThreads-1:0] commit_i,
+    input logic [NumThreads-1:0] abort_i,
+    input logic [NumThreads-1:0] release_i
+);
+
+  localparam int unsigned NumSets = Cfg.Sets;
+  localparam int unsigned Ports = LoadPorts + 1;
+  localparam int unsigned CtrlPort = LoadPorts;
+  localparam int unsigned RowWidth = 64;
+  localparam int unsigned WaysPerRow = 2;
+  localparam int unsigned SlotBits = $clog2(WaysPerRow);
+  localparam int unsigned SlotWidth = RowWidth / WaysPerRow;
+  localparam int unsigned TagFiles = NumWays / WaysPerRow;
+
+  typedef logic [NumThreads-1:0] threads_t;
+  typedef logic [NumWays-1:0] ways_t;
+  typedef logic [RowWidth-1:0] tag_row_t;
+
+  typedef struct packed {
+    mesi_e    state;
+    threads_t read;
+    threads_t write;
+  } line_t;
+
+  typedef line_t [NumWays-1:0] row_t;
+
+  // the part of a control update that acts on the state flops of its line
+  typedef struct packed {
+    logic     state_write;
+    mesi_e    state;
+    threads_t read_set;
+    threads_t read_clear;
+    threads_t write_set;
+    threads_t write_clear;
+  } line_update_t;
+
+  // update, load read sets, then flash, so an abort also covers a W bit set in its own cycle
+  function automatic line_t line_next(line_t line, logic update_hit, line_update_t update,
+                                      threads_t load_read, threads_t commit, threads_t abort,
+                                      threads_t write_release);
+    line_t next;
+    next = line;
+    if (update_hit) begin
+      if (update.state_write) begin
+        next.state = update.state;
+      end
+      next.read  = (next.read & ~update.read_clear) | update.read_set;
+      next.write = (next.write & ~update.write_clear) | update.write_set;
+    end
+    next.read = (next.read | load_read) & ~(commit | abort);
+    if ((next.write & abort) != '0) begin
+      next.state = MesiI;
+    end
+    next.write = next.write & ~(abort | write_release);
+    return next;
+  endfunction
+
+  function automatic lookup_result_t make_result(ways_t hits, row_t row);
+    lookup_result_t result;
+    result = '0;
+    result.hit = (hits != '0);
+    for (int way = 0; way < NumWays; way++) begin
+      if (hits[way]) begin
+        result.way   = result.way | way_t'(way);
+        result.state = mesi_e'(result.state | row[way].state);
+        result.read  = result.read | row[way].read;
+        result.write = result.write | row[way].write;
+      end
+    end
+    return result;
+  endfunction
+
+  // port 0 and 1 are the load ports, port 2 the control port
+  logic [Ports-1:0] lookup;
+  set_t [Ports-1:0] lookup_set;
+  tag_t [Ports-1:0] compare_tag;
+
+  assign lookup = {ctrl_lookup_i, load_lookup_i};
+  assign lookup_set = {ctrl_set_i, load_set_i};
+  assign compare_tag = {ctrl_tag_i, load_tag_i};
+
+  line_update_t line_update;
+
+  assign line_update = '{
+          state_write: ctrl_update_i.state_write,
+          state: ctrl_update_i.state,
+          read_set: ctrl_update_i.read_set,
+          read_clear: ctrl_update_i.read_clear,
+          write_set: ctrl_update_i.write_set,
+          write_clear: ctrl_update_i.write_clear
+      };
+
+  // state flops
+  row_t           [  NumSets-1:0] lines_q;
+  row_t           [  NumSets-1:0] lines_d;
+
+  // C2 results and the load read sets they drive
+  set_t           [    Ports-1:0] c2_set_q;
+  logic           [    Ports-1:0] c2_valid_q;
+  ways_t          [    Ports-1:0] hit_ways;
+  lookup_result_t [    Ports-1:0] results;
+  logic           [LoadPorts-1:0] read_event;
+  threads_t       [LoadPorts-1:0] read_thread;
+
+  for (genvar port = 0; port < LoadPorts; port++) begin : g_read_event
+    assign read_event[port]  = load_read_set_i[port] && results[port].hit;
+    assign read_thread[port] = threads_t'(1) << load_thread_i[port];
+  end
+
+  always_comb begin
+    threads_t load_read;
+    logic     update_hit;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        load_read = '0;
+        for (int port = 0; port < LoadPorts; port++) begin
+          if (read_event[port] && (c2_set_q[port] == set_t'(set)) && hit_ways[port][way]) begin
+            load_read = load_read | read_thread[port];
+          end
+        end
+        update_hit = ctrl_update_i.valid && (ctrl_update_i.set == set_t'(set)) &&
+            (ctrl_update_i.way == way_t'(way));
+        lines_d[set][way] = line_next(lines_q[set][way], update_hit, line_update, load_read,
+                                      commit_i, abort_i, release_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_q <= '0;
+    end else begin
+      lines_q <= lines_d;
+    end
+  end
+
+  // C1: the row of each port's set is read from the flops together with the events of the same
+  // cycle, and C2 replays those events on the copy, so C2 sees the live flops without a set
+  // multiplexer on its path
+  row_t         [    Ports-1:0]                row_q;
+  logic         [    Ports-1:0]                update_match_q;
+  logic         [    Ports-1:0][LoadPorts-1:0] read_match_q;
+  line_update_t                                line_update_q;
+  way_t                                        update_way_q;
+  logic                                        update_tag_write_q;
+  tag_t                                        update_tag_q;
+  ways_t        [LoadPorts-1:0]                read_ways_q;
+  threads_t     [LoadPorts-1:0]                read_thread_q;
+  threads_t                                    commit_q;
+  threads_t                                    abort_q;
+  threads_t                                    release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_valid_q <= '0;
+      c2_set_q <= '0;
+      row_q <= '0;
+      update_match_q <= '0;
+      read_match_q <= '0;
+    end else begin
+      c2_valid_q <= lookup;
+      for (int port = 0; port < Ports; port++) begin
+        if (lookup[port]) begin
+          c2_set_q[port] <= lookup_set[port];
+          row_q[port] <= lines_q[lookup_set[port]];
+        end
+        update_match_q[port] <= ctrl_update_i.valid && (ctrl_update_i.set == lookup_set[port]);
+        for (int source = 0; source < LoadPorts; source++) begin
+          read_match_q[port][source] <= read_event[source] &&
+              (c2_set_q[source] == lookup_set[port]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_update_q <= '0;
+      update_way_q <= '0;
+      update_tag_write_q <= 1'b0;
+      update_tag_q <= '0;
+      read_ways_q <= '0;
+      read_thread_q <= '0;
+      commit_q <= '0;
+      abort_q <= '0;
+      release_q <= '0;
+    end else begin
+      line_update_q <= line_update;
+      update_way_q <= ctrl_update_i.way;
+      update_tag_write_q <= ctrl_update_i.tag_write;
+      update_tag_q <= ctrl_update_i.tag;
+      read_ways_q <= hit_ways[LoadPorts-1:0];
+      read_thread_q <= read_thread;
+      commit_q <= commit_i;
+      abort_q <= abort_i;
+      release_q <= release_i;
+    end
+  end
+
+  row_t [Ports-1:0] row_live;
+
+  always_comb begin
+    threads_t load_read;
+    for (int port = 0; port < Ports; port++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        load_read = '0;
+        for (int source = 0; source < LoadPorts; source++) begin
+          if (read_match_q[port][source] && read_ways_q[source][way]) begin
+            load_read = load_read | read_thread_q[source];
+          end
+        end
+        row_live[port][way] = line_next(
+          row_q[port][way],
+          update_match_q[port] && (update_way_q == way_t'(way)),
+          line_update_q,
+          load_read,
+          commit_q,
+          abort_q,
+          release_q
+        );
+      end
+    end
+  end
+
+  // tag copies, written together
+  logic     [TagFiles-1:0]               tag_file_write;
+  tag_row_t                              tag_write_data;
+  tag_row_t                              tag_write_mask;
+  // verilator lint_off UNUSEDSIGNAL
+  // each slot is wider than a tag
+  tag_row_t [   Ports-1:0][TagFiles-1:0] tag_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    tag_write_data = '0;
+    tag_write_mask = '0;
+    for (int slot = 0; slot < WaysPerRow; slot++) begin
+      tag_write_data[slot*SlotWidth+:TagWidth] = ctrl_update_i.tag;
+      if (ctrl_update_i.way[SlotBits-1:0] == SlotBits'(slot)) begin
+        tag_write_mask[slot*SlotWidth+:TagWidth] = '1;
+      end
+    end
+    for (int file = 0; file < TagFiles; file++) begin
+      tag_file_write[file] = ctrl_update_i.valid && ctrl_update_i.tag_write &&
+          ((ctrl_update_i.way >> SlotBits) == way_t'(file));
+    end
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_copy
+    for (genvar file = 0; file < TagFiles; file++) begin : g_file
+      ewh_regfile_1r1w #(
+          .Cfg  (Cfg),
+          .Rows (NumSets),
+          .Width(RowWidth)
+      ) u_tags (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .read_i (lookup[port]),
+          .raddr_i(lookup_set[port]),
+          .rdata_o(tag_rdata[port][file]),
+          .write_i(tag_file_write[file]),
+          .waddr_i(ctrl_update_i.set),
+          .wdata_i(tag_write_data),
+          .wmask_i(tag_write_mask)
+      );
+    end
+  end
+
+  // C2 compare
+  // A tag written in the C1 cycle is taken from the registered update, because the copy read the
+  // old one.
+  tag_t [Ports-1:0][NumWays-1:0] tags;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        tags[port][way] = tag_rdata[port][way/WaysPerRow][(way%WaysPerRow)*SlotWidth+:TagWidth];
+        if (update_match_q[port] && update_tag_write_q && (update_way_q == way_t'(way))) begin
+          tags[port][way] = update_tag_q;
+        end
+        hit_ways[port][way] = c2_valid_q[port] && (row_live[port][way].state != MesiI) &&
+            (tags[port][way] == compare_tag[port]);
+      end
+      results[port] = make_result(hit_ways[port], row_live[port]);
+    end
+  end
+
+  assign load_result_o = results[LoadPorts-1:0];
+  assign ctrl_result_o = results[CtrlPort];
+
+  // PLRU, touched by load hits and control updates
+  logic [Ports-1:0] touch;
+  set_t [Ports-1:0] touch_set;
+  way_t [Ports-1:0] touch_way;
+
+  for (genvar port = 0; port < LoadPorts; port++) begin : g_load_touch
+    assign touch[port] = load_touch_i[port] && results[port].hit;
+    assign touch_set[port] = c2_set_q[port];
+    assign touch_way[port] = results[port].way;
+  end
+
+  assign touch[CtrlPort] = ctrl_update_i.valid && ctrl_update_i.touch;
+  assign touch_set[CtrlPort] = ctrl_update_i.set;
+  assign touch_way[CtrlPort] = ctrl_update_i.way;
+
+  // victim among the allowed ways that hold no write-set line
+  ways_t allowed;
+  ways_t invalid;
+  way_t  victim_way;
+  logic  no_victim;
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      allowed[way] = victim_mask_i[way] && (row_live[CtrlPort][way].write == '0);
+      invalid[way] = (row_live[CtrlPort][way].state == MesiI);
+    end
+  end
+
+  ewh_plru #(
+      .Cfg    (Cfg),
+      .Touches(Ports)
+  ) u_plru (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .touch_i     (touch),
+      .touch_set_i (touch_set),
+      .touch_way_i (touch_way),
+      .lookup_i    (ctrl_lookup_i),
+      .lookup_set_i(ctrl_set_i),
+      .allowed_i   (allowed),
+      .invalid_i   (invalid),
+      .victim_way_o(victim_way),
+      .no_victim_o (no_victim)
+  );
+
+  always_comb begin
+    victim_o = '0;
+    if (c2_valid_q[CtrlPort] && !no_victim) begin
+      victim_o.valid = 1'b1;
+      victim_o.way   = victim_way;
+      victim_o.state = row_live[CtrlPort][victim_way].state;
+      victim_o.read  = row_live[CtrlPort][victim_way].read;
+      if (row_live[CtrlPort][victim_way].state != MesiI) begin
+        victim_o.tag = tags[CtrlPort][victim_way];
+      end
+    end
+  end
+
+  if ((NumWays != Ways) || (NumSets != 2 ** SetWidth) || (NumThreads != Threads)) begin : g_cfg_check
+    $error("the tag array geometry does not match the package widths");
+  end
+
+  if ((TagWidth > SlotWidth) || (NumWays % WaysPerRow != 0)) begin : g_slot_check
+    $error("two tags must fit one tag register-file row");
+  end
+
+`ifndef SYNTHESIS
+  // whole-array summaries for the invariants
+  threads_t any_read;
+  threads_t any_write;
+  logic     shared_write;
+  logic     unowned_write;
+
+  always_comb begin
+    any_read = '0;
+    any_write = '0;
+    shared_write = 1'b0;
+    unowned_write = 1'b0;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int way = 0; way < NumWays; way++) begin
+        any_read  = any_read | lines_q[set][way].read;
+        any_write = any_write | lines_q[set][way].write;
+        if ((lines_q[set][way].write & (lines_q[set][way].write - 1'b1)) != '0) begin
+          shared_write = 1'b1;
+        end
+        if ((lines_q[set][way].write != '0) && (lines_q[set][way].state != MesiE) &&
+            (lines_q[set][way].state != MesiM)) begin
+          unowned_write = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !shared_write);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !unowned_write);
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_flash_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i[thread] |=> !any_write[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) release_i[thread] |=> !any_write[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_i[thread] || abort_i[thread] |=> !any_read[thread]);
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_ways[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     c2_valid_q[port] |-> row_live[port] == lines_q[c2_set_q[port]]);
+  end
+
+  // a load meeting a control update on its line replays instead of setting R
+  for (genvar port = 0; port < LoadPorts; port++) begin : g_read_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     read_event[port] && ctrl_update_i.valid |->
+                     (ctrl_update_i.set != c2_set_q[port]) ||
+                     (ctrl_update_i.way != results[port].way));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_o.valid |-> allowed[victim_o.way]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   victim_o.valid && (allowed & invalid) != '0 |-> victim_o.state == MesiI);
+`endif
+
+endmodule
