@@ -1,5 +1,6 @@
 REPO ?= $(abspath ../../..)
-BUILD_DIR ?= $(REPO)/build/unit/tag_array
+BUILD ?= $(REPO)/build/unit/tag_array
+BUILD_DIR ?= $(BUILD)
 PKG ?= $(REPO)/rtl/ewh_pkg.sv
 SEED ?= 1
 VERILATOR ?= verilator
@@ -12,7 +13,7 @@ SOURCES := $(PKG) \
 
 BINARY := $(BUILD_DIR)/Vtb_tag_array
 
-.PHONY: all build print-build-dir clean
+.PHONY: all build test print-build-dir clean
 
 all: build
 
@@ -22,6 +23,9 @@ $(BINARY): $(SOURCES)
 	$(VERILATOR) --binary --timing --assert --top-module tb_tag_array \
 		--x-assign unique --x-initial unique --build-jobs 4 \
 		-Mdir $(BUILD_DIR) -o Vtb_tag_array $(SOURCES)
+
+test:
+	@$(CURDIR)/run.sh BUILD_DIR=$(BUILD_DIR) SEED=$(SEED)
 
 print-build-dir:
 	@echo $(BUILD_DIR)
