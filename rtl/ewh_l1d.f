@@ -13,6 +13,8 @@ rtl/ewh_macro_sched.sv
 rtl/ewh_load_pipe.sv
 rtl/ewh_lsu.sv
 rtl/ewh_fill.sv
+rtl/ewh_mshr_alloc.sv
+rtl/ewh_mshr_respond.sv
 rtl/ewh_mshr.sv
 rtl/ewh_wb_buffer.sv
 rtl/ewh_store_buffer.sv

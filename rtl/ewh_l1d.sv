@@ -1,0 +1,717 @@
+module ewh_l1d
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    parameter type load_req_t = ewh_pkg::load_req_t,
+    parameter type load_rsp_t = ewh_pkg::load_rsp_t,
+    parameter type store_req_t = ewh_pkg::store_req_t,
+    parameter type tx_cmd_t = ewh_pkg::tx_cmd_t,
+    parameter type tx_rsp_t = ewh_pkg::tx_rsp_t,
+    parameter type fab_req_t = ewh_pkg::fab_req_t,
+    parameter type fab_snp_t = ewh_pkg::fab_snp_t,
+    parameter type fab_rsp_out_t = ewh_pkg::fab_rsp_out_t,
+    parameter type fab_rsp_in_t = ewh_pkg::fab_rsp_in_t,
+    parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
+    parameter type fab_dat_in_t = ewh_pkg::fab_dat_in_t,
+    localparam int unsigned LoadPorts = 2,
+    localparam int unsigned NumThreads = Cfg.Threads
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input core_id_t   core_id_i,
+    input timestamp_t time_i,
+
+    input  logic      [LoadPorts-1:0] load_req_valid_i,
+    output logic      [LoadPorts-1:0] load_req_ready_o,
+    input  load_req_t [LoadPorts-1:0] load_req_i,
+    output logic      [LoadPorts-1:0] load_rsp_valid_o,
+    output load_rsp_t [LoadPorts-1:0] load_rsp_o,
+
+    input  logic                       store_req_valid_i,
+    output logic      [NumThreads-1:0] store_req_ready_o,
+    input  store_req_t                 store_req_i,
+    output logic      [NumThreads-1:0] store_buffer_empty_o,
+
+    input  logic                    tx_cmd_valid_i,
+    output logic   [NumThreads-1:0] tx_cmd_ready_o,
+    input  tx_cmd_t                 tx_cmd_i,
+    output logic   [NumThreads-1:0] tx_rsp_valid_o,
+    output tx_rsp_t [NumThreads-1:0] tx_rsp_o,
+    input  logic   [NumThreads-1:0] interrupt_i,
+
+    input  logic        apb_psel_i,
+    input  logic        apb_penable_i,
+    input  logic        apb_pwrite_i,
+    input  logic [11:0] apb_paddr_i,
+    input  logic [31:0] apb_pwdata_i,
+    output logic [31:0] apb_prdata_o,
+    output logic        apb_pready_o,
+    output logic        apb_pslverr_o,
+
+    output logic     fab_req_valid_o,
+    input  logic     fab_req_ready_i,
+    output fab_req_t fab_req_o,
+
+    input  logic     fab_snp_valid_i,
+    output logic     fab_snp_ready_o,
+    input  fab_snp_t fab_snp_i,
+
+    output logic         fab_rsp_out_valid_o,
+    input  logic         fab_rsp_out_ready_i,
+    output fab_rsp_out_t fab_rsp_out_o,
+
+    input  logic        fab_rsp_in_valid_i,
+    output logic        fab_rsp_in_ready_o,
+    input  fab_rsp_in_t fab_rsp_in_i,
+
+    output logic         fab_dat_out_valid_o,
+    input  logic         fab_dat_out_ready_i,
+    output fab_dat_out_t fab_dat_out_o,
+
+    input  logic        fab_dat_in_valid_i,
+    output logic        fab_dat_in_ready_o,
+    input  fab_dat_in_t fab_dat_in_i
+);
+
+  // reset
+  logic rst_n;
+
+  ewh_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // transaction state
+  tx_state_t [NumThreads-1:0] tx_state;
+  logic [NumThreads-1:0] tx_begin;
+  logic [NumThreads-1:0] tx_commit;
+  logic [NumThreads-1:0] tx_abort;
+  logic [NumThreads-1:0] tx_release;
+  abort_cause_e [NumThreads-1:0] tx_abort_cause;
+  age_t [NumThreads-1:0] tx_age;
+  logic [NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts;
+  abort_req_t [NumThreads-1:0][AbortSources-1:0] abort_req;
+  abort_req_t [NumThreads-1:0] snoop_abort;
+  abort_req_t [NumThreads-1:0] lsu_abort;
+  abort_req_t [NumThreads-1:0] drain_abort;
+  abort_req_t [NumThreads-1:0] mshr_abort;
+  abort_req_t [NumThreads-1:0] store_abort;
+  mode_cfg_t mode;
+  logic mode_write;
+
+  // tag array ports
+  logic [LoadPorts-1:0] tag_load_lookup;
+  set_t [LoadPorts-1:0] tag_load_set;
+  tag_t [LoadPorts-1:0] tag_load_tag;
+  lookup_result_t [LoadPorts-1:0] tag_load_result;
+  logic [LoadPorts-1:0] tag_load_read_set;
+  thread_t [LoadPorts-1:0] tag_load_thread;
+  logic [LoadPorts-1:0] tag_load_touch;
+
+  logic ctrl_lookup;
+  set_t ctrl_set;
+  tag_t ctrl_tag;
+  lookup_result_t ctrl_result;
+  state_update_t ctrl_update;
+  thread_t victim_thread;
+  logic [Cfg.Ways-1:0] victim_mask;
+  victim_t victim;
+
+  // control-port agents drive zero outside their own granted stages
+  ctrl_req_t [CtrlAgents-1:0] ctrl_req;
+  logic [CtrlAgents-1:0] ctrl_gnt;
+  logic [CtrlAgents-1:0] agent_lookup;
+  set_t [CtrlAgents-1:0] agent_set;
+  tag_t [CtrlAgents-1:0] agent_tag;
+  state_update_t [CtrlAgents-1:0] agent_update;
+  line_access_t [CtrlAgents-1:0] agent_access;
+
+  // data macros
+  logic [Macros-1:0] macro_req;
+  logic [Macros-1:0] macro_write;
+  macro_row_t [Macros-1:0] macro_row;
+  logic [Macros-1:0][ChunkWidth-1:0] macro_wdata;
+  logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
+
+  // misses
+  miss_req_t [LoadPorts-1:0] load_miss;
+  logic [LoadPorts-1:0] load_miss_ack;
+  miss_req_t drain_miss;
+  logic drain_miss_ack;
+  logic [LoadPorts-1:0] fill_rsp_valid;
+  load_rsp_t [LoadPorts-1:0] fill_rsp;
+  logic [LoadPorts-1:0] fill_rsp_ready;
+  logic [NumThreads-1:0] own_grant;
+  line_addr_t own_grant_line;
+  logic [NumThreads-1:0] tx_loads_in_pipe;
+  logic [NumThreads-1:0] tx_loads_pending;
+  line_addr_t snoop_probe_line;
+  mshr_probe_t mshr_probe;
+
+  // store buffers
+  paddr_t [LoadPorts-1:0] forward_addr;
+  forward_t [NumThreads-1:0][LoadPorts-1:0] forward;
+  sb_entry_t [NumThreads-1:0] sb_head;
+  logic [NumThreads-1:0] sb_pop;
+  sb_entry_t [NumThreads-1:0] sb_lookup;
+  sb_mark_t [NumThreads-1:0] sb_mark;
+  logic [NumThreads-1:0] sb_empty;
+  logic [NumThreads-1:0] sb_tx_owned;
+  logic [NumThreads-1:0] sb_committed;
+  logic [NumThreads-1:0] sb_store_ready;
+
+  // write-back buffer
+  logic [1:0] wb_push_valid;
+  logic [1:0] wb_push_ready;
+  wb_push_t [1:0] wb_push;
+  logic [Cfg.WbEntries-1:0] wb_busy;
+  line_addr_t [Cfg.WbEntries-1:0] wb_line;
+  logic wb_snoop_lookup;
+  line_addr_t wb_snoop_line;
+  logic wb_snoop_hit;
+  logic [LineWidth-1:0] wb_snoop_data;
+
+  // signatures
+  line_addr_t sig_snoop_line;
+  line_addr_t sig_drain_line;
+  logic [NumThreads-1:0] sig_snoop_hit;
+  logic [NumThreads-1:0] sig_drain_hit;
+  logic [NumThreads-1:0] sig_insert;
+  line_addr_t sig_insert_line;
+
+  // refusal tracker
+  refuse_query_t [TrackerPorts-1:0] refuse_query;
+  logic [TrackerPorts-1:0] refuse_allowed;
+  refuse_query_t [TrackerPorts-1:0] refuse_release;
+
+  // fabric engine internal channels
+  logic mshr_fab_req_valid;
+  logic mshr_fab_req_ready;
+  fab_req_t mshr_fab_req;
+  logic wb_fab_req_valid;
+  logic wb_fab_req_ready;
+  fab_req_t wb_fab_req;
+  logic device_fab_req_valid;
+  logic device_fab_req_ready;
+  fab_req_t device_fab_req;
+  logic snoop_rsp_valid;
+  logic snoop_rsp_ready;
+  fab_rsp_out_t snoop_rsp;
+  logic comp_ack_valid;
+  logic comp_ack_ready;
+  fab_rsp_out_t comp_ack;
+  logic wb_dat_valid;
+  logic wb_dat_ready;
+  fab_dat_out_t wb_dat;
+  logic snoop_dat_valid;
+  logic snoop_dat_ready;
+  fab_dat_out_t snoop_dat;
+  logic device_dat_valid;
+  logic device_dat_ready;
+  fab_dat_out_t device_dat;
+  logic wb_ack_valid;
+  logic [TxnIdWidth-1:0] wb_ack_txn;
+  logic device_ack_valid;
+  logic [TxnIdWidth-1:0] device_ack_txn;
+  logic cancel_valid;
+  logic [TxnIdWidth-1:0] cancel_txn;
+  logic fill_dat_valid;
+  logic fill_dat_ready;
+  fab_dat_in_t fill_dat;
+  logic snoop_in_valid;
+  logic snoop_in_ready;
+  fab_snp_t snoop_in;
+
+  // control port merge
+  always_comb begin
+    ctrl_lookup = 1'b0;
+    ctrl_set = '0;
+    ctrl_tag = '0;
+    ctrl_update = '0;
+    for (int agent = 0; agent < CtrlAgents; agent++) begin
+      ctrl_lookup = ctrl_lookup | agent_lookup[agent];
+      ctrl_set = ctrl_set | agent_set[agent];
+      ctrl_tag = ctrl_tag | agent_tag[agent];
+      ctrl_update = ctrl_update | agent_update[agent];
+    end
+  end
+
+  // abort sources per thread
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      abort_req[thread][SourceSnoop] = snoop_abort[thread];
+      abort_req[thread][SourceLoad]  = lsu_abort[thread];
+      abort_req[thread][SourceDrain] = drain_abort[thread];
+      abort_req[thread][SourceMshr]  = mshr_abort[thread];
+      abort_req[thread][SourceStore] = store_abort[thread];
+    end
+  end
+
+  // load/store pipeline
+  ewh_lsu #(
+      .Cfg(Cfg),
+      .load_req_t(load_req_t),
+      .load_rsp_t(load_rsp_t)
+  ) u_lsu (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .load_req_valid_i(load_req_valid_i),
+      .load_req_ready_o(load_req_ready_o),
+      .load_req_i(load_req_i),
+      .load_rsp_valid_o(load_rsp_valid_o),
+      .load_rsp_o(load_rsp_o),
+      .tag_lookup_o(tag_load_lookup),
+      .tag_set_o(tag_load_set),
+      .tag_tag_o(tag_load_tag),
+      .tag_result_i(tag_load_result),
+      .tag_read_set_o(tag_load_read_set),
+      .tag_thread_o(tag_load_thread),
+      .tag_touch_o(tag_load_touch),
+      .ctrl_req_i(ctrl_req),
+      .ctrl_gnt_o(ctrl_gnt),
+      .ctrl_update_i(ctrl_update),
+      .agent_access_i(agent_access),
+      .macro_req_o(macro_req),
+      .macro_write_o(macro_write),
+      .macro_row_o(macro_row),
+      .macro_wdata_o(macro_wdata),
+      .macro_rdata_i(macro_rdata),
+      .forward_addr_o(forward_addr),
+      .forward_i(forward),
+      .miss_req_o(load_miss),
+      .miss_ack_i(load_miss_ack),
+      .fill_rsp_valid_i(fill_rsp_valid),
+      .fill_rsp_i(fill_rsp),
+      .fill_rsp_ready_o(fill_rsp_ready),
+      .tx_state_i(tx_state),
+      .tx_abort_i(tx_abort),
+      .tx_age_i(tx_age),
+      .mode_i(mode),
+      .abort_o(lsu_abort),
+      .tx_loads_busy_o(tx_loads_in_pipe),
+      .refuse_query_o(refuse_query[1]),
+      .refuse_allowed_i(refuse_allowed[1]),
+      .refuse_release_o(refuse_release[1])
+  );
+
+  // tag and state arrays
+  ewh_tag_array #(
+      .Cfg(Cfg)
+  ) u_tag_array (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .load_lookup_i(tag_load_lookup),
+      .load_set_i(tag_load_set),
+      .load_tag_i(tag_load_tag),
+      .load_result_o(tag_load_result),
+      .load_read_set_i(tag_load_read_set),
+      .load_thread_i(tag_load_thread),
+      .load_touch_i(tag_load_touch),
+      .ctrl_lookup_i(ctrl_lookup),
+      .ctrl_set_i(ctrl_set),
+      .ctrl_tag_i(ctrl_tag),
+      .ctrl_result_o(ctrl_result),
+      .victim_thread_i(victim_thread),
+      .victim_mask_i(victim_mask),
+      .victim_o(victim),
+      .ctrl_update_i(ctrl_update),
+      .commit_i(tx_commit),
+      .abort_i(tx_abort),
+      .release_i(tx_release)
+  );
+
+  // data arrays
+  ewh_data_array #(
+      .Cfg(Cfg)
+  ) u_data_array (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .macro_req_i(macro_req),
+      .macro_write_i(macro_write),
+      .macro_row_i(macro_row),
+      .macro_wdata_i(macro_wdata),
+      .macro_rdata_o(macro_rdata)
+  );
+
+  // MSHR file and fill path
+  ewh_mshr #(
+      .Cfg(Cfg),
+      .load_rsp_t(load_rsp_t),
+      .fab_req_t(fab_req_t),
+      .fab_rsp_out_t(fab_rsp_out_t),
+      .fab_dat_in_t(fab_dat_in_t)
+  ) u_mshr (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .core_id_i(core_id_i),
+      .time_i(time_i),
+      .load_miss_i(load_miss),
+      .load_miss_ack_o(load_miss_ack),
+      .drain_miss_i(drain_miss),
+      .drain_miss_ack_o(drain_miss_ack),
+      .fab_req_valid_o(mshr_fab_req_valid),
+      .fab_req_ready_i(mshr_fab_req_ready),
+      .fab_req_o(mshr_fab_req),
+      .fill_dat_valid_i(fill_dat_valid),
+      .fill_dat_ready_o(fill_dat_ready),
+      .fill_dat_i(fill_dat),
+      .cancel_valid_i(cancel_valid),
+      .cancel_txn_i(cancel_txn),
+      .comp_ack_valid_o(comp_ack_valid),
+      .comp_ack_ready_i(comp_ack_ready),
+      .comp_ack_o(comp_ack),
+      .ctrl_req_o(ctrl_req[AgentFill]),
+      .ctrl_gnt_i(ctrl_gnt[AgentFill]),
+      .ctrl_lookup_o(agent_lookup[AgentFill]),
+      .ctrl_set_o(agent_set[AgentFill]),
+      .ctrl_tag_o(agent_tag[AgentFill]),
+      .ctrl_result_i(ctrl_result),
+      .victim_thread_o(victim_thread),
+      .victim_mask_o(victim_mask),
+      .victim_i(victim),
+      .ctrl_update_o(agent_update[AgentFill]),
+      .access_o(agent_access[AgentFill]),
+      .macro_rdata_i(macro_rdata),
+      .wb_push_valid_o(wb_push_valid[0]),
+      .wb_push_ready_i(wb_push_ready[0]),
+      .wb_push_o(wb_push[0]),
+      .wb_busy_i(wb_busy),
+      .wb_line_i(wb_line),
+      .fill_rsp_valid_o(fill_rsp_valid),
+      .fill_rsp_o(fill_rsp),
+      .fill_rsp_ready_i(fill_rsp_ready),
+      .own_grant_o(own_grant),
+      .own_grant_line_o(own_grant_line),
+      .tx_state_i(tx_state),
+      .tx_abort_i(tx_abort),
+      .tx_age_i(tx_age),
+      .mode_i(mode),
+      .abort_o(mshr_abort),
+      .sig_insert_o(sig_insert),
+      .sig_insert_line_o(sig_insert_line),
+      .tx_loads_pending_o(tx_loads_pending),
+      .probe_line_i(snoop_probe_line),
+      .probe_o(mshr_probe)
+  );
+
+  // write-back buffer
+  ewh_wb_buffer #(
+      .Cfg(Cfg),
+      .fab_req_t(fab_req_t),
+      .fab_dat_out_t(fab_dat_out_t)
+  ) u_wb_buffer (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .core_id_i(core_id_i),
+      .push_valid_i(wb_push_valid),
+      .push_ready_o(wb_push_ready),
+      .push_i(wb_push),
+      .fab_req_valid_o(wb_fab_req_valid),
+      .fab_req_ready_i(wb_fab_req_ready),
+      .fab_req_o(wb_fab_req),
+      .fab_dat_valid_o(wb_dat_valid),
+      .fab_dat_ready_i(wb_dat_ready),
+      .fab_dat_o(wb_dat),
+      .wb_ack_valid_i(wb_ack_valid),
+      .wb_ack_txn_i(wb_ack_txn),
+      .snoop_lookup_i(wb_snoop_lookup),
+      .snoop_line_i(wb_snoop_line),
+      .snoop_hit_o(wb_snoop_hit),
+      .snoop_data_o(wb_snoop_data),
+      .busy_o(wb_busy),
+      .line_o(wb_line)
+  );
+
+  // store buffers and transaction managers
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread
+    logic store_valid;
+    logic cmd_valid;
+
+    assign store_valid = store_req_valid_i && (store_req_i.thread == thread_t'(thread));
+    assign cmd_valid   = tx_cmd_valid_i && (tx_cmd_i.thread == thread_t'(thread));
+    assign store_req_ready_o[thread] = sb_store_ready[thread];
+    assign store_buffer_empty_o[thread] = sb_empty[thread];
+
+    ewh_store_buffer #(
+        .Cfg(Cfg),
+        .store_req_t(store_req_t)
+    ) u_store_buffer (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .store_valid_i(store_valid),
+        .store_ready_o(sb_store_ready[thread]),
+        .store_i(store_req_i),
+        .tx_state_i(tx_state[thread]),
+        .tx_commit_i(tx_commit[thread]),
+        .tx_abort_i(tx_abort[thread]),
+        .head_o(sb_head[thread]),
+        .pop_i(sb_pop[thread]),
+        .lookup_o(sb_lookup[thread]),
+        .mark_i(sb_mark[thread]),
+        .own_grant_i(own_grant[thread]),
+        .own_grant_line_i(own_grant_line),
+        .forward_addr_i(forward_addr),
+        .forward_o(forward[thread]),
+        .empty_o(sb_empty[thread]),
+        .tx_owned_o(sb_tx_owned[thread]),
+        .committed_o(sb_committed[thread]),
+        .abort_o(store_abort[thread])
+    );
+
+    ewh_tx_mgr #(
+        .Cfg(Cfg),
+        .tx_cmd_t(tx_cmd_t),
+        .tx_rsp_t(tx_rsp_t)
+    ) u_tx_mgr (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .thread_i(thread_t'(thread)),
+        .cmd_valid_i(cmd_valid),
+        .cmd_ready_o(tx_cmd_ready_o[thread]),
+        .cmd_i(tx_cmd_i),
+        .rsp_valid_o(tx_rsp_valid_o[thread]),
+        .rsp_o(tx_rsp_o[thread]),
+        .interrupt_i(interrupt_i[thread]),
+        .abort_req_i(abort_req[thread]),
+        .sb_empty_i(sb_empty[thread]),
+        .sb_tx_owned_i(sb_tx_owned[thread]),
+        .sb_committed_i(sb_committed[thread]),
+        .tx_loads_busy_i(tx_loads_in_pipe[thread] | tx_loads_pending[thread]),
+        .mode_write_i(mode_write),
+        .consecutive_aborts_i(consecutive_aborts[thread]),
+        .state_o(tx_state[thread]),
+        .begin_o(tx_begin[thread]),
+        .commit_o(tx_commit[thread]),
+        .abort_o(tx_abort[thread]),
+        .release_o(tx_release[thread]),
+        .abort_cause_o(tx_abort_cause[thread])
+    );
+
+    ewh_signature #(
+        .Cfg(Cfg),
+        .Queries(2)
+    ) u_signature (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .insert_i(sig_insert[thread]),
+        .insert_line_i(sig_insert_line),
+        .clear_i(tx_commit[thread] | tx_abort[thread]),
+        .query_line_i({sig_drain_line, sig_snoop_line}),
+        .query_hit_o({sig_drain_hit[thread], sig_snoop_hit[thread]})
+    );
+  end
+
+  // store drain and ownership lookups
+  ewh_drain #(
+      .Cfg(Cfg),
+      .fab_req_t(fab_req_t),
+      .fab_dat_out_t(fab_dat_out_t)
+  ) u_drain (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .core_id_i(core_id_i),
+      .sb_head_i(sb_head),
+      .sb_pop_o(sb_pop),
+      .sb_lookup_i(sb_lookup),
+      .sb_mark_o(sb_mark),
+      .ctrl_req_o(ctrl_req[AgentDrain]),
+      .ctrl_gnt_i(ctrl_gnt[AgentDrain]),
+      .ctrl_lookup_o(agent_lookup[AgentDrain]),
+      .ctrl_set_o(agent_set[AgentDrain]),
+      .ctrl_tag_o(agent_tag[AgentDrain]),
+      .ctrl_result_i(ctrl_result),
+      .ctrl_update_o(agent_update[AgentDrain]),
+      .access_o(agent_access[AgentDrain]),
+      .macro_rdata_i(macro_rdata),
+      .wb_push_valid_o(wb_push_valid[1]),
+      .wb_push_ready_i(wb_push_ready[1]),
+      .wb_push_o(wb_push[1]),
+      .miss_req_o(drain_miss),
+      .miss_ack_i(drain_miss_ack),
+      .sig_query_line_o(sig_drain_line),
+      .sig_query_hit_i(sig_drain_hit),
+      .tx_state_i(tx_state),
+      .tx_abort_i(tx_abort),
+      .tx_age_i(tx_age),
+      .mode_i(mode),
+      .abort_o(drain_abort),
+      .refuse_query_o(refuse_query[2]),
+      .refuse_allowed_i(refuse_allowed[2]),
+      .refuse_release_o(refuse_release[2]),
+      .device_req_valid_o(device_fab_req_valid),
+      .device_req_ready_i(device_fab_req_ready),
+      .device_req_o(device_fab_req),
+      .device_dat_valid_o(device_dat_valid),
+      .device_dat_ready_i(device_dat_ready),
+      .device_dat_o(device_dat),
+      .device_ack_valid_i(device_ack_valid),
+      .device_ack_txn_i(device_ack_txn)
+  );
+
+  // snoop unit
+  ewh_snoop #(
+      .Cfg(Cfg),
+      .fab_snp_t(fab_snp_t),
+      .fab_rsp_out_t(fab_rsp_out_t),
+      .fab_dat_out_t(fab_dat_out_t)
+  ) u_snoop (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .core_id_i(core_id_i),
+      .snp_valid_i(snoop_in_valid),
+      .snp_ready_o(snoop_in_ready),
+      .snp_i(snoop_in),
+      .rsp_valid_o(snoop_rsp_valid),
+      .rsp_ready_i(snoop_rsp_ready),
+      .rsp_o(snoop_rsp),
+      .dat_valid_o(snoop_dat_valid),
+      .dat_ready_i(snoop_dat_ready),
+      .dat_o(snoop_dat),
+      .ctrl_req_o(ctrl_req[AgentSnoop]),
+      .ctrl_gnt_i(ctrl_gnt[AgentSnoop]),
+      .ctrl_lookup_o(agent_lookup[AgentSnoop]),
+      .ctrl_set_o(agent_set[AgentSnoop]),
+      .ctrl_tag_o(agent_tag[AgentSnoop]),
+      .ctrl_result_i(ctrl_result),
+      .ctrl_update_o(agent_update[AgentSnoop]),
+      .access_o(agent_access[AgentSnoop]),
+      .macro_rdata_i(macro_rdata),
+      .wb_lookup_o(wb_snoop_lookup),
+      .wb_line_o(wb_snoop_line),
+      .wb_hit_i(wb_snoop_hit),
+      .wb_data_i(wb_snoop_data),
+      .probe_line_o(snoop_probe_line),
+      .probe_i(mshr_probe),
+      .sig_query_line_o(sig_snoop_line),
+      .sig_query_hit_i(sig_snoop_hit),
+      .tx_state_i(tx_state),
+      .tx_age_i(tx_age),
+      .mode_i(mode),
+      .abort_o(snoop_abort),
+      .refuse_query_o(refuse_query[0]),
+      .refuse_allowed_i(refuse_allowed[0]),
+      .refuse_release_o(refuse_release[0])
+  );
+
+  // age and fairness
+  ewh_age_fair #(
+      .Cfg(Cfg)
+  ) u_age_fair (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .core_id_i(core_id_i),
+      .time_i(time_i),
+      .mode_i(mode),
+      .tx_begin_i(tx_begin),
+      .tx_commit_i(tx_commit),
+      .tx_abort_i(tx_abort),
+      .tx_abort_cause_i(tx_abort_cause),
+      .tx_age_o(tx_age),
+      .consecutive_aborts_o(consecutive_aborts),
+      .refuse_query_i(refuse_query),
+      .refuse_allowed_o(refuse_allowed),
+      .refuse_release_i(refuse_release)
+  );
+
+  // fabric protocol engine
+  ewh_fabric #(
+      .Cfg(Cfg),
+      .fab_req_t(fab_req_t),
+      .fab_snp_t(fab_snp_t),
+      .fab_rsp_out_t(fab_rsp_out_t),
+      .fab_rsp_in_t(fab_rsp_in_t),
+      .fab_dat_out_t(fab_dat_out_t),
+      .fab_dat_in_t(fab_dat_in_t)
+  ) u_fabric (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .mshr_req_valid_i(mshr_fab_req_valid),
+      .mshr_req_ready_o(mshr_fab_req_ready),
+      .mshr_req_i(mshr_fab_req),
+      .wb_req_valid_i(wb_fab_req_valid),
+      .wb_req_ready_o(wb_fab_req_ready),
+      .wb_req_i(wb_fab_req),
+      .device_req_valid_i(device_fab_req_valid),
+      .device_req_ready_o(device_fab_req_ready),
+      .device_req_i(device_fab_req),
+      .snoop_rsp_valid_i(snoop_rsp_valid),
+      .snoop_rsp_ready_o(snoop_rsp_ready),
+      .snoop_rsp_i(snoop_rsp),
+      .comp_ack_valid_i(comp_ack_valid),
+      .comp_ack_ready_o(comp_ack_ready),
+      .comp_ack_i(comp_ack),
+      .wb_dat_valid_i(wb_dat_valid),
+      .wb_dat_ready_o(wb_dat_ready),
+      .wb_dat_i(wb_dat),
+      .snoop_dat_valid_i(snoop_dat_valid),
+      .snoop_dat_ready_o(snoop_dat_ready),
+      .snoop_dat_i(snoop_dat),
+      .device_dat_valid_i(device_dat_valid),
+      .device_dat_ready_o(device_dat_ready),
+      .device_dat_i(device_dat),
+      .wb_ack_valid_o(wb_ack_valid),
+      .wb_ack_txn_o(wb_ack_txn),
+      .device_ack_valid_o(device_ack_valid),
+      .device_ack_txn_o(device_ack_txn),
+      .cancel_valid_o(cancel_valid),
+      .cancel_txn_o(cancel_txn),
+      .fill_dat_valid_o(fill_dat_valid),
+      .fill_dat_ready_i(fill_dat_ready),
+      .fill_dat_o(fill_dat),
+      .snoop_valid_o(snoop_in_valid),
+      .snoop_ready_i(snoop_in_ready),
+      .snoop_o(snoop_in),
+      .fab_req_valid_o(fab_req_valid_o),
+      .fab_req_ready_i(fab_req_ready_i),
+      .fab_req_o(fab_req_o),
+      .fab_snp_valid_i(fab_snp_valid_i),
+      .fab_snp_ready_o(fab_snp_ready_o),
+      .fab_snp_i(fab_snp_i),
+      .fab_rsp_out_valid_o(fab_rsp_out_valid_o),
+      .fab_rsp_out_ready_i(fab_rsp_out_ready_i),
+      .fab_rsp_out_o(fab_rsp_out_o),
+      .fab_rsp_in_valid_i(fab_rsp_in_valid_i),
+      .fab_rsp_in_ready_o(fab_rsp_in_ready_o),
+      .fab_rsp_in_i(fab_rsp_in_i),
+      .fab_dat_out_valid_o(fab_dat_out_valid_o),
+      .fab_dat_out_ready_i(fab_dat_out_ready_i),
+      .fab_dat_out_o(fab_dat_out_o),
+      .fab_dat_in_valid_i(fab_dat_in_valid_i),
+      .fab_dat_in_ready_o(fab_dat_in_ready_o),
+      .fab_dat_in_i(fab_dat_in_i)
+  );
+
+  // registers and counters
+  ewh_apb_regs #(
+      .Cfg(Cfg)
+  ) u_apb_regs (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .psel_i(apb_psel_i),
+      .penable_i(apb_penable_i),
+      .pwrite_i(apb_pwrite_i),
+      .paddr_i(apb_paddr_i),
+      .pwdata_i(apb_pwdata_i),
+      .prdata_o(apb_prdata_o),
+      .pready_o(apb_pready_o),
+      .pslverr_o(apb_pslverr_o),
+      .tx_state_i(tx_state),
+      .tx_commit_i(tx_commit),
+      .tx_abort_i(tx_abort),
+      .tx_abort_cause_i(tx_abort_cause),
+      .consecutive_aborts_i(consecutive_aborts),
+      .mode_o(mode),
+      .mode_write_o(mode_write)
+  );
+
+`ifndef SYNTHESIS
+  // control-port agents are granted one at a time
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(agent_lookup));
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
+      {agent_update[2].valid, agent_update[1].valid, agent_update[0].valid}));
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(ctrl_gnt));
+`endif
+
+endmodule
