@@ -436,13 +436,17 @@ module ewh_fabric
       dat_push && dat_locked_q |-> (dat_source == dat_owner_q) && dat_payload.beat);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dat_push && !dat_locked_q && TwoBeatSources[dat_source] |-> !dat_payload.beat);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      device_dat_valid_i |-> !device_dat_i.beat);
 
   // a second beat on the channel follows the first beat of the same line
   logic out_open_q;
   logic out_snoop_q;
   logic [SnoopIdWidth-1:0] out_id_q;
+
+  // a device write is one beat numbered by its half of the line
+  logic out_single;
+
+  assign out_single = !fab_dat_out_o.snoop &&
+      (fab_dat_out_o.id >= SnoopIdWidth'(TxnDeviceBase));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,14 +454,14 @@ module ewh_fabric
       out_snoop_q <= 1'b0;
       out_id_q <= '0;
     end else if (fab_dat_out_valid_o && fab_dat_out_ready_i) begin
-      out_open_q <= !fab_dat_out_o.beat;
+      out_open_q <= !fab_dat_out_o.beat && !out_single;
       out_snoop_q <= fab_dat_out_o.snoop;
       out_id_q <= fab_dat_out_o.id;
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fab_dat_out_valid_o && fab_dat_out_o.beat |-> out_open_q &&
+      fab_dat_out_valid_o && fab_dat_out_o.beat && !out_single |-> out_open_q &&
       (fab_dat_out_o.snoop == out_snoop_q) && (fab_dat_out_o.id == out_id_q));
 
   // the home sends only the three response kinds

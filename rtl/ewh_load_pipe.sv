@@ -428,7 +428,9 @@ module ewh_load_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       miss_req_o.valid && miss_req_o.tx |-> miss_req_o.epoch == tx_state_i[miss_req_o.thread].epoch
                                             && !tx_abort_i[miss_req_o.thread]);
-  assert property (@(posedge clk_i) !rst_ni |-> !fill_rsp_ready_o);
+  // from the second reset cycle, because a reset that is low from time zero
+  // reaches these flops only at the first clock edge in simulation
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !fill_rsp_ready_o);
 `endif
 
 endmodule

@@ -188,7 +188,9 @@ module ewh_lsu
   for (genvar port = 0; port < LoadPorts; port++) begin : g_port_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         load_accept[port] |-> misaligned[port] == '0);
-    assert property (@(posedge clk_i) !rst_ni |-> !load_req_ready_o[port]);
+    // from the second reset cycle, because a reset that is low from time zero
+    // reaches these flops only at the first clock edge in simulation
+    assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !load_req_ready_o[port]);
   end
 `endif
 
