@@ -430,7 +430,7 @@ module ewh_load_pipe
                                             && !tx_abort_i[miss_req_o.thread]);
   // from the second reset cycle, because a reset that is low from time zero
   // reaches these flops only at the first clock edge in simulation
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !fill_rsp_ready_o);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !fill_rsp_ready_o);
 `endif
 
 endmodule

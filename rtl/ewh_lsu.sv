@@ -190,7 +190,7 @@ module ewh_lsu
         load_accept[port] |-> misaligned[port] == '0);
     // from the second reset cycle, because a reset that is low from time zero
     // reaches these flops only at the first clock edge in simulation
-    assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !load_req_ready_o[port]);
+    assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !load_req_ready_o[port]);
   end
 `endif
 

@@ -244,7 +244,7 @@ module ewh_macro_sched
       reserve_valid && !(|(reserved & claimed_q)) |-> (ctrl_gnt_o & reserve_agent) != '0);
   // from the second reset cycle, because a reset that is low from time zero
   // reaches these flops only at the first clock edge in simulation
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> load_ready_o == '0);
+  assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> load_ready_o == '0);
 `endif
 
 endmodule
