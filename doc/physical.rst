@@ -1,0 +1,161 @@
+Physical design
+===============
+
+ewh_l1d is synthesized and laid out with the OpenROAD flow scripts on the
+ASAP7 PDK, at one clock of 320 MHz. The 16 data RAMs map to fakeram_256x128
+macros and the 12 tag register files to fakeregfile_128x64 macros. The RAM
+wrappers select the macros when ``EWH_ASAP7_MACROS`` is defined, so every
+other build keeps the behavioural models. Synthesis and layout use one flow
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``).
+
+Running the flow
+----------------
+
+Both targets run the flow's own makefile with its work folders under
+``BUILD`` (``build/syn`` from the top-level makefile, ``/work/build/syn`` when
+``syn/Makefile`` is called directly). ``FLOW_HOME`` must point to the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it runs
+   * - make synth
+     - Yosys synthesis of the full-size ewh_l1d with the macros, then
+       OpenSTA on the synthesized netlist at the slow corner (WC Liberty
+       files and the two macro Liberty files). The timing report is
+       ``ewh_l1d_synth_wc.rpt`` in ``BUILD``. It lists the worst paths, the
+       worst and total negative slack, and the failing endpoints counted by
+       unit.
+   * - make pnr
+     - the whole flow (floorplan, placement, clock tree, routing, final
+       reports) for each unit in ``PNR_UNITS`` in turn, then a timing run
+       of the routed unit with extracted parasitics at both corners. The
+       result is ``logs/asap7/<unit>/base/7_signoff.log``. It gives the worst
+       setup and hold slack per corner, the unrouted nets and the router DRC
+       violations.
+
+A single unit is laid out with, for example,
+``make pnr PNR_UNITS=ewh_store_buffer``.
+
+Flow configuration
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Setting
+     - Value
+   * - ``DESIGN_NAME``
+     - ewh_l1d for synth, the unit name for pnr
+   * - ``VERILOG_FILES``
+     - the files of ``rtl/ewh_l1d.f``
+   * - ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``
+     - slang, ``-noabc``
+   * - ``VERILOG_DEFINES``
+     - ``-DEWH_ASAP7_MACROS -DSYNTHESIS``
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - fakeram_256x128 and fakeregfile_128x64
+   * - ``CORNER``, ``CORNERS``
+     - WC, then WC and BC, each with the NLDM standard-cell files and the
+       macro Liberty files
+   * - ``ADDER_MAP_FILE``
+     - empty
+   * - ``MACRO_PLACE_HALO``
+     - 2 µm by 2 µm
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 40 %, 0.55
+
+Constraints
+-----------
+
+All times are in picoseconds. There is no timing exception.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Constraint
+     - Value
+   * - clock ``clk`` on ``clk_i``
+     - period 3125
+   * - clock uncertainty
+     - 50 setup, 20 hold
+   * - input delay on every input but ``clk_i``
+     - 625 maximum, 50 minimum
+   * - output delay on every output
+     - 625 maximum, 0 minimum
+
+``rst_ni`` is timed like any other input. At the top level it only reaches
+the two flops of the reset synchronizer.
+
+Before placement the synchronized reset drives every flop with no buffer, so
+the synth report gives the clock path group (register and port paths) and
+leaves recovery and removal checks to the routed layouts.
+
+Reduced layouts
+---------------
+
+The whole block is above the 40,000-cell limit for a layout, and it cannot
+be built at a reduced size. The tag array and the data array check their
+geometry against the package widths (``Sets``, ``Ways`` and ``Threads`` of the
+default configuration), so a smaller ``Cfg`` fails elaboration. Layout is
+therefore done unit by unit on the units that stand alone: ewh_store_buffer,
+ewh_wb_buffer, ewh_lsu, ewh_signature, ewh_snoop, ewh_age_fair, ewh_drain,
+ewh_fill, ewh_fabric, ewh_apb_regs and ewh_tx_mgr.
+
+ewh_tag_array and ewh_mshr are each above the 40,000-cell limit and have no
+layout. The state flops of the tag array and the fill buffers and target
+lists of the MSHR make up most of their cells. The data array holds only the
+macros. The top-level wiring of ewh_l1d and the macros' placement are covered
+only by synthesis.
+
+Results
+-------
+
+Figures are in picoseconds and square micrometres. Each row names the make
+target that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - ewh_tx_mgr cells after synthesis
+     - 1,021
+     - make pnr PNR_UNITS=ewh_tx_mgr
+   * - ewh_tx_mgr cell area after synthesis
+     - 127.7
+     - make pnr PNR_UNITS=ewh_tx_mgr
+   * - ewh_tx_mgr routed design area
+     - 155 (50 % utilization)
+     - make pnr PNR_UNITS=ewh_tx_mgr
+   * - ewh_tx_mgr worst setup slack, WC and BC
+     - 624.3 and 1282.3
+     - make pnr PNR_UNITS=ewh_tx_mgr
+   * - ewh_tx_mgr worst hold slack, WC and BC
+     - 7.2 and 14.3
+     - make pnr PNR_UNITS=ewh_tx_mgr
+   * - ewh_tx_mgr unrouted nets, router DRC violations
+     - 0 and 0
+     - make pnr PNR_UNITS=ewh_tx_mgr
+   * - ewh_store_buffer cells after synthesis
+     - 29,824
+     - make pnr PNR_UNITS=ewh_store_buffer
+   * - ewh_store_buffer cell area after synthesis
+     - 3,772.5
+     - make pnr PNR_UNITS=ewh_store_buffer
+
+Not run
+-------
+
+The timing of the full-size netlist (make synth) has no figures here yet
+because its run has not completed. The layout of ewh_store_buffer has
+figures up to synthesis only. ewh_wb_buffer, ewh_lsu, ewh_signature,
+ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill, ewh_fabric and ewh_apb_regs
+have not been laid out. The synthesized netlist has not been simulated.

@@ -1,0 +1,36 @@
+export PLATFORM = asap7
+
+EWH_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# top or unit
+export DESIGN_NAME ?= ewh_l1d
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(EWH_ROOT)/,$(filter %.sv,$(shell cat $(EWH_ROOT)/rtl/ewh_l1d.f)))
+export SDC_FILE = $(EWH_ROOT)/syn/constraints.sdc
+
+# front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -DEWH_ASAP7_MACROS -DSYNTHESIS
+export ADDER_MAP_FILE :=
+
+# macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
