@@ -10,6 +10,7 @@ PNR_UNITS ?= ewh_store_buffer ewh_wb_buffer ewh_lsu ewh_signature ewh_snoop ewh_
              ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr
 
 export TMPDIR := /tmp
+$(shell mkdir -p $(BUILD))
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(BUILD)
 RESULTS = $(BUILD)/results/asap7/$(1)/base
