@@ -141,6 +141,40 @@ module ewh_fabric
     end
   end
 
+  // A CompAck still queued toward the fabric has not ended its request, so the MSHR
+  // request that reuses its entry's ID is held back until the CompAck has left.
+  localparam int unsigned MshrEntries = Cfg.MshrEntries;
+  localparam int unsigned MshrIndexWidth = (MshrEntries > 1) ? $clog2(MshrEntries) : 1;
+
+  logic [MshrEntries-1:0] ack_queued_q;
+  logic [MshrIndexWidth-1:0] mshr_req_entry;
+  logic [MshrIndexWidth-1:0] ack_push_entry;
+  logic [MshrIndexWidth-1:0] ack_pop_entry;
+  logic mshr_req_held;
+  logic ack_queue_push;
+  logic ack_queue_pop;
+
+  assign mshr_req_entry = MshrIndexWidth'(mshr_req_i.txn - TxnIdWidth'(TxnMshrBase));
+  assign ack_push_entry = MshrIndexWidth'(comp_ack_i.id - SnoopIdWidth'(TxnMshrBase));
+  assign ack_pop_entry = MshrIndexWidth'(fab_rsp_out_o.id - SnoopIdWidth'(TxnMshrBase));
+  assign mshr_req_held = ack_queued_q[mshr_req_entry];
+  assign ack_queue_push = comp_ack_valid_i && comp_ack_ready_o;
+  assign ack_queue_pop = fab_rsp_out_valid_o && fab_rsp_out_ready_i &&
+      (fab_rsp_out_o.op == RspCompAck);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_queued_q <= '0;
+    end else begin
+      if (ack_queue_pop) begin
+        ack_queued_q[ack_pop_entry] <= 1'b0;
+      end
+      if (ack_queue_push) begin
+        ack_queued_q[ack_push_entry] <= 1'b1;
+      end
+    end
+  end
+
   // request channel
   source_mask_t req_request;
   source_mask_t req_grant;
@@ -150,7 +184,7 @@ module ewh_fabric
   logic req_push;
   fab_req_t req_payload;
 
-  assign req_request = {device_req_valid_i, wb_req_valid_i, mshr_req_valid_i};
+  assign req_request = {device_req_valid_i, wb_req_valid_i, mshr_req_valid_i && !mshr_req_held};
   assign req_grant = round_robin(req_request, req_last_q) & {Sources{req_queue_ready}};
   assign req_push = |req_grant;
   assign req_source = index_of(req_grant);
@@ -445,8 +479,7 @@ module ewh_fabric
   // a device write is one beat numbered by its half of the line
   logic out_single;
 
-  assign out_single = !fab_dat_out_o.snoop &&
-      (fab_dat_out_o.id >= SnoopIdWidth'(TxnDeviceBase));
+  assign out_single = !fab_dat_out_o.snoop && (fab_dat_out_o.id >= SnoopIdWidth'(TxnDeviceBase));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,6 +496,18 @@ module ewh_fabric
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fab_dat_out_valid_o && fab_dat_out_o.beat && !out_single |-> out_open_q &&
       (fab_dat_out_o.snoop == out_snoop_q) && (fab_dat_out_o.id == out_id_q));
+
+  // an MSHR ID is reused only after the CompAck of its previous request has left
+  logic out_req_mshr;
+  logic [MshrIndexWidth-1:0] out_req_entry;
+
+  assign out_req_mshr  = (fab_req_o.op inside {ReqReadShared, ReqReadUnique, ReqReadDevice});
+  assign out_req_entry = MshrIndexWidth'(fab_req_o.txn - TxnIdWidth'(TxnMshrBase));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_req_valid_o && fab_req_ready_i && out_req_mshr |-> !ack_queued_q[out_req_entry]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_queue_push |-> !ack_queued_q[ack_push_entry]);
 
   // the home sends only the three response kinds
   assert property (@(posedge clk_i) disable iff (!rst_ni)
