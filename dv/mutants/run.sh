@@ -1,0 +1,162 @@
+#!/bin/bash
+# usage: run.sh [-t TABLE] [-b BUILD] [-j JOBS] [-m MINUTES] [ID ...]
+#
+# Applies each row of TABLE (default dv/mutants/mutants.tsv) to its own copy of
+# the repository in BUILD/ID and runs the row's test there. A row is killed when
+# the test fails, survived when it passes, 'no build' when the test does not
+# build and 'time-out' past MINUTES of wall clock. Every test is first run once
+# on an unchanged copy, and a row whose test fails there is reported as
+# 'test fails unchanged'. A killed row passes. Any other outcome fails unless
+# waived.txt names the row with a reason (at most two rows).
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=$here/mutants.tsv
+build=${BUILD:-/work/build/mutants}
+jobs=${JOBS:-4}
+minutes=20
+
+while getopts "t:b:j:m:" option; do
+  case $option in
+    t) table=$OPTARG ;;
+    b) build=$OPTARG ;;
+    j) jobs=$OPTARG ;;
+    m) minutes=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+table=$(cd "$(dirname "$table")" && pwd)/$(basename "$table")
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+# copy of the tracked and untracked, not ignored files
+copy_tree() {
+  local destination=$1
+  rm -rf "$destination"
+  mkdir -p "$destination"
+  (cd "$root" && git ls-files -z --cached --others --exclude-standard |
+    xargs -0 -I{} sh -c '[ -f "$1" ] && printf "%s\0" "$1"' _ {} |
+    tar --null -T - -cf -) | tar -C "$destination" -xf -
+}
+
+# build and test in a copy; prints passes, fails, 'no build' or 'time-out'
+run_test() {
+  local tree=$1 test=$2 log=$3 status
+  timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" build > "$log" 2>&1
+  status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    echo "time-out"
+    return
+  elif [ $status -ne 0 ]; then
+    echo "no build"
+    return
+  fi
+  timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" test >> "$log" 2>&1
+  status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    echo "time-out"
+  elif [ $status -ne 0 ]; then
+    echo "fails"
+  else
+    echo "passes"
+  fi
+}
+
+# replaces the old text on its line, or fails when the line no longer holds it
+apply_row() {
+  local file=$1 line=$2 old=$3 new=$4
+  OLD=$old NEW=$new awk -v target="$line" '
+    NR == target {
+      at = index($0, ENVIRON["OLD"])
+      if (at == 0) { missing = 1 }
+      else { $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) }
+    }
+    { print }
+    END { exit (missing || NR < target) ? 3 : 0 }' "$file" > "$file.mutant" &&
+    mv "$file.mutant" "$file"
+}
+
+run_row() {
+  local id=$1 file line class old new test tree start outcome
+  IFS=$'\t' read -r _ file line class old new test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  tree=$build/$id
+  start=$(date +%s)
+  copy_tree "$tree"
+  if ! apply_row "$tree/$file" "$line" "$old" "$new"; then
+    outcome="line gone"
+  elif [ "$(cat "$build/baseline/$(echo "$test" | tr / _)")" != "passes" ]; then
+    outcome="test fails unchanged"
+  else
+    outcome=$(run_test "$tree" "$test" "$tree/test.log")
+    case $outcome in
+      fails) outcome="killed" ;;
+      passes) outcome="survived" ;;
+    esac
+  fi
+  printf '%s\t%s\t%s\n' "$outcome" "$test" "$(($(date +%s) - start))" > "$build/$id.result"
+
+  # a row's build takes a few hundred megabytes; its log stays
+  rm -rf "$tree/build"
+}
+
+export -f copy_tree run_test apply_row run_row
+export root table build minutes
+
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(grep -v '^#' "$table" | tail -n +2 | cut -f 1)
+fi
+
+# each test once on an unchanged copy
+run_baseline() {
+  local test=$1 name
+  name=$(echo "$test" | tr / _)
+  copy_tree "$build/baseline/$name.tree"
+  run_test "$build/baseline/$name.tree" "$test" "$build/baseline/$name.log" > "$build/baseline/$name"
+  rm -rf "$build/baseline/$name.tree"
+}
+export -f run_baseline
+
+mkdir -p "$build/baseline"
+for id in "${ids[@]}"; do
+  awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table"
+done | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
+
+rm -f "$build"/*.result
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_row "$1"' _ {}
+
+# waivers: ID and reason, at most two
+declare -A waived
+count=0
+if [ -f "$here/waived.txt" ]; then
+  while read -r id reason; do
+    [[ -z $id || $id == \#* ]] && continue
+    count=$((count + 1))
+    if [ -z "$reason" ] || [ $count -gt 2 ]; then
+      echo "waived.txt: $id is not waived, a waiver needs a reason and at most two are allowed"
+      continue
+    fi
+    waived[$id]=$reason
+  done < "$here/waived.txt"
+fi
+
+passed=0
+failed=0
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ file line class _ _ test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r outcome _ seconds < "$build/$id.result"
+  verdict=$outcome
+  if [ "$outcome" = "killed" ]; then
+    passed=$((passed + 1))
+  elif [ -n "${waived[$id]:-}" ]; then
+    verdict="$outcome, waived: ${waived[$id]}"
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-4s %-32s %-9s %-24s %-28s %5s s\n' "$id" "$file:$line" "$class" "$test" "$verdict" "$seconds"
+done
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,89 @@
+module ewh_age_fair_formal
+  import ewh_pkg::*;
+#(
+    localparam int unsigned NumThreads = DefaultCfg.Threads
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input core_id_t   core_id_i,
+    input timestamp_t time_i,
+    input mode_cfg_t  mode_i,
+
+    input logic         [NumThreads-1:0] tx_begin_i,
+    input logic         [NumThreads-1:0] tx_commit_i,
+    input logic         [NumThreads-1:0] tx_abort_i,
+    input abort_cause_e [NumThreads-1:0] tx_abort_cause_i,
+
+    input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
+    input refuse_query_t [TrackerPorts-1:0] refuse_release_i,
+
+    input core_id_t   select_core_i,
+    input thread_t    select_thread_i,
+    input line_addr_t select_line_i
+);
+
+  // reset in the first cycle only, followed requester and budget fixed
+  logic                         started_q = 1'b0;
+  core_id_t                     select_core_q;
+  thread_t                      select_thread_q;
+  line_addr_t                   select_line_q;
+  logic       [BudgetWidth-1:0] budget_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    select_core_q <= select_core_i;
+    select_thread_q <= select_thread_i;
+    select_line_q <= select_line_i;
+    budget_q <= mode_i.budget;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+    if (started_q) begin
+      assume (select_core_i == select_core_q);
+      assume (select_thread_i == select_thread_q);
+      assume (select_line_i == select_line_q);
+      assume (mode_i.budget == budget_q);
+    end
+  end
+
+  age_t [  NumThreads-1:0]                      tx_age;
+  logic [  NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts;
+  logic [TrackerPorts-1:0]                      refuse_allowed;
+
+  ewh_age_fair u_dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .core_id_i           (core_id_i),
+      .time_i              (time_i),
+      .mode_i              (mode_i),
+      .tx_begin_i          (tx_begin_i),
+      .tx_commit_i         (tx_commit_i),
+      .tx_abort_i          (tx_abort_i),
+      .tx_abort_cause_i    (tx_abort_cause_i),
+      .tx_age_o            (tx_age),
+      .consecutive_aborts_o(consecutive_aborts),
+      .refuse_query_i      (refuse_query_i),
+      .refuse_allowed_o    (refuse_allowed),
+      .refuse_release_i    (refuse_release_i)
+  );
+
+  ewh_age_fair_props u_props (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .select_core_i   (select_core_i),
+      .select_thread_i (select_thread_i),
+      .select_line_i   (select_line_i),
+      .budget_i        (mode_i.budget),
+      .tx_commit_i     (tx_commit_i),
+      .refuse_query_i  (refuse_query_i),
+      .refuse_allowed_i(refuse_allowed),
+      .refuse_release_i(refuse_release_i),
+      .entry_valid_i   (u_dut.entry_valid_q),
+      .entry_key_i     (u_dut.entry_key_q),
+      .entry_elapsed_i (u_dut.entry_elapsed_q),
+      .entry_holder_i  (u_dut.entry_holder_q)
+  );
+
+endmodule
