@@ -1,0 +1,288 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import concurrent.futures
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+
+def read_tests(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            tests.append((fields[0], fields[1], fields[2:]))
+    return tests
+
+
+def known_names(path):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split()[0] for line in handle if line.split()}
+
+
+def first_error(text):
+    for pattern in (r"^ERROR.*$", r"^.*(%Error|TEST FAILED).*$"):
+        match = re.search(pattern, text, re.MULTILINE)
+        if match:
+            return match.group(0)[:240]
+    return ""
+
+
+# each test as run_tests.sh runs it, plus its own coverage file
+def run_test(sim, data, logs, test):
+    name, seed, plusargs = test
+    command = [sim, "+test=" + name, "+verilator+seed+" + seed, "+verilator+rand+reset+2",
+               "+verilator+error+limit+1000", *plusargs,
+               "+verilator+coverage+file+" + os.path.join(data, name + ".dat")]
+    start = time.time()
+    with open(os.path.join(logs, name + ".log"), "w") as log:
+        try:
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=300).returncode
+        except subprocess.TimeoutExpired:
+            status = -1
+    with open(os.path.join(logs, name + ".log"), errors="replace") as log:
+        text = log.read()
+    passed = (status == 0 and re.search("^TEST PASSED %s$" % re.escape(name), text, re.MULTILINE)
+              and "%Error" not in text)
+    return name, seed, bool(passed), int(time.time() - start), first_error(text)
+
+
+def run(args):
+    tests = read_tests(args.tests)
+    known = known_names(args.known)
+    passed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_test, args.sim, args.data, args.logs, test) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, seed, ok, seconds, error = future.result()
+            if ok:
+                passed += 1
+                print("PASS  %s (seed %s, %ds)" % (name, seed, seconds))
+            else:
+                label = "KNOWN" if name in known else "FAIL "
+                print("%s %s (seed %s, %ds): %s" % (label, name, seed, seconds, error))
+            sys.stdout.flush()
+    print("tests: %d of %d passed" % (passed, len(tests)))
+
+
+# coverage data file: C '<\001key\002value>...' count
+def read_points(path):
+    points = []
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            body, count = line.rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\002", 1) for item in body[3:].split("\001") if item)
+            points.append((fields, int(count)))
+    return points
+
+
+def preprocessor_regions(path, keyword):
+    regions = []
+    depth = 0
+    start = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            directive = line.strip()
+            if start is None and directive == "`" + keyword:
+                start = number
+                depth = 1
+            elif start is not None and directive.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif start is not None and directive.startswith("`endif"):
+                depth -= 1
+                if depth == 0:
+                    regions.append((start, number))
+                    start = None
+    return regions
+
+
+# exclusion line: file-glob lines reason, where lines is N, N-M or a preprocessor condition
+# (ifndef:NAME). A range may carry /text, which its first line must contain, so that a range
+# left behind by an edit of the file is reported and not applied.
+def read_exclusions(path, root):
+    exclusions = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip():
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                sys.exit("exclusions line %d: file, lines and reason are required" % number)
+            pattern, lines, reason = fields
+            files = sorted(os.path.relpath(name, root) for name in
+                           glob.glob(os.path.join(root, pattern)))
+            ranges = {}
+            stale = not files
+            for name in files:
+                with open(os.path.join(root, name)) as source:
+                    text = source.read().split("\n")
+                condition = re.fullmatch(r"(ifn?def):(\w+)", lines)
+                span = re.fullmatch(r"(\d+)(?:-(\d+))?(?:/(.+))?", lines)
+                if condition:
+                    ranges[name] = preprocessor_regions(
+                        os.path.join(root, name), condition.group(1) + " " + condition.group(2))
+                elif span:
+                    first = int(span.group(1))
+                    last = int(span.group(2) or first)
+                    anchor = span.group(3)
+                    if anchor and (first > len(text) or anchor not in text[first - 1]):
+                        stale = True
+                        continue
+                    ranges[name] = [(first, last)]
+                else:
+                    sys.exit("exclusions line %d: cannot read lines '%s'" % (number, lines))
+            exclusions.append({"where": pattern + " " + lines, "ranges": ranges, "hits": 0,
+                               "stale": stale})
+    return exclusions
+
+
+def excluded_by(exclusions, name, line):
+    for exclusion in exclusions:
+        for first, last in exclusion["ranges"].get(name, []):
+            if first <= line <= last:
+                return exclusion
+    return None
+
+
+def kind_of(fields):
+    page = fields.get("page", "")
+    if page.startswith("v_branch/"):
+        return "branch"
+    if page.startswith("v_line/"):
+        return "line"
+    if page.startswith(("v_user/", "v_covergroup/")):
+        return "cover"
+    return None
+
+
+def report(args):
+    data = sorted(os.path.join(args.data, name) for name in os.listdir(args.data)
+                  if name.endswith(".dat"))
+    os.makedirs(args.out, exist_ok=True)
+    merged = os.path.join(args.out, "merged.dat")
+    annotated = os.path.join(args.out, "annotated")
+    if not data:
+        print("coverage: no coverage data files in %s" % args.data)
+    else:
+        try:
+            subprocess.run([args.tool, "--write", merged, *data], check=True,
+                           stdout=subprocess.DEVNULL)
+
+            # the data files name the sources relative to the repository
+            subprocess.run([args.tool, "--annotate", annotated, "--annotate-min", "1",
+                            "--write-info", os.path.join(args.out, "merged.info"), merged],
+                           check=True, stdout=subprocess.DEVNULL, cwd=args.root)
+        except (OSError, subprocess.CalledProcessError) as error:
+            print("coverage: %s" % error)
+            data = []
+
+    exclusions = read_exclusions(args.exclusions, args.root)
+
+    # a source point is covered when any instance of its module reached it
+    counts = {}
+    for fields, count in (read_points(merged) if data else []):
+        kind = kind_of(fields)
+        name = os.path.normpath(fields.get("f", ""))
+        # cover points may sit in the testbench, lines and branches count in the RTL only
+        if kind is None or (kind != "cover" and not name.startswith("rtl/")) or name.startswith("/"):
+            continue
+        line = int(fields.get("l", "0"))
+        key = (kind, name, line, fields.get("n", ""), fields.get("o", "") + fields.get("bin", ""))
+        counts[key] = counts.get(key, 0) + count
+
+    totals = collections.defaultdict(lambda: [0, 0])
+    per_file = collections.defaultdict(lambda: [0, 0])
+    missed = collections.defaultdict(list)
+    for (kind, name, line, column, comment), count in sorted(counts.items()):
+        exclusion = excluded_by(exclusions, name, line)
+        if exclusion:
+            exclusion["hits"] += 1
+            continue
+        totals[kind][1] += 1
+        if kind != "cover":
+            per_file[name][1] += 1
+        if count > 0:
+            totals[kind][0] += 1
+            if kind != "cover":
+                per_file[name][0] += 1
+        else:
+            missed[name].append((line, kind, comment))
+
+    with open(os.path.join(args.out, "missed.txt"), "w") as handle:
+        for name in sorted(missed):
+            for line, kind, comment in sorted(missed[name]):
+                handle.write("%s:%d %s %s\n" % (name, line, kind, comment))
+
+    print("annotated sources in %s, points never reached in %s" %
+          (annotated, os.path.join(args.out, "missed.txt")))
+    print("exclusions:")
+    for exclusion in exclusions:
+        if exclusion["stale"]:
+            note = "  stale, its text has moved, not applied"
+        elif not exclusion["hits"]:
+            note = "  matches no point"
+        else:
+            note = ""
+        print("  %4d points  %s%s" % (exclusion["hits"], exclusion["where"], note))
+
+    print("least covered RTL files (lines and branches):")
+    ranked = sorted(per_file.items(), key=lambda item: (item[1][0] / item[1][1], item[0]))
+    for name, (hit, total) in ranked[:10]:
+        print("  %6.1f%%  %5d/%-5d  %s" % (100.0 * hit / total, hit, total, name))
+
+    passed = 0
+    failed = 0
+    measures = [("line", "line coverage"), ("branch", "branch coverage"),
+                ("cover", "cover points")]
+    for kind, label in measures:
+        hit, total = totals[kind]
+        if total == 0:
+            failed += 1
+            print("%s: cannot be computed, no points found  FAIL" % label)
+            continue
+        percent = 100.0 * hit / total
+        ok = percent >= args.target
+        passed += ok
+        failed += not ok
+        print("%s: %.1f%% (%d of %d)  %s" % (label, percent, hit, total, "PASS" if ok else "FAIL"))
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    runner = commands.add_parser("run")
+    runner.add_argument("--sim", required=True)
+    runner.add_argument("--tests", required=True)
+    runner.add_argument("--known", required=True)
+    runner.add_argument("--data", required=True)
+    runner.add_argument("--logs", required=True)
+    runner.add_argument("--jobs", type=int, default=8)
+    reporter = commands.add_parser("report")
+    reporter.add_argument("--root", required=True)
+    reporter.add_argument("--data", required=True)
+    reporter.add_argument("--out", required=True)
+    reporter.add_argument("--exclusions", required=True)
+    reporter.add_argument("--target", type=float, default=90.0)
+    reporter.add_argument("--tool", default="verilator_coverage")
+    args = parser.parse_args()
+    if args.command == "run":
+        run(args)
+        return 0
+    return report(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
