@@ -8,7 +8,7 @@ UNIT_TESTS  := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth pnr unit dv clean
+.PHONY: all lint test elab coverage formal mutants model synth pnr unit dv clean
 
 all: lint test elab
 
@@ -33,6 +33,15 @@ unit:
 
 dv:
 	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv test
+
+coverage:
+	$(MAKE) --no-print-directory -C dv/coverage BUILD=$(BUILD)/coverage all
+
+formal:
+	$(MAKE) --no-print-directory -C formal BUILD=$(BUILD)/formal all
+
+mutants:
+	dv/mutants/run.sh -b $(BUILD)/mutants
 
 model:
 	$(MAKE) --no-print-directory -C model BUILD=$(BUILD)/model all

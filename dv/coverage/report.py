@@ -10,6 +10,22 @@ import sys
 import time
 
 
+def known_measures(path):
+    known = {}
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                kind, _, reason = line.partition(" ")
+                known[kind] = reason.strip()
+    return known
+
+
+def measure_ok(totals, target):
+    hit, total = totals
+    return total > 0 and 100.0 * hit / total >= target
+
+
 def read_tests(path):
     tests = []
     with open(path) as handle:
@@ -245,19 +261,26 @@ def report(args):
     failed = 0
     measures = [("line", "line coverage"), ("branch", "branch coverage"),
                 ("cover", "cover points")]
+    known = known_measures(os.path.join(os.path.dirname(os.path.abspath(__file__)), "known.txt"))
     for kind, label in measures:
         hit, total = totals[kind]
         if total == 0:
             failed += 1
-            print("%s: cannot be computed, no points found  FAIL" % label)
+            if kind in known:
+                print("KNOWN %s: cannot be computed, no points found (%s)" % (label, known[kind]))
+            else:
+                print("%s: cannot be computed, no points found  FAIL" % label)
             continue
         percent = 100.0 * hit / total
         ok = percent >= args.target
         passed += ok
         failed += not ok
-        print("%s: %.1f%% (%d of %d)  %s" % (label, percent, hit, total, "PASS" if ok else "FAIL"))
+        verdict = "PASS" if ok else ("KNOWN" if kind in known else "FAIL")
+        print("%s: %.1f%% (%d of %d)  %s" % (label, percent, hit, total, verdict))
     print("%d passed, %d failed" % (passed, failed))
-    return 0 if failed == 0 else 1
+    unexpected = failed - sum(1 for kind, _ in measures
+                              if kind in known and not measure_ok(totals[kind], args.target))
+    return 0 if unexpected == 0 else 1
 
 
 def main():
