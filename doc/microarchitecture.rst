@@ -185,6 +185,17 @@ agents until it is served. When several agents have waited, the same order
 applies. Agents drive zero outside their granted stages and the top level
 ORs them, with assertions that at most one agent drives at a time.
 
+Every state, R and W update of the control port is made in C2, and only one
+agent is in C2 in a cycle. A lookup that is in C1 in the cycle of an update
+of its set takes the update from the registered copy in C2, so a fill
+installed under a load or an ownership lookup in C1 is seen as it is and
+needs no replay. A read-merge-write changes the line's state in C2 and
+writes only data in C3. An ownership lookup in C2 behind it therefore sees
+the line in M and takes the WriteClean copy, and the copy read, a later
+write of the chunk and a load of the chunk are all kept off the macro that
+C3 writes by the second-slot claim. A load of another chunk of the line in
+that cycle reads bytes that the write does not touch.
+
 Store buffer and drain
 ----------------------
 
@@ -270,9 +281,11 @@ fill path and port 1 WriteClean pushes from the drain, and the drain is
 refused the last free entry. Entries are sent one at a time, request and two
 beats, round-robin among those with no older unacknowledged entry of the
 same line. WbAck frees an entry. A snoop lookup in C2 is answered from the
-youngest entry of the line, including one pushed in that cycle, and older
-entries of the line are marked so that they never supply data again. Every
-entry is still sent.
+youngest entry of the line that is not stale, including one pushed in that
+cycle, and older entries of the line are marked stale. When the snoop unit
+answers from a valid cache line it raises ``wb_cached_o``, and every entry of
+the line is marked stale. A stale entry never supplies data, but every entry
+is still sent.
 
 Snoop pipeline
 --------------

@@ -644,6 +644,8 @@ module ewh_drain
   // outputs merged by OR at the top are zero while not valid
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_update_o.valid || ctrl_update_o == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_o.valid || access_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c2_q.valid || ctrl_tag_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_lookup_o || ctrl_set_o == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_lookup_o || ctrl_set_o == '0);
 
   // state changes only from the decision stage

@@ -169,6 +169,7 @@ module ewh_l1d
   logic [Cfg.WbEntries-1:0] wb_busy;
   line_addr_t [Cfg.WbEntries-1:0] wb_line;
   logic wb_snoop_lookup;
+  logic wb_snoop_cached;
   line_addr_t wb_snoop_line;
   logic wb_snoop_hit;
   logic [LineWidth-1:0] wb_snoop_data;
@@ -417,6 +418,7 @@ module ewh_l1d
       .wb_ack_valid_i(wb_ack_valid),
       .wb_ack_txn_i(wb_ack_txn),
       .snoop_lookup_i(wb_snoop_lookup),
+      .snoop_cached_i(wb_snoop_cached),
       .snoop_line_i(wb_snoop_line),
       .snoop_hit_o(wb_snoop_hit),
       .snoop_data_o(wb_snoop_data),
@@ -579,6 +581,7 @@ module ewh_l1d
       .access_o(agent_access[AgentSnoop]),
       .macro_rdata_i(macro_rdata),
       .wb_lookup_o(wb_snoop_lookup),
+      .wb_cached_o(wb_snoop_cached),
       .wb_line_o(wb_snoop_line),
       .wb_hit_i(wb_snoop_hit),
       .wb_data_i(wb_snoop_data),

@@ -41,6 +41,7 @@ module ewh_snoop
     input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
 
     output logic                       wb_lookup_o,
+    output logic                       wb_cached_o,
     output line_addr_t                 wb_line_o,
     input  logic                       wb_hit_i,
     input  logic       [LineWidth-1:0] wb_data_i,
@@ -269,6 +270,7 @@ module ewh_snoop
 
   assign ctrl_tag_o = c2_valid_q ? tag_of(c2_line) : '0;
   assign wb_lookup_o = c2_valid_q;
+  assign wb_cached_o = c2_valid_q && line_valid && !retry;
   assign wb_line_o = c2_valid_q ? c2_line : '0;
   assign sig_query_line_o = c2_valid_q ? c2_line : '0;
   assign probe_line_o = c2_valid_q ? c2_line : '0;

@@ -27,6 +27,7 @@ module ewh_wb_buffer
     input logic [TxnIdWidth-1:0] wb_ack_txn_i,
 
     input  logic                       snoop_lookup_i,
+    input  logic                       snoop_cached_i,
     input  line_addr_t                 snoop_line_i,
     output logic                       snoop_hit_o,
     output logic       [LineWidth-1:0] snoop_data_o,
@@ -115,17 +116,19 @@ module ewh_wb_buffer
 
   // snoop lookup, youngest entry of the line first
   entry_mask_t snoop_match;
+  entry_mask_t snoop_live;
   logic [PushPorts-1:0] snoop_push_match;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       snoop_match[entry] = valid[entry] && (entries_q[entry].line == snoop_line_i);
+      snoop_live[entry] = snoop_match[entry] && !entries_q[entry].stale;
     end
     for (int port = 0; port < PushPorts; port++) begin
       snoop_push_match[port] = push[port] && (push_i[port].line == snoop_line_i);
     end
 
-    snoop_hit_o  = (snoop_match != '0) || (snoop_push_match != '0);
+    snoop_hit_o  = (snoop_live != '0) || (snoop_push_match != '0);
     snoop_data_o = '0;
     if (snoop_push_match[1]) begin
       snoop_data_o = push_i[1].data;
@@ -133,7 +136,7 @@ module ewh_wb_buffer
       snoop_data_o = push_i[0].data;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (snoop_match[entry] && !entries_q[entry].younger) begin
+        if (snoop_live[entry] && !entries_q[entry].younger) begin
           snoop_data_o = snoop_data_o | data_q[entry];
         end
       end
@@ -227,10 +230,12 @@ module ewh_wb_buffer
       entries_d[send_index].state = WbSending;
     end
 
-    // older entries of a snooped line never supply data again
+    // older entries of a snooped line never supply data again, and none of them
+    // does once the cache itself has answered with newer data
     if (snoop_lookup_i) begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (snoop_match[entry] && (entries_q[entry].younger || (snoop_push_match != '0))) begin
+        if (snoop_match[entry] &&
+            (snoop_cached_i || entries_q[entry].younger || (snoop_push_match != '0))) begin
           entries_d[entry].stale = 1'b1;
         end
       end
@@ -311,8 +316,12 @@ module ewh_wb_buffer
     line_unacked_twice = 1'b0;
     stale_youngest = 1'b0;
     for (int first = 0; first < Entries; first++) begin
-      if (valid[first] && !entries_q[first].younger && entries_q[first].stale) begin
-        stale_youngest = 1'b1;
+      for (int second = 0; second < Entries; second++) begin
+        if (valid[first] && valid[second] && !entries_q[first].younger &&
+            entries_q[first].stale && !entries_q[second].stale &&
+            (entries_q[first].line == entries_q[second].line)) begin
+          stale_youngest = 1'b1;
+        end
       end
       for (int second = first + 1; second < Entries; second++) begin
         if ((entries_q[first].state inside {WbSending, WbSent}) &&
@@ -327,7 +336,7 @@ module ewh_wb_buffer
   // one write-back of a line on the fabric at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_unacked_twice);
 
-  // the entry that supplies snoop data is never one marked stale
+  // a stale youngest entry means the cache answered, so the whole line is stale
   assert property (@(posedge clk_i) disable iff (!rst_ni) !stale_youngest);
 
   // a WbAck answers a sent entry

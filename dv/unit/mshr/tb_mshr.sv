@@ -156,6 +156,7 @@ module tb_mshr;
       .wb_ack_valid_i(wb_ack_valid),
       .wb_ack_txn_i(wb_ack_txn),
       .snoop_lookup_i(snoop_lookup),
+      .snoop_cached_i(1'b0),
       .snoop_line_i(snoop_line),
       .snoop_hit_o(snoop_hit),
       .snoop_data_o(snoop_data),
