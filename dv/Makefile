@@ -1,0 +1,40 @@
+BUILD     ?= /work/build/dv
+DUT       ?= rtl
+VERILATOR ?= /usr/local/bin/verilator
+ROOT      := $(abspath $(CURDIR)/..)
+OBJ       := $(BUILD)/$(DUT)
+SIM       := $(OBJ)/ewh_tb_top
+TESTS     ?= $(CURDIR)/tests/tests.list
+KNOWN     ?= $(CURDIR)/tests/known_failures.txt
+
+# the C++ build is most of the build time, so a compiler cache is used when present
+export OBJCACHE ?= $(shell command -v ccache)
+
+ifeq ($(DUT),standin)
+  DUT_FILES := $(ROOT)/rtl/ewh_pkg.sv $(CURDIR)/tb/ewh_l1d_standin.sv
+else
+  DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
+endif
+
+TB_FILES := $(CURDIR)/tb/ewh_tb_if.sv $(CURDIR)/tb/ewh_tb_pkg.sv \
+            $(CURDIR)/tests/ewh_tests_pkg.sv $(CURDIR)/tb/ewh_tb_top.sv
+
+VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+          -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+          --top-module ewh_tb_top -I$(CURDIR)/tb -I$(CURDIR)/tests \
+          --build-jobs 8 -CFLAGS -O1
+
+.PHONY: build test clean
+
+build: $(SIM)
+
+$(SIM): $(wildcard $(CURDIR)/tb/* $(CURDIR)/tests/*.sv $(CURDIR)/tests/*.svh $(ROOT)/rtl/*.sv)
+	@mkdir -p $(OBJ)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
+	  > $(OBJ)/build.log 2>&1 || (tail -40 $(OBJ)/build.log; exit 1)
+
+test: build
+	@$(CURDIR)/tests/run_tests.sh $(SIM) $(TESTS) $(KNOWN) $(OBJ)/logs
+
+clean:
+	rm -rf $(OBJ)

@@ -1,0 +1,77 @@
+class ewh_apb_driver;
+  ewh_env            env;
+  virtual ewh_apb_if vif;
+  int                core;
+  int                wait_states;
+  longint            last_access;
+
+  function new(ewh_env env, int core);
+    this.env  = env;
+    this.core = core;
+  endfunction
+
+  function void idle();
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+    vif.pwrite <= 1'b0;
+    vif.paddr <= '0;
+    vif.pwdata <= '0;
+  endfunction
+
+  task access (bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+               output bit error);
+    @(env.cycle_done);
+    vif.psel <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite <= write;
+    vif.paddr <= addr;
+    vif.pwdata <= wdata;
+    @(env.cycle_done);
+    vif.penable <= 1'b1;
+    forever begin
+      @(env.cycle_done);
+      if (vif.pready) break;
+      wait_states++;
+      if (wait_states == 1)
+        env.error($sformatf("core %0d apb", core), $sformatf("wait state at offset %h", addr));
+    end
+    rdata = vif.prdata;
+    error = vif.pslverr;
+    last_access = env.cycle;
+    idle();
+  endtask
+
+  task write(logic [11:0] addr, logic [31:0] data, output bit error);
+    logic [31:0] unused;
+    access (1, addr, data, unused, error);
+  endtask
+
+  task read(logic [11:0] addr, output logic [31:0] data, output bit error);
+    access (0, addr, '0, data, error);
+  endtask
+
+  // write a register and expect it to take effect or to be refused
+  task write_expect(logic [11:0] addr, logic [31:0] data, bit refused);
+    bit error;
+    write(addr, data, error);
+    if (error != refused)
+      env.error(
+          $sformatf("core %0d apb", core), $sformatf(
+          "write %h to offset %h answered PSLVERR %0d, expected %0d", data, addr, error, refused));
+  endtask
+
+  task read_expect(logic [11:0] addr, logic [31:0] expected, bit refused = 0);
+    bit error;
+    logic [31:0] data;
+    read(addr, data, error);
+    if (error != refused || data !== expected)
+      env.error($sformatf("core %0d apb", core), $sformatf(
+                "read of offset %h returned %h PSLVERR %0d, expected %h PSLVERR %0d",
+                addr,
+                data,
+                error,
+                expected,
+                refused
+                ));
+  endtask
+endclass

@@ -1,0 +1,1023 @@
+class ewh_load_flight;
+  int               id;
+  int               thread;
+  ewh_op            op;
+  int               index;
+  longint           accepted       = -1;
+  longint           issued         = -1;
+  int               port;
+  bit               transactional;
+  ewh_tx_record     tx;
+  bit               dead;
+  bit               discarded;
+  bit               replay;
+  ewh_access_record access;
+endclass
+
+class ewh_interval;
+  longint first;
+  longint last;
+endclass
+
+class ewh_thread_state;
+  int                   agent;
+  int                   thread;
+  ewh_program           programs           [$];
+  ewh_op                ops                [$];
+  bit                   done               [$];
+  int                   pc;
+
+  thread_state_e        state                   = ThreadIdle;
+  int                   depth;
+  int unsigned          consecutive;
+  abort_cause_e         pending_cause;
+  logic           [7:0] pending_code;
+  line_addr_t           pending_line;
+
+  int                   cmd_index               = -2;
+  bit                   cmd_waiting;
+  tx_op_e               cmd_op;
+  logic           [7:0] cmd_code;
+  longint               cmd_accepted;
+  bit                   ack_needed;
+
+  ewh_tx_record         tx;
+  int                   retries;
+  ewh_load_flight       loads[int];
+  int                   free_ids           [$];
+  ewh_load_flight       replays            [$];
+  longint               delay_until;
+  longint               last_store_accepted     = -1;
+  bit                   store_kept;
+  bit                   empty_seen;
+
+  bit                   auto_ack                = 1;
+  int                   block_start             = -1;
+  int                   accepted_index          = -1;
+  int                   block_end               = -1;
+  bit                   block_retry;
+  timestamp_t           age_time;
+  bit                   age_kept;
+  bit                   last_conflict;
+  timestamp_t           recent_ages        [$];
+  longint               cmd_time_cycle;
+  timestamp_t           cmd_time;
+  longint               interrupt_until         = -1;
+  ewh_interval          interrupt_visible  [$];
+  longint               interrupt_deadline      = Never;
+  longint               interrupt_first         = Never;
+
+  function bit quiet();
+    return loads.size() == 0 && replays.size() == 0;
+  endfunction
+
+  function bit finished();
+    return programs.size() == 0 && pc >= ops.size() && loads.size() == 0 && cmd_index == -2 &&
+        !cmd_waiting && !ack_needed && state == ThreadIdle;
+  endfunction
+
+  function bit interrupt_in(longint first, longint last);
+    foreach (interrupt_visible[i]) begin
+      if (interrupt_visible[i].last >= first && interrupt_visible[i].first <= last) return 1;
+    end
+    return 0;
+  endfunction
+endclass
+
+class ewh_core_driver;
+  ewh_env             env;
+  ewh_tb_cfg          cfg;
+  ewh_model           model;
+  virtual ewh_core_if vif;
+  int                 core;
+  ewh_thread_state    threads               [            2];
+
+  ewh_load_flight     load_present          [    LoadPorts];
+  int                 store_thread                               = -1;
+  int                 store_index           [            2];
+  int                 cmd_thread                                 = -1;
+  bit                 enabled                                    = 1;
+
+  // figures
+  longint unsigned    loads_accepted;
+  longint unsigned    loads_ok;
+  longint unsigned    hits;
+  longint unsigned    misses;
+  longint unsigned    replays;
+  longint unsigned    stores_accepted;
+  longint unsigned    commits;
+  longint unsigned    aborts;
+  longint unsigned    abort_causes          [abort_cause_e];
+  int unsigned        thread_commits        [            2];
+  int unsigned        thread_aborts         [            2] [8];
+  longint             begin_cycles          [            2] [$];
+  longint             end_cycles            [            2] [$];
+  int                 commit_latency_max;
+  int                 abort_latency_max;
+  int                 interrupt_latency_max;
+  bit                 require_hits;
+  int unsigned        outside_conflicts;
+  int                 conflict_run          [            2];
+  int                 conflict_run_max;
+
+  bit                 trace;
+
+  function new(ewh_env env, int core);
+    this.env = env;
+    trace = $test$plusargs("trace_tx");
+    this.cfg = env.cfg;
+    this.model = env.model;
+    this.core = core;
+    reset();
+  endfunction
+
+  function void reset();
+    for (int t = 0; t < 2; t++) begin
+      ewh_thread_state previous = threads[t];
+      threads[t] = new();
+      threads[t].agent = 2 * core + t;
+      threads[t].thread = t;
+      for (int id = 0; id < 64; id++) threads[t].free_ids.push_back(id);
+    end
+    for (int p = 0; p < LoadPorts; p++) load_present[p] = null;
+    store_thread = -1;
+    cmd_thread   = -1;
+    for (int t = 0; t < 2; t++) begin
+      thread_commits[t] = 0;
+      foreach (thread_aborts[t][c]) thread_aborts[t][c] = 0;
+      begin_cycles[t].delete();
+      end_cycles[t].delete();
+    end
+  endfunction
+
+  function void add_program(int thread, ewh_program next_program);
+    threads[thread].programs.push_back(next_program);
+  endfunction
+
+  function bit finished();
+    return threads[0].finished() && threads[1].finished();
+  endfunction
+
+  function string where(int thread);
+    return $sformatf("core %0d thread %0d", core, thread);
+  endfunction
+
+  // sampling at the end of cycle `now`
+
+  function void sample (longint now);
+    for (int p = 0; p < LoadPorts; p++) begin
+      if (load_present[p] != null && vif.load_req_ready[p]) accept_load(load_present[p], p, now);
+    end
+    if (store_thread >= 0 && vif.store_req_ready[store_thread]) accept_store(store_thread, now);
+    if (cmd_thread >= 0 && vif.tx_cmd_ready[cmd_thread]) accept_command(cmd_thread, now);
+
+    for (int p = 0; p < LoadPorts; p++) begin
+      if (vif.load_rsp_valid[p]) load_response(p, vif.load_rsp[p], now);
+    end
+    for (int t = 0; t < 2; t++) begin
+      if (vif.tx_rsp_valid[t]) tx_response(t, vif.tx_rsp[t], now);
+    end
+    for (int t = 0; t < 2; t++) begin
+      if (threads[t].store_kept && threads[t].last_store_accepted == now - 1 && vif.store_buffer_empty[t])
+        env.error($sformatf("core %0d store port", core), $sformatf(
+                  "store buffer of thread %0d empty in the cycle after a store was accepted", t));
+      threads[t].empty_seen = vif.store_buffer_empty[t];
+      if (vif.store_buffer_empty[t]) model.stores_visible(threads[t].agent, now);
+      check_interrupt(threads[t], now);
+    end
+  endfunction
+
+  function void accept_load(ewh_load_flight flight, int port, longint now);
+    ewh_thread_state st = threads[flight.thread];
+    line_addr_t line = line_of(flight.op.addr);
+    env.progress(now);
+    loads_accepted++;
+    flight.accepted = now;
+    flight.port = port;
+    flight.replay = 0;
+    if (flight.index >= 0) st.done[flight.index] = 1;
+    flight.index = -1;
+    foreach (st.replays[i]) begin
+      if (st.replays[i] == flight) begin
+        st.replays.delete(i);
+        break;
+      end
+    end
+    flight.transactional = st.state == ThreadActive;
+    flight.tx = flight.transactional ? st.tx : null;
+    if (st.state == ThreadAborted || st.ack_needed) begin
+      flight.dead = 1;
+      flight.discarded = st.state == ThreadAborted;
+    end
+    flight.access = model.log_access(line, st.agent, 0, now);
+    if (flight.transactional) begin
+      if (flight.op.kind == OpDeviceLoad) begin
+        st.tx.device_lines.push_back(line);
+        if (st.tx.device_accepted == Never) st.tx.device_accepted = now;
+      end else st.tx.touch(line, 0);
+    end
+  endfunction
+
+  function void accept_store(int thread, longint now);
+    ewh_thread_state st = threads[thread];
+    ewh_op op = st.ops[store_index[thread]];
+    line_addr_t line = line_of(op.addr);
+    env.progress(now);
+    stores_accepted++;
+    st.done[store_index[thread]] = 1;
+    st.last_store_accepted = now;
+    st.store_kept = st.state == ThreadIdle && !st.ack_needed;
+    if (st.ack_needed) return;
+    if (st.state == ThreadActive) begin
+      if (op.kind == OpDeviceStore) begin
+        st.tx.device_lines.push_back(line);
+        if (st.tx.device_accepted == Never) st.tx.device_accepted = now;
+      end else begin
+        ewh_store_record write = new();
+        write.agent = st.agent;
+        write.order = now;
+        write.chunk = op.addr;
+        write.data  = op.data;
+        write.mask  = op.mask;
+        st.tx.writes.push_back(write);
+        st.tx.touch(line, 1);
+        st.tx.store_access.push_back(model.log_access(line, st.agent, 1, now));
+      end
+    end else if (op.kind == OpDeviceStore) begin
+      env.home.expect_device_store(core, thread, op);
+    end else begin
+      void'(model.plain_store(st.agent, now, op.addr, op.data, op.mask));
+      void'(model.log_access(line, st.agent, 1, now));
+    end
+  endfunction
+
+  function void accept_command(int thread, longint now);
+    ewh_thread_state st = threads[thread];
+    env.progress(now);
+    if (st.cmd_index >= 0) st.done[st.cmd_index] = 1;
+    st.accepted_index = st.cmd_index;
+    st.cmd_waiting = 1;
+    st.cmd_accepted = now;
+    st.cmd_time = env.current_time;
+    if (st.cmd_op == TxBegin && st.state == ThreadIdle && !vif.store_buffer_empty[thread])
+      env.error($sformatf("core %0d command port", core), $sformatf(
+                "outer BEGIN of thread %0d accepted while its store buffer is not empty", thread));
+  endfunction
+
+  // load responses
+
+  function void load_response(int port, load_rsp_t rsp, longint now);
+    ewh_thread_state st = threads[rsp.thread];
+    ewh_load_flight flight;
+    int latency;
+    if (!st.loads.exists(int'(rsp.id)) || st.loads[int'(rsp.id)].accepted < 0) begin
+      env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                "response for thread %0d load ID %0d, which awaits no response", rsp.thread, rsp.id
+                ));
+      return;
+    end
+    flight  = st.loads[int'(rsp.id)];
+    latency = int'(now - flight.accepted);
+    env.progress(now);
+    if (flight.discarded)
+      env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                "load %h of %s accepted in the aborted state in cycle %0d was answered",
+                flight.op.addr,
+                where(
+                    flight.thread
+                ),
+                flight.accepted
+                ));
+    else if (flight.dead && flight.transactional && st.state == ThreadAborted && rsp.status == LoadOk)
+      env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                "transactional load %h of %s accepted in cycle %0d answered after its abort was reported",
+                flight.op.addr,
+                where(
+                    flight.thread
+                ),
+                flight.accepted
+                ));
+    if (latency < HitLatency)
+      env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                "load %h of %s answered %0d cycles after acceptance in cycle %0d",
+                flight.op.addr,
+                where(
+                    flight.thread
+                ),
+                latency,
+                flight.accepted
+                ));
+
+    if (rsp.status == LoadReplay) begin
+      replays++;
+      if (latency != HitLatency || port != flight.port)
+        env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                  "replay of load %h of %s accepted in cycle %0d on port %0d came after %0d cycles",
+                  flight.op.addr,
+                  where(
+                      flight.thread
+                  ),
+                  flight.accepted,
+                  flight.port,
+                  latency
+                  ));
+      flight.accepted = -1;
+      flight.replay   = 1;
+      if (flight.dead || st.ack_needed) begin
+        st.loads.delete(flight.id);
+        st.free_ids.push_back(flight.id);
+      end else st.replays.push_back(flight);
+      return;
+    end
+
+    loads_ok++;
+    if (latency == HitLatency) begin
+      hits++;
+      if (port != flight.port)
+        env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                  "hit of load accepted on port %0d answered on port %0d", flight.port, port));
+    end else begin
+      misses++;
+      if (require_hits)
+        env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                  "load %h of %s accepted in cycle %0d answered after %0d cycles in a hit stream",
+                  flight.op.addr,
+                  where(
+                      flight.thread
+                  ),
+                  flight.accepted,
+                  latency
+                  ));
+    end
+    flight.access.done = now;
+    st.loads.delete(flight.id);
+    st.free_ids.push_back(flight.id);
+    check_load_data(st, flight, rsp.data, now, port);
+  endfunction
+
+  function void check_load_data(ewh_thread_state st, ewh_load_flight flight, logic [63:0] data,
+                                longint now, int port);
+    int bytes = size_bytes(flight.op.size);
+    string unit = $sformatf("core %0d load port %0d", core, port);
+    if (bytes < 8 && (data >> (8 * bytes)) != 0)
+      env.error(unit, $sformatf(
+                "load %h size %0d returned %h, nonzero above its size", flight.op.addr, bytes, data
+                ));
+    if (flight.op.kind == OpDeviceLoad) begin
+      if (flight.transactional)
+        env.error(unit, $sformatf(
+                  "device load %h of active %s was answered", flight.op.addr, where(flight.thread)
+                  ));
+      else begin
+        string failure = env.home.take_device_read(core, flight.op.addr, bytes, data);
+        if (failure != "") env.error(unit, failure);
+      end
+      return;
+    end
+    begin
+      ewh_load_record record = new();
+      string failure;
+      record.agent = st.agent;
+      record.addr = flight.op.addr;
+      record.bytes = bytes;
+      record.data = data;
+      record.accepted = flight.accepted;
+      record.responded = now;
+      record.transactional = flight.transactional;
+      record.tx = flight.tx;
+      record.fixed_mask = '0;
+      record.fixed_data = '0;
+      if (flight.transactional && flight.tx != null) begin
+        foreach (flight.tx.writes[w]) begin
+          ewh_store_record write = flight.tx.writes[w];
+          if (write.order > flight.accepted) continue;
+          for (int i = 0; i < bytes; i++) begin
+            paddr_t addr = flight.op.addr + paddr_t'(i);
+            if (chunk_of(addr) == write.chunk && write.mask[addr[3:0]]) begin
+              record.fixed_mask[i] = 1;
+              record.fixed_data[8*i+:8] = write.data[8*addr[3:0]+:8];
+            end
+          end
+        end
+      end
+      failure = model.check_load(record);
+      if (failure != "")
+        env.error(unit, $sformatf(
+                  "%s load %h size %0d of %s accepted in cycle %0d: %s",
+                  flight.transactional ? "transactional" : "plain",
+                  flight.op.addr,
+                  bytes,
+                  where(
+                      flight.thread
+                  ),
+                  flight.accepted,
+                  failure
+                  ));
+      if (flight.transactional && flight.tx != null) flight.tx.reads.push_back(record);
+    end
+  endfunction
+
+  // transaction responses
+
+  function void tx_response(int thread, tx_rsp_t rsp, longint now);
+    ewh_thread_state st = threads[thread];
+    string unit = $sformatf("core %0d tx response %0d", core, thread);
+    env.progress(now);
+    if (trace)
+      $display(
+          "cycle %0d core %0d thread %0d %s %s cause %s line %h depth %0d run %0d",
+          now,
+          core,
+          thread,
+          rsp.op.name(),
+          rsp.result.name(),
+          rsp.cause.name(),
+          rsp.line,
+          rsp.depth,
+          rsp.consecutive_aborts
+      );
+    if (rsp.thread != thread_t'(thread))
+      env.error(unit, $sformatf("response carries thread %0d", rsp.thread));
+
+    if (rsp.op == RspAbortEvent) begin
+      if (st.state != ThreadActive) begin
+        env.error(unit, $sformatf(
+                  "abort event (%s) while the thread is %s", rsp.cause.name(), st.state.name()));
+        return;
+      end
+      if (rsp.result != TxAborted) env.error(unit, "abort event without result aborted");
+      take_abort(st, rsp, now, 0);
+      return;
+    end
+
+    if (!st.cmd_waiting) begin
+      env.error(unit, $sformatf("%s response with no command awaiting one", rsp.op.name()));
+      return;
+    end
+    begin
+      tx_op_e op = st.cmd_op;
+      int latency = int'(now - st.cmd_accepted);
+      tx_rsp_op_e expected_op = op == TxBegin ? RspBegin : op == TxCommit ? RspCommit :
+          op == TxAbort ? RspAbort : RspAck;
+      st.cmd_waiting = 0;
+      st.cmd_index   = -2;
+      if (latency < 1 || latency > CommandLatency)
+        env.error(unit, $sformatf(
+                  "%s accepted in cycle %0d answered after %0d cycles",
+                  op.name(),
+                  st.cmd_accepted,
+                  latency
+                  ));
+      if (rsp.op != expected_op) begin
+        env.error(unit, $sformatf("%s answered with %s", op.name(), rsp.op.name()));
+        return;
+      end
+      if (op == TxCommit && st.state == ThreadActive && st.depth == 1 && latency > commit_latency_max)
+        commit_latency_max = latency;
+      if (op == TxAbort && st.state == ThreadActive && latency > abort_latency_max)
+        abort_latency_max = latency;
+      command_outcome(st, op, rsp, now);
+    end
+  endfunction
+
+  function void expect_fields(ewh_thread_state st, tx_rsp_t rsp, tx_result_e result, int depth,
+                              string what);
+    string unit = $sformatf("core %0d tx response %0d", core, st.thread);
+    if (rsp.result != result || int'(rsp.depth) != depth || rsp.cause != CauseNone ||
+        rsp.code != 0 || rsp.line != 0 || int'(rsp.consecutive_aborts) != st.consecutive)
+      env.error(unit, $sformatf(
+                "%s: got result %s depth %0d cause %s code %h line %h consecutive %0d, expected %s depth %0d consecutive %0d",
+                what,
+                rsp.result.name(),
+                rsp.depth,
+                rsp.cause.name(),
+                rsp.code,
+                rsp.line,
+                rsp.consecutive_aborts,
+                result.name(),
+                depth,
+                st.consecutive
+                ));
+  endfunction
+
+  function void command_outcome(ewh_thread_state st, tx_op_e op, tx_rsp_t rsp, longint now);
+    string unit = $sformatf("core %0d tx response %0d", core, st.thread);
+    case (st.state)
+      ThreadAborted: begin
+        if (op == TxAck) begin
+          expect_fields(st, rsp, TxOk, 0, "ACK in the aborted state");
+          leave_aborted(st, now);
+        end else if (rsp.result != TxAborted || rsp.cause != st.pending_cause ||
+                     rsp.code != st.pending_code || rsp.line != st.pending_line ||
+                     rsp.depth != 0 || int'(rsp.consecutive_aborts) != st.consecutive)
+          env.error(unit, $sformatf(
+                    "%s in the aborted state: got %s cause %s code %h line %h depth %0d consecutive %0d, expected the pending abort %s code %h line %h",
+                    op.name(),
+                    rsp.result.name(),
+                    rsp.cause.name(),
+                    rsp.code,
+                    rsp.line,
+                    rsp.depth,
+                    rsp.consecutive_aborts,
+                    st.pending_cause.name(),
+                    st.pending_code,
+                    st.pending_line
+                    ));
+      end
+      ThreadIdle: begin
+        if (op == TxBegin) begin
+          if (rsp.result != TxOk) begin
+            env.error(unit, $sformatf(
+                      "outer BEGIN answered %s cause %s", rsp.result.name(), rsp.cause.name()));
+            return;
+          end
+          expect_fields(st, rsp, TxOk, 1, "outer BEGIN");
+          start_transaction(st, now);
+        end else
+          expect_fields(st, rsp, TxError, 0, $sformatf("%s outside a transaction", op.name()));
+      end
+      ThreadActive: begin
+        if (rsp.result == TxAborted) begin
+          take_abort(st, rsp, now, 1);
+          return;
+        end
+        case (op)
+          TxBegin: begin
+            if (st.depth >= 7) env.error(unit, "BEGIN at depth 7 did not abort");
+            expect_fields(st, rsp, TxOk, st.depth + 1, "nested BEGIN");
+            st.depth++;
+          end
+          TxCommit: begin
+            if (st.depth == 1) st.consecutive = 0;
+            expect_fields(st, rsp, TxOk, st.depth > 0 ? st.depth - 1 : 0, "COMMIT");
+            if (st.depth > 1) st.depth--;
+            else commit_transaction(st, now);
+          end
+          TxAbort: env.error(unit, $sformatf("ABORT answered %s", rsp.result.name()));
+          default: expect_fields(st, rsp, TxError, st.depth, "ACK while active");
+        endcase
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void start_transaction(ewh_thread_state st, longint now);
+    ewh_tx_record tx = new();
+    tx.id = env.next_tx_id++;
+    tx.agent = st.agent;
+    tx.begin_accepted = st.cmd_accepted;
+    tx.begin_responded = now;
+    st.tx = tx;
+    if (st.accepted_index >= 0) begin
+      st.block_start = st.ops[st.accepted_index].block_start;
+      st.block_end   = st.ops[st.accepted_index].block_end;
+      st.block_retry = st.ops[st.accepted_index].retry;
+    end
+    if (!st.last_conflict) st.age_time = st.cmd_time;
+    st.last_conflict = 0;
+    st.recent_ages.push_back(st.age_time);
+    if (st.recent_ages.size() > 4) void'(st.recent_ages.pop_front());
+    begin_cycles[st.thread].push_back(st.cmd_accepted);
+    st.state = ThreadActive;
+    st.depth = 1;
+    model.stores_visible(st.agent, st.cmd_accepted);
+    foreach (st.interrupt_visible[i]) begin
+      ewh_interval visible = st.interrupt_visible[i];
+      if (visible.last >= st.cmd_accepted) begin
+        longint first = visible.first > st.cmd_accepted ? visible.first : st.cmd_accepted + 1;
+        if (first + CommandLatency < st.interrupt_deadline) begin
+          st.interrupt_deadline = first + CommandLatency;
+          st.interrupt_first = first;
+        end
+      end
+    end
+  endfunction
+
+  function void commit_transaction(ewh_thread_state st, longint now);
+    string unit = $sformatf("core %0d thread %0d", core, st.thread);
+    ewh_tx_record tx = st.tx;
+    string failure;
+    int lines[set_t];
+    tx.commit_accepted = st.cmd_accepted;
+    tx.commit_responded = now;
+    tx.committed = 1;
+    commits++;
+    thread_commits[st.thread]++;
+    conflict_run[st.thread] = 0;
+    end_cycles[st.thread].push_back(tx.commit_accepted);
+    st.consecutive = 0;
+    st.last_conflict = 0;
+    st.state = ThreadIdle;
+    st.depth = 0;
+    st.interrupt_deadline = Never;
+    st.retries = 0;
+    foreach (tx.store_access[i]) tx.store_access[i].done = now;
+    failure = model.commit(tx);
+    if (failure != "")
+      env.error(unit, $sformatf(
+                "transaction %0d committed in cycle %0d: %s", tx.id, tx.commit_accepted, failure));
+    if (tx.device_lines.size() > 0)
+      env.error(unit, $sformatf("transaction %0d with a device access committed", tx.id));
+    if (!cfg.way_masks) begin
+      foreach (tx.write_lines[line]) lines[set_of(line)]++;
+      if (!cfg.spill)
+        foreach (tx.read_lines[line]) if (!tx.write_lines.exists(line)) lines[set_of(line)]++;
+      foreach (lines[set])
+      if (lines[set] > 8)
+        env.error(unit, $sformatf(
+                  "transaction %0d committed with %0d lines in set %0d", tx.id, lines[set], set));
+    end
+  endfunction
+
+  function string judge_abort(ewh_thread_state st, abort_cause_e cause, line_addr_t line,
+                              longint now);
+    ewh_tx_record tx = st.tx;
+    case (cause)
+      CauseConflict: begin
+        if (env.home.cancelled(core, line, tx.begin_accepted)) return "";
+        if (!tx.in_footprint(line)) outside_conflicts++;
+        if (!cfg.spill && !tx.in_footprint(line))
+          return $sformatf("conflict on line %h outside the transaction's lines", line);
+        if (!model.conflict_source(tx, line, 0, now))
+          return $sformatf("conflict on line %h that no other thread accessed", line);
+      end
+      CauseCapacity: begin
+        if (!tx.sets.exists(set_of(line)))
+          return $sformatf("capacity abort on line %h in a set the transaction did not use", line);
+      end
+      CauseInterrupt: begin
+        if (!st.interrupt_in(tx.begin_accepted, now)) return "interrupt abort with no interrupt";
+      end
+      CauseDisallowed: begin
+        if (!(line inside {tx.device_lines}))
+          return $sformatf("disallowed access on line %h that was no device access", line);
+      end
+      default: return $sformatf("asynchronous abort with cause %s", cause.name());
+    endcase
+    return "";
+  endfunction
+
+  // an abort reported by an event, or as the answer to a command accepted in the abort cycle
+  function void take_abort(ewh_thread_state st, tx_rsp_t rsp, longint now, bit command);
+    string unit = $sformatf("core %0d tx response %0d", core, st.thread);
+    string failure = "";
+    bit line_field = rsp.cause inside {CauseConflict, CauseCapacity, CauseDisallowed};
+
+    if (command && st.cmd_op == TxAbort && rsp.cause == CauseExplicit) begin
+      if (rsp.code != st.cmd_code)
+        failure = $sformatf(
+            "explicit abort with code %h, command carried %h", rsp.code, st.cmd_code
+        );
+    end else if (command && st.cmd_op == TxBegin && st.depth == 7 && rsp.cause == CauseNesting) begin
+      failure = "";
+    end else if (command && st.cmd_op == TxAbort && rsp.cause > CauseExplicit) begin
+      failure = $sformatf("ABORT answered with lower-ranked cause %s", rsp.cause.name());
+    end else if (command && st.cmd_op == TxBegin && st.depth == 7 && rsp.cause > CauseNesting) begin
+      failure = $sformatf("eighth BEGIN answered with lower-ranked cause %s", rsp.cause.name());
+    end else begin
+      failure = judge_abort(st, rsp.cause, rsp.line, now);
+    end
+    if (failure != "") env.error(unit, $sformatf("transaction %0d: %s", st.tx.id, failure));
+
+    if (rsp.cause != CauseExplicit && rsp.code != 0)
+      env.error(unit, $sformatf("cause %s with code %h", rsp.cause.name(), rsp.code));
+    if (!line_field && rsp.line != 0)
+      env.error(unit, $sformatf("cause %s with line %h", rsp.cause.name(), rsp.line));
+    if (st.consecutive < 16'hFFFF) st.consecutive++;
+    if (rsp.depth != 0 || int'(rsp.consecutive_aborts) != st.consecutive)
+      env.error(unit, $sformatf(
+                "abort reports depth %0d consecutive %0d, expected 0 and %0d",
+                rsp.depth,
+                rsp.consecutive_aborts,
+                st.consecutive
+                ));
+
+    if (rsp.cause == CauseInterrupt && st.interrupt_first != Never) begin
+      int latency = int'(now - st.interrupt_first);
+      if (latency > interrupt_latency_max) interrupt_latency_max = latency;
+    end
+    aborts++;
+    thread_aborts[st.thread][rsp.cause]++;
+    if (rsp.cause == CauseConflict) begin
+      conflict_run[st.thread]++;
+      if (conflict_run[st.thread] > conflict_run_max) conflict_run_max = conflict_run[st.thread];
+    end
+    end_cycles[st.thread].push_back(now - CommandLatency);
+    if (abort_causes.exists(rsp.cause)) abort_causes[rsp.cause]++;
+    else abort_causes[rsp.cause] = 1;
+    st.tx.aborted = 1;
+    st.tx.cause = rsp.cause;
+    st.last_conflict = rsp.cause == CauseConflict;
+    st.state = ThreadAborted;
+    st.depth = 0;
+    st.pending_cause = rsp.cause;
+    st.pending_code = rsp.code;
+    st.pending_line = rsp.line;
+    st.ack_needed = 1;
+    st.interrupt_deadline = Never;
+    st.interrupt_first = Never;
+    st.interrupt_until = -1;
+    foreach (st.loads[id]) if (st.loads[id].transactional) st.loads[id].dead = 1;
+    st.replays.delete();
+    foreach (st.loads[id])
+    if (st.loads[id].replay && !st.loads[id].dead) st.replays.push_back(st.loads[id]);
+  endfunction
+
+  function void leave_aborted(ewh_thread_state st, longint now);
+    int doomed[$];
+    ewh_op op;
+    st.state = ThreadIdle;
+    st.ack_needed = 0;
+    foreach (st.loads[id]) if (st.loads[id].dead) doomed.push_back(id);
+    foreach (doomed[i]) begin
+      st.loads.delete(doomed[i]);
+      st.free_ids.push_back(doomed[i]);
+    end
+    if (st.block_start >= 0 && st.auto_ack) begin
+      int resume = st.block_end;
+      if (st.block_retry && st.retries < cfg.max_retries) begin
+        resume = st.block_start;
+        st.retries++;
+      end else st.retries = 0;
+      for (int i = resume; i < st.block_end; i++) st.done[i] = 0;
+      for (int i = st.block_start; i < resume; i++) st.done[i] = 1;
+      st.pc = resume;
+    end
+    st.block_start = -1;
+  endfunction
+
+  function void check_interrupt(ewh_thread_state st, longint now);
+    bit visible = vif.interrupt[st.thread];
+    if (visible) begin
+      if (st.interrupt_visible.size() > 0 && st.interrupt_visible[$].last == now - 1)
+        st.interrupt_visible[$].last = now;
+      else begin
+        ewh_interval interval = new();
+        interval.first = now;
+        interval.last  = now;
+        st.interrupt_visible.push_back(interval);
+        if (st.interrupt_visible.size() > 64) void'(st.interrupt_visible.pop_front());
+      end
+      if (st.state == ThreadActive && !(st.cmd_waiting && st.cmd_op == TxCommit && st.depth == 1 &&
+                                         st.cmd_accepted < now)) begin
+        if (now + CommandLatency < st.interrupt_deadline) begin
+          st.interrupt_deadline = now + CommandLatency;
+          st.interrupt_first = now;
+        end
+      end
+    end
+    if (st.state == ThreadActive && now > st.interrupt_deadline) begin
+      env.error($sformatf("core %0d tx response %0d", core, st.thread), $sformatf(
+                "interrupt from cycle %0d has not aborted the transaction", st.interrupt_first));
+      st.interrupt_deadline = Never;
+    end
+    if (st.state == ThreadActive && st.tx != null && st.tx.device_accepted != Never &&
+        now > st.tx.device_accepted + 12) begin
+      env.error($sformatf("core %0d thread %0d", core, st.thread), $sformatf(
+                "device access in cycle %0d has not aborted the transaction", st.tx.device_accepted
+                ));
+      st.tx.device_accepted = Never;
+    end
+  endfunction
+
+  // presenting the next requests for cycle now + 1
+
+  function void advance(ewh_thread_state st, longint now);
+    forever begin
+      while (st.pc < st.ops.size() && st.done[st.pc]) st.pc++;
+      if (st.pc >= st.ops.size()) begin
+        if (st.programs.size() == 0 || !st.quiet() || st.cmd_waiting || st.ack_needed ||
+            st.state != ThreadIdle)
+          return;
+        begin
+          ewh_program next_program = st.programs.pop_front();
+          st.ops = next_program.ops;
+          st.done.delete();
+          foreach (st.ops[i]) st.done.push_back(0);
+          st.pc = 0;
+          st.retries = 0;
+        end
+        continue;
+      end
+      if ((st.ack_needed && st.auto_ack) || st.cmd_waiting || now < st.delay_until) return;
+      case (st.ops[st.pc].kind)
+        OpDelay: begin
+          st.delay_until = now + st.ops[st.pc].cycles;
+          st.done[st.pc] = 1;
+        end
+        OpInterrupt: begin
+          st.interrupt_until = now + st.ops[st.pc].cycles;
+          st.done[st.pc] = 1;
+        end
+        OpFence: begin
+          if (st.quiet() && st.empty_seen && st.last_store_accepted < now) st.done[st.pc] = 1;
+          else return;
+        end
+        OpSignal: begin
+          if (trace)
+            $display(
+                "cycle %0d core %0d thread %0d raises flag %0d",
+                now,
+                core,
+                st.thread,
+                st.ops[st.pc].cycles
+            );
+          env.flags[int'(st.ops[st.pc].cycles)] = 1;
+          st.done[st.pc] = 1;
+        end
+        OpWait: begin
+          if (env.flags.exists(int'(st.ops[st.pc].cycles))) begin
+            if (trace)
+              $display(
+                  "cycle %0d core %0d thread %0d passes flag %0d",
+                  now,
+                  core,
+                  st.thread,
+                  st.ops[st.pc].cycles
+              );
+            st.done[st.pc] = 1;
+          end else return;
+        end
+        default: return;
+      endcase
+    end
+  endfunction
+
+  // a store may pass older loads only when it shares no chunk with them
+  function bit store_blocked(ewh_thread_state st, paddr_t chunk, int index);
+    foreach (st.loads[id]) begin
+      if (st.loads[id].index < 0 && chunk_of(st.loads[id].op.addr) == chunk) return 1;
+    end
+    for (int i = st.pc; i < index; i++) begin
+      if (!st.done[i] && chunk_of(st.ops[i].addr) == chunk) return 1;
+    end
+    return 0;
+  endfunction
+
+  function ewh_load_flight new_flight(ewh_thread_state st, int index);
+    ewh_load_flight flight = new();
+    flight.id = st.free_ids.pop_front();
+    flight.thread = st.thread;
+    flight.op = st.ops[index];
+    flight.index = index;
+    st.loads[flight.id] = flight;
+    return flight;
+  endfunction
+
+  function void drive(longint now);
+    ewh_load_flight candidates[$];
+    int store_candidates[$];
+    int cmd_candidates[$];
+    bit cmd_chosen[2];
+
+    for (int t = 0; t < 2; t++) advance(threads[t], now);
+
+    // commands first, since a thread presenting a command presents nothing else
+    for (int t = 0; t < 2; t++) begin
+      ewh_thread_state st = threads[t];
+      if (st.cmd_waiting) continue;
+      if (st.ack_needed && st.auto_ack) begin
+        cmd_candidates.push_back(t);
+        continue;
+      end
+      if (st.pc < st.ops.size() && now >= st.delay_until && st.replays.size() == 0 &&
+          st.ops[st.pc].kind inside {OpBegin, OpCommit, OpAbort, OpAck})
+        cmd_candidates.push_back(t);
+    end
+    cmd_thread = -1;
+    if (cmd_candidates.size() > 0 && enabled) begin
+      ewh_thread_state st;
+      cmd_thread = cmd_candidates[$urandom_range(cmd_candidates.size()-1)];
+      st = threads[cmd_thread];
+      cmd_chosen[cmd_thread] = 1;
+      if (st.ack_needed && st.auto_ack) begin
+        st.cmd_index = -1;
+        st.cmd_op = TxAck;
+        st.cmd_code = '0;
+      end else begin
+        ewh_op op = st.ops[st.pc];
+        st.cmd_index = st.pc;
+        st.cmd_op = op.kind == OpBegin ? TxBegin : op.kind == OpCommit ? TxCommit :
+            op.kind == OpAbort ? TxAbort : TxAck;
+        if (op.kind == OpAck) begin
+          st.cmd_op = TxAck;
+        end
+        st.cmd_code = op.code;
+      end
+    end
+
+    // loads ahead of the first store, replays, and that store when no load it may
+    // overlap is still to be answered
+    for (int t = 0; t < 2; t++) begin
+      ewh_thread_state st = threads[t];
+      int found = 0;
+      store_index[t] = -1;
+      if (cmd_chosen[t] || st.cmd_waiting || (st.ack_needed && st.auto_ack)) continue;
+      foreach (st.replays[i]) candidates.push_back(st.replays[i]);
+      if (now < st.delay_until) continue;
+      for (int i = st.pc; i < st.ops.size(); i++) begin
+        ewh_op op = st.ops[i];
+        if (st.done[i]) continue;
+        if (op.kind inside {OpLoad, OpDeviceLoad}) begin
+          if (found < 2 && st.loads.size() < cfg.loads_in_flight && st.free_ids.size() > 0) begin
+            ewh_load_flight flight = null;
+            foreach (st.loads[id]) if (st.loads[id].index == i) flight = st.loads[id];
+            if (flight == null) flight = new_flight(st, i);
+            candidates.push_back(flight);
+          end
+          found++;
+          continue;
+        end
+        if (op.kind inside {OpStore, OpDeviceStore} && !store_blocked(st, op.addr, i))
+          store_index[t] = i;
+        break;
+      end
+    end
+    for (int p = 0; p < LoadPorts; p++) begin
+      load_present[p] = null;
+      if (!enabled || candidates.size() == 0 || $urandom_range(99) < cfg.load_idle_percent)
+        continue;
+      begin
+        int pick = int'($urandom_range(candidates.size() - 1));
+        load_present[p] = candidates[pick];
+        candidates.delete(pick);
+      end
+    end
+    // a new load not presented this cycle gives its ID back
+    for (int t = 0; t < 2; t++) begin
+      int unused[$];
+      foreach (threads[t].loads[id]) begin
+        ewh_load_flight flight = threads[t].loads[id];
+        if (flight.index >= 0 && flight != load_present[0] && flight != load_present[1])
+          unused.push_back(id);
+      end
+      foreach (unused[i]) begin
+        threads[t].loads.delete(unused[i]);
+        threads[t].free_ids.push_front(unused[i]);
+      end
+    end
+
+    // stores
+    for (int t = 0; t < 2; t++) if (store_index[t] >= 0) store_candidates.push_back(t);
+    store_thread = -1;
+    if (enabled && store_candidates.size() > 0 && $urandom_range(99) >= cfg.store_idle_percent)
+      store_thread = store_candidates[$urandom_range(store_candidates.size()-1)];
+
+    put(now);
+  endfunction
+
+  function void put(longint now);
+    for (int p = 0; p < LoadPorts; p++) begin
+      load_req_t request = '0;
+      if (load_present[p] != null) begin
+        ewh_load_flight flight = load_present[p];
+        request.thread = thread_t'(flight.thread);
+        request.id = load_id_t'(flight.id);
+        request.addr = flight.op.addr;
+        request.size = flight.op.size;
+        request.device = flight.op.kind == OpDeviceLoad;
+        flight.issued = now + 1;
+      end
+      vif.load_req_valid[p] <= load_present[p] != null;
+      vif.load_req[p] <= request;
+    end
+    begin
+      store_req_t request = '0;
+      if (store_thread >= 0) begin
+        ewh_op op = threads[store_thread].ops[store_index[store_thread]];
+        request.thread = thread_t'(store_thread);
+        request.addr   = op.addr;
+        request.data   = op.data;
+        request.mask   = op.mask;
+        request.device = op.kind == OpDeviceStore;
+      end
+      vif.store_req_valid <= store_thread >= 0;
+      vif.store_req <= request;
+    end
+    begin
+      tx_cmd_t command = '0;
+      if (cmd_thread >= 0) begin
+        command.thread = thread_t'(cmd_thread);
+        command.op = threads[cmd_thread].cmd_op;
+        command.code = threads[cmd_thread].cmd_code;
+      end
+      vif.tx_cmd_valid <= cmd_thread >= 0;
+      vif.tx_cmd <= command;
+    end
+    for (int t = 0; t < 2; t++) vif.interrupt[t] <= enabled && now < threads[t].interrupt_until;
+  endfunction
+
+  function void idle();
+    for (int p = 0; p < LoadPorts; p++) load_present[p] = null;
+    store_thread = -1;
+    cmd_thread   = -1;
+    vif.load_req_valid <= '0;
+    vif.load_req <= '0;
+    vif.store_req_valid <= 1'b0;
+    vif.store_req <= '0;
+    vif.tx_cmd_valid <= 1'b0;
+    vif.tx_cmd <= '0;
+    vif.interrupt <= '0;
+  endfunction
+
+endclass

@@ -1,0 +1,340 @@
+class ewh_store_record;
+  int unsigned         id;
+  int                  agent;
+  longint              order;
+  longint              lo;
+  longint              hi;
+  paddr_t              chunk;
+  logic        [127:0] data;
+  logic        [ 15:0] mask;
+  bit                  transactional;
+
+  function logic [7:0] byte_at(int index);
+    return data[8*index+:8];
+  endfunction
+endclass
+
+class ewh_load_record;
+  int                  agent;
+  paddr_t              addr;
+  int                  bytes;
+  logic         [63:0] data;
+  longint              accepted;
+  longint              responded;
+  bit                  transactional;
+  ewh_tx_record        tx;
+  logic         [ 7:0] fixed_mask;
+  logic         [63:0] fixed_data;
+endclass
+
+// one access to a line, kept to judge whether a conflict abort had a cause
+class ewh_access_record;
+  int     agent;
+  bit     write;
+  longint accepted;
+  longint done      = Never;
+endclass
+
+class ewh_tx_record;
+  int unsigned      id;
+  int               agent;
+  longint           begin_accepted;
+  longint           begin_responded;
+  longint           commit_accepted                = -1;
+  longint           commit_responded               = -1;
+  ewh_load_record   reads           [          $];
+  ewh_store_record  writes          [          $];
+  ewh_access_record store_access    [          $];
+  bit               read_lines      [line_addr_t];
+  bit               write_lines     [line_addr_t];
+  bit               sets            [      set_t];
+  line_addr_t       device_lines    [          $];
+  longint           device_accepted                = Never;
+  bit               committed;
+  bit               aborted;
+  abort_cause_e     cause;
+
+  function void touch(line_addr_t line, bit write);
+    if (write) write_lines[line] = 1;
+    else read_lines[line] = 1;
+    sets[set_of(line)] = 1;
+  endfunction
+
+  function bit in_footprint(line_addr_t line);
+    return read_lines.exists(line) || write_lines.exists(line);
+  endfunction
+endclass
+
+// each store carries the window of cycles [lo, hi] in which it became visible
+// to other threads, and a read performed in [first, last] may return any write
+// that could have been the latest visible one at some point of that range
+class ewh_model;
+  ewh_env                   env;
+  ewh_store_record          history            [    paddr_t] [$];
+  ewh_store_record          open_stores        [     Agents] [$];
+  ewh_load_record           loads              [          $];
+  ewh_tx_record             committed          [          $];
+  ewh_access_record         accesses           [line_addr_t] [$];
+  logic             [511:0] image              [line_addr_t];
+  int unsigned              next_id;
+
+  longint unsigned          bytes_checked;
+  longint unsigned          bytes_exact;
+  longint unsigned          tx_bytes_checked;
+  longint unsigned          line_bytes_checked;
+  longint unsigned          deferred_failures;
+
+  function new(ewh_env env);
+    this.env = env;
+  endfunction
+
+  function logic [7:0] base_byte(paddr_t addr);
+    line_addr_t line = line_of(addr);
+    if (image.exists(line)) return image[line][8*addr[5:0]+:8];
+    return initial_byte(addr);
+  endfunction
+
+  // memory as the home node kept it becomes the new starting image
+  function void rebase(logic [511:0] memory[line_addr_t]);
+    history.delete();
+    foreach (open_stores[agent]) open_stores[agent].delete();
+    loads.delete();
+    committed.delete();
+    accesses.delete();
+    image = memory;
+  endfunction
+
+  function ewh_store_record plain_store(int agent, longint accepted, paddr_t chunk,
+                                        logic [127:0] data, logic [15:0] mask);
+    ewh_store_record record = new();
+    record.id = next_id++;
+    record.agent = agent;
+    record.order = accepted;
+    record.lo = accepted;
+    record.hi = Never;
+    record.chunk = chunk;
+    record.data = data;
+    record.mask = mask;
+    history[chunk].push_back(record);
+    open_stores[agent].push_back(record);
+    return record;
+  endfunction
+
+  // every store of the agent accepted before the cycle is visible by then
+  function void stores_visible(int agent, longint cycle);
+    while (open_stores[agent].size() > 0 && open_stores[agent][0].order < cycle) begin
+      if (open_stores[agent][0].hi > cycle) open_stores[agent][0].hi = cycle;
+      void'(open_stores[agent].pop_front());
+    end
+  endfunction
+
+  function ewh_access_record log_access(line_addr_t line, int agent, bit write, longint accepted);
+    ewh_access_record record = new();
+    record.agent = agent;
+    record.write = write;
+    record.accepted = accepted;
+    accesses[line].push_back(record);
+    return record;
+  endfunction
+
+  // is there an access of another agent that could have met the transaction on this line
+  function bit conflict_source(ewh_tx_record tx, line_addr_t line, bit any_kind, longint limit);
+    if (!accesses.exists(line)) return 0;
+    foreach (accesses[line][i]) begin
+      ewh_access_record access = accesses[line][i];
+      if (access.agent == tx.agent) continue;
+      if (access.accepted > limit) continue;
+      if (access.done < tx.begin_accepted) continue;
+      if (access.write || any_kind || tx.write_lines.exists(line)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void legal_values(paddr_t addr, int agent, longint order, longint first, longint last,
+                             ref logic [7:0] values[$]);
+    paddr_t chunk = chunk_of(addr);
+    int index = int'(addr[3:0]);
+    ewh_store_record own;
+    longint limit = -1;
+    bit any_before = 0;
+
+    values.delete();
+    own = null;
+    if (history.exists(chunk)) begin
+      foreach (history[chunk][i]) begin
+        ewh_store_record record = history[chunk][i];
+        if (!record.mask[index]) continue;
+        if (record.agent == agent && record.order <= order) begin
+          if (own == null || record.order > own.order ||
+              (record.order == own.order && record.id > own.id))
+            own = record;
+        end
+        if (record.hi < first) begin
+          any_before = 1;
+          if (record.lo > limit) limit = record.lo;
+        end
+      end
+    end
+
+    if (!any_before && own == null) values.push_back(base_byte(addr));
+    if (!history.exists(chunk)) return;
+    foreach (history[chunk][i]) begin
+      ewh_store_record record = history[chunk][i];
+      logic [7:0] value;
+      if (!record.mask[index]) continue;
+      if (record.lo > last) continue;
+      if (any_before && record.hi < limit) continue;
+      if (record.agent == agent) begin
+        if (record != own) continue;
+      end else if (own != null && record.hi < own.lo) continue;
+      value = record.byte_at(index);
+      if (!(value inside {values})) values.push_back(value);
+    end
+  endfunction
+
+  function string format_values(logic [7:0] values[$]);
+    string text = "{";
+    foreach (values[i]) text = {text, $sformatf("%s%02h", i == 0 ? "" : " ", values[i])};
+    return {text, "}"};
+  endfunction
+
+  // returns an empty string when every byte of the load is legal
+  function string check_read(ewh_load_record load, longint first, longint last, bit count);
+    logic [7:0] values[$];
+    for (int i = 0; i < load.bytes; i++) begin
+      paddr_t addr = load.addr + paddr_t'(i);
+      logic [7:0] seen = load.data[8*i+:8];
+      if (load.fixed_mask[i]) begin
+        if (seen !== load.fixed_data[8*i+:8])
+          return $sformatf(
+              "byte %h read %02h, own transactional store holds %02h",
+              addr,
+              seen,
+              load.fixed_data[8*i+:8]
+          );
+        continue;
+      end
+      legal_values(addr, load.agent, load.accepted, first, last, values);
+      if (count) begin
+        bytes_checked++;
+        if (values.size() == 1) bytes_exact++;
+      end
+      if (!(seen inside {values}))
+        return $sformatf(
+            "byte %h read %02h, legal %s in cycles %0d to %0d",
+            addr,
+            seen,
+            format_values(
+                values
+            ),
+            first,
+            last
+        );
+    end
+    return "";
+  endfunction
+
+  function string check_load(ewh_load_record load);
+    loads.push_back(load);
+    return check_read(load, load.accepted, load.responded, 1);
+  endfunction
+
+  // a committed transaction reads and writes as one step at its commit point
+  function string commit(ewh_tx_record tx);
+    string failure = "";
+    logic [127:0] data[paddr_t];
+    logic [15:0] mask[paddr_t];
+
+    foreach (tx.reads[i]) begin
+      if (failure == "") begin
+        failure = check_read(tx.reads[i], tx.commit_accepted, tx.commit_responded, 0);
+        if (failure != "") failure = {"read at commit: ", failure};
+      end
+      tx_bytes_checked += tx.reads[i].bytes;
+    end
+
+    foreach (tx.writes[i]) begin
+      ewh_store_record write = tx.writes[i];
+      if (!data.exists(write.chunk)) begin
+        data[write.chunk] = '0;
+        mask[write.chunk] = '0;
+      end
+      for (int b = 0; b < 16; b++) begin
+        if (write.mask[b]) data[write.chunk][8*b+:8] = write.data[8*b+:8];
+      end
+      mask[write.chunk] |= write.mask;
+    end
+    foreach (data[chunk]) begin
+      ewh_store_record record = new();
+      record.id = next_id++;
+      record.agent = tx.agent;
+      record.order = tx.commit_accepted;
+      record.lo = tx.commit_accepted;
+      record.hi = tx.commit_responded;
+      record.chunk = chunk;
+      record.data = data[chunk];
+      record.mask = mask[chunk];
+      record.transactional = 1;
+      history[chunk].push_back(record);
+    end
+    committed.push_back(tx);
+    return failure;
+  endfunction
+
+  // a line that reached the home node must hold values some point in [first, last] could hold
+  function string check_line(line_addr_t line, logic [511:0] data, longint first, longint last);
+    logic [7:0] values[$];
+    for (int i = 0; i < 64; i++) begin
+      paddr_t addr = line_base(line) + paddr_t'(i);
+      logic [7:0] seen = data[8*i+:8];
+      legal_values(addr, -1, -1, first, last, values);
+      line_bytes_checked++;
+      if (!(seen inside {values}))
+        return $sformatf(
+            "byte %h holds %02h, legal %s in cycles %0d to %0d",
+            addr,
+            seen,
+            format_values(
+                values
+            ),
+            first,
+            last
+        );
+    end
+    return "";
+  endfunction
+
+  // second pass with every visibility window closed as far as it will be
+  function int recheck(int limit);
+    int failures = 0;
+    foreach (loads[i]) begin
+      string failure = check_read(loads[i], loads[i].accepted, loads[i].responded, 0);
+      if (failure != "" && failures < limit)
+        env.error("model", $sformatf(
+                  "recheck of load by agent %0d accepted in cycle %0d: %s",
+                  loads[i].agent,
+                  loads[i].accepted,
+                  failure
+                  ));
+      if (failure != "") failures++;
+    end
+    foreach (committed[i]) begin
+      foreach (committed[i].reads[j]) begin
+        string failure = check_read(
+            committed[i].reads[j], committed[i].commit_accepted, committed[i].commit_responded, 0
+        );
+        if (failure != "" && failures < limit)
+          env.error("model", $sformatf(
+                    "recheck of transaction %0d of agent %0d committed in cycle %0d: %s",
+                    committed[i].id,
+                    committed[i].agent,
+                    committed[i].commit_accepted,
+                    failure
+                    ));
+        if (failure != "") failures++;
+      end
+    end
+    deferred_failures = failures;
+    return failures;
+  endfunction
+endclass

@@ -1,0 +1,133 @@
+module ewh_tb_top;
+  import ewh_pkg::*;
+  import ewh_tb_pkg::*;
+  import ewh_tests_pkg::*;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ewh_sys_if sys (.clk(clk));
+  ewh_core_if core_if[Cores] (
+      .clk  (clk),
+      .rst_n(sys.rst_n)
+  );
+  ewh_fabric_if fabric_if[Cores] (
+      .clk  (clk),
+      .rst_n(sys.rst_n)
+  );
+  ewh_apb_if apb_if[Cores] (
+      .clk  (clk),
+      .rst_n(sys.rst_n)
+  );
+
+  always_ff @(posedge clk) begin
+    if (sys.time_load) sys.time_base <= sys.time_value;
+    else sys.time_base <= sys.time_base + 1'b1;
+  end
+
+  for (genvar c = 0; c < Cores; c++) begin : gen_core
+    ewh_l1d dut (
+        .clk_i               (clk),
+        .rst_ni              (sys.rst_n),
+        .core_id_i           (core_id_t'(c)),
+        .time_i              (sys.time_base),
+        .load_req_valid_i    (core_if[c].load_req_valid),
+        .load_req_ready_o    (core_if[c].load_req_ready),
+        .load_req_i          (core_if[c].load_req),
+        .load_rsp_valid_o    (core_if[c].load_rsp_valid),
+        .load_rsp_o          (core_if[c].load_rsp),
+        .store_req_valid_i   (core_if[c].store_req_valid),
+        .store_req_ready_o   (core_if[c].store_req_ready),
+        .store_req_i         (core_if[c].store_req),
+        .store_buffer_empty_o(core_if[c].store_buffer_empty),
+        .tx_cmd_valid_i      (core_if[c].tx_cmd_valid),
+        .tx_cmd_ready_o      (core_if[c].tx_cmd_ready),
+        .tx_cmd_i            (core_if[c].tx_cmd),
+        .tx_rsp_valid_o      (core_if[c].tx_rsp_valid),
+        .tx_rsp_o            (core_if[c].tx_rsp),
+        .interrupt_i         (core_if[c].interrupt),
+        .apb_psel_i          (apb_if[c].psel),
+        .apb_penable_i       (apb_if[c].penable),
+        .apb_pwrite_i        (apb_if[c].pwrite),
+        .apb_paddr_i         (apb_if[c].paddr),
+        .apb_pwdata_i        (apb_if[c].pwdata),
+        .apb_prdata_o        (apb_if[c].prdata),
+        .apb_pready_o        (apb_if[c].pready),
+        .apb_pslverr_o       (apb_if[c].pslverr),
+        .fab_req_valid_o     (fabric_if[c].req_valid),
+        .fab_req_ready_i     (fabric_if[c].req_ready),
+        .fab_req_o           (fabric_if[c].req),
+        .fab_snp_valid_i     (fabric_if[c].snp_valid),
+        .fab_snp_ready_o     (fabric_if[c].snp_ready),
+        .fab_snp_i           (fabric_if[c].snp),
+        .fab_rsp_out_valid_o (fabric_if[c].rsp_out_valid),
+        .fab_rsp_out_ready_i (fabric_if[c].rsp_out_ready),
+        .fab_rsp_out_o       (fabric_if[c].rsp_out),
+        .fab_rsp_in_valid_i  (fabric_if[c].rsp_in_valid),
+        .fab_rsp_in_ready_o  (fabric_if[c].rsp_in_ready),
+        .fab_rsp_in_i        (fabric_if[c].rsp_in),
+        .fab_dat_out_valid_o (fabric_if[c].dat_out_valid),
+        .fab_dat_out_ready_i (fabric_if[c].dat_out_ready),
+        .fab_dat_out_o       (fabric_if[c].dat_out),
+        .fab_dat_in_valid_i  (fabric_if[c].dat_in_valid),
+        .fab_dat_in_ready_o  (fabric_if[c].dat_in_ready),
+        .fab_dat_in_i        (fabric_if[c].dat_in)
+    );
+  end
+
+  initial begin
+    string   name;
+    ewh_env  env;
+    ewh_test test;
+    longint  limit;
+
+    // a falling edge of the reset before the first clock edge resets every flop
+    sys.rst_n = 1'b1;
+    #1 sys.rst_n = 1'b0;
+    sys.time_base  = '0;
+    sys.time_load  = 1'b0;
+    sys.time_value = '0;
+    if (!$value$plusargs("test=%s", name)) name = "coherence_random";
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+
+    env = new();
+    env.sys = sys;
+    env.cores[0].vif = core_if[0];
+    env.cores[1].vif = core_if[1];
+    env.cores[2].vif = core_if[2];
+    env.cores[3].vif = core_if[3];
+    env.home.vif[0] = fabric_if[0];
+    env.home.vif[1] = fabric_if[1];
+    env.home.vif[2] = fabric_if[2];
+    env.home.vif[3] = fabric_if[3];
+    env.apb[0].vif = apb_if[0];
+    env.apb[1].vif = apb_if[1];
+    env.apb[2].vif = apb_if[2];
+    env.apb[3].vif = apb_if[3];
+    for (int c = 0; c < Cores; c++) begin
+      env.cores[c].idle();
+      env.apb[c].idle();
+    end
+    env.home.idle();
+
+    test = make_test(name, env);
+    if (test == null) begin
+      $display("TEST FAILED %s (no such test)", name);
+      $finish;
+    end
+    env.test_name = name;
+    $display("test %s", name);
+    fork
+      env.run();
+      begin
+        while (env.cycle < limit && !env.stopped) @(env.cycle_done);
+        if (!env.stopped) env.error("test", $sformatf("cycle limit %0d reached", limit));
+        env.report(name);
+        $finish;
+      end
+    join_none
+    test.run();
+    env.report(name);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,68 @@
+virtual class ewh_test;
+  ewh_env    env;
+  ewh_tb_cfg cfg;
+
+  function new(ewh_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+  endfunction
+
+  pure virtual task body();
+
+  virtual function void configure();
+  endfunction
+
+  task run();
+    configure();
+    env.reset_system(6);
+    body();
+  endtask
+
+  function ewh_script script(int agent);
+    ewh_script created = new(cfg, agent);
+    return created;
+  endfunction
+
+  function void submit(ewh_program generated);
+    env.cores[generated.agent/2].add_program(generated.agent % 2, generated);
+  endfunction
+
+  function void random_traffic(ewh_traffic traffic, int programs, bit [Agents-1:0] agents);
+    for (int agent = 0; agent < Agents; agent++) begin
+      if (!agents[agent]) continue;
+      for (int i = 0; i < programs; i++) begin
+        ewh_program generated = new(cfg, traffic, agent);
+        if (!generated.randomize()) env.error("test", "program randomization failed");
+        submit(generated);
+      end
+    end
+  endfunction
+
+  task run_programs(longint limit);
+    env.wait_finished(limit);
+  endtask
+
+  task finish();
+    env.final_check();
+  endtask
+
+  // a measured figure against the requirement's target
+  function void figure(string name, real value, real target, bit at_least, string unit = "");
+    bit met = at_least ? value >= target : value <= target;
+    $display("figure: %s = %0.3f%s (target %s %0.3f%s) %s", name, value, unit,
+             at_least ? ">=" : "<=", target, unit, met ? "met" : "MISSED");
+    if (!met)
+      env.error("figure", $sformatf("%s %0.3f misses its target %0.3f", name, value, target));
+  endfunction
+
+  task apb_write(int core, logic [11:0] addr, logic [31:0] data, bit refused = 0);
+    env.apb[core].write_expect(addr, data, refused);
+  endtask
+
+  task set_modes(bit older_wins, bit way_masks, bit spill);
+    for (int c = 0; c < Cores; c++) apb_write(c, 12'h008, {29'b0, spill, way_masks, older_wins});
+    cfg.older_wins = older_wins;
+    cfg.way_masks = way_masks;
+    cfg.spill = spill;
+  endtask
+endclass

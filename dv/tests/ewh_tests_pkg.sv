@@ -1,0 +1,174 @@
+package ewh_tests_pkg;
+  import ewh_pkg::*;
+  import ewh_tb_pkg::*;
+
+  `include "test_random.svh"
+  `include "test_registers.svh"
+  `include "test_corner.svh"
+  `include "test_review.svh"
+  `include "test_perf.svh"
+  `include "test_reset.svh"
+  `include "test_older_wins.svh"
+
+  function automatic ewh_test make_test(string name, ewh_env env);
+    case (name)
+      "smoke": begin
+        test_smoke test = new(env);
+        return test;
+      end
+      "coherence_random": begin
+        test_coherence_random test = new(env);
+        return test;
+      end
+      "coherence_random_2": begin
+        test_coherence_random test = new(env);
+        return test;
+      end
+      "tx_random_2": begin
+        test_tx_random test = new(env, 0);
+        return test;
+      end
+      "tx_random": begin
+        test_tx_random test = new(env, 0);
+        return test;
+      end
+      "tx_random_spill": begin
+        test_tx_random test = new(env, 1);
+        return test;
+      end
+      "tx_capacity_abort": begin
+        test_tx_capacity test = new(env, 0);
+        return test;
+      end
+      "tx_capacity_spill": begin
+        test_tx_capacity test = new(env, 1);
+        return test;
+      end
+      "apb_registers": begin
+        test_apb_registers test = new(env);
+        return test;
+      end
+      "corner_snoop_pending_fill": begin
+        test_corner_snoop_pending_fill test = new(env);
+        return test;
+      end
+      "corner_dirty_before_begin": begin
+        test_corner_dirty_before_begin test = new(env);
+        return test;
+      end
+      "corner_abort_fill_writeback": begin
+        test_corner_abort_fill_writeback test = new(env);
+        return test;
+      end
+      "corner_same_core_conflict": begin
+        test_corner_same_core_conflict test = new(env);
+        return test;
+      end
+      "corner_signature": begin
+        test_corner_signature test = new(env);
+        return test;
+      end
+      "dr1_snoop_aborts_writer": begin
+        test_dr1_snoop_aborts_writer test = new(env);
+        return test;
+      end
+      "dr2_snoop_alignment": begin
+        test_dr2_snoop_alignment test = new(env);
+        return test;
+      end
+      "dr3_abort_sweep": begin
+        test_dr3_abort_sweep test = new(env);
+        return test;
+      end
+      "dr4_two_writebacks": begin
+        test_dr4_two_writebacks test = new(env);
+        return test;
+      end
+      "dr5_commands_after_abort": begin
+        test_dr5_commands_after_abort test = new(env);
+        return test;
+      end
+      "dr11_commit_full_buffer": begin
+        test_dr11_commit_full_buffer test = new(env);
+        return test;
+      end
+      "dr12_timestamps": begin
+        test_dr12_timestamps test = new(env);
+        return test;
+      end
+      "dr13_sixteen_misses": begin
+        test_dr13_sixteen_misses test = new(env);
+        return test;
+      end
+      "sr_begin_waits_stores": begin
+        test_sr_begin_waits_stores test = new(env);
+        return test;
+      end
+      "sr_miss_waits_writeback": begin
+        test_sr_miss_waits_writeback test = new(env);
+        return test;
+      end
+      "sr_commits_behind_stores": begin
+        test_sr_commits_behind_stores test = new(env);
+        return test;
+      end
+      "sr_fills_with_upgrades": begin
+        test_sr_fills_with_upgrades test = new(env);
+        return test;
+      end
+      "sr_load_stream_fairness": begin
+        test_sr_load_stream_fairness test = new(env);
+        return test;
+      end
+      "sr_age_wrap": begin
+        test_sr_age_wrap test = new(env, 0);
+        return test;
+      end
+      "sr_age_wrap_older_wins": begin
+        test_sr_age_wrap test = new(env, 1);
+        return test;
+      end
+      "perf_load_throughput_small": begin
+        test_perf_load_throughput test = new(env, 64);
+        return test;
+      end
+      "perf_load_throughput_full": begin
+        test_perf_load_throughput test = new(env, 1024);
+        return test;
+      end
+      "perf_tx_latency": begin
+        test_perf_tx_latency test = new(env);
+        return test;
+      end
+      "reset_mid_traffic": begin
+        test_reset_mid_traffic test = new(env);
+        return test;
+      end
+      "reset_first_cycle": begin
+        test_reset_first_cycle test = new(env);
+        return test;
+      end
+      "fairness_older_wins": begin
+        test_fairness_older_wins test = new(env);
+        return test;
+      end
+      "dr6_looping_holder": begin
+        test_dr6_looping_holder test = new(env);
+        return test;
+      end
+      "dr7_tracker_full": begin
+        test_dr7_tracker_full test = new(env);
+        return test;
+      end
+      "older_wins_same_core": begin
+        test_older_wins_same_core test = new(env);
+        return test;
+      end
+      "dr8_cross_thread_merge": begin
+        test_dr8_cross_thread_merge test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
