@@ -64,17 +64,25 @@ run_test() {
   fi
 }
 
-# replaces the old text on its line, or fails when the line no longer holds it
+# replaces the old text on its line; a line that moved is found again as the
+# nearest line within 50 that holds that text, else the row's line is gone
 apply_row() {
-  local file=$1 line=$2 old=$3 new=$4
-  OLD=$old NEW=$new awk -v target="$line" '
+  local file=$1 line=$2 old=$3 new=$4 found
+  found=$(OLD=$old awk -v target="$line" '
+    { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == ENVIRON["OLD"] {
+      distance = NR > target ? NR - target : target - NR
+      if (distance <= 50 && (best == "" || distance < best)) { best = distance; pick = NR; tie = 0 }
+      else if (distance == best) { tie = 1 }
+    }
+    END { if (pick && !tie) print pick }' "$file")
+  [ -n "$found" ] || return 3
+  OLD=$old NEW=$new awk -v target="$found" '
     NR == target {
       at = index($0, ENVIRON["OLD"])
-      if (at == 0) { missing = 1 }
-      else { $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) }
+      $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
     }
-    { print }
-    END { exit (missing || NR < target) ? 3 : 0 }' "$file" > "$file.mutant" &&
+    { print }' "$file" > "$file.mutant" &&
     mv "$file.mutant" "$file"
 }
 
