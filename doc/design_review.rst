@@ -27,7 +27,7 @@ names the test or run that covers each finding.
        aborted transaction's data.
      - A snoop that aborts a write-set holder of its line answers as if the
        line were invalid, from the youngest write-back entry or with no data.
-     - no test yet
+     - dr1_snoop_aborts_writer
    * - DR-2
      - critical
      - A snoop reads L with no R bit, a transactional load then sets R and
@@ -37,7 +37,7 @@ names the test or run that covers each finding.
      - Every read, decision and write of line state is made on the live state
        flops in one cycle. A load or store write whose line is changed by a
        snoop in flight replays.
-     - no test yet
+     - dr2_snoop_alignment; the pipeline model (case PIPE-6)
    * - DR-3
      - critical
      - An interrupt aborts a thread while its partial transactional store is
@@ -46,7 +46,7 @@ names the test or run that covers each finding.
      - Loads and store writes carry the thread's abort epoch, and a write of
        an older epoch is dropped, also in the abort cycle. A W bit set in the
        abort cycle is covered by the invalidate.
-     - no test yet
+     - dr3_abort_sweep; formal proof tag_array_flash
    * - DR-4
      - critical
      - L has an unacknowledged write-back with v1 and a waiting one with v2.
@@ -54,7 +54,7 @@ names the test or run that covers each finding.
        and a store is lost.
      - The youngest entry of the line, sent or waiting, supplies snoop data,
        and older entries of the line are marked stale.
-     - no test yet
+     - dr4_two_writebacks; the message model
    * - DR-5
      - critical
      - A snoop aborts thread 0, and before the core sees it a nested BEGIN
@@ -62,7 +62,7 @@ names the test or run that covers each finding.
        stores become transactional and are discarded.
      - From the abort until ACK every command other than ACK is answered
        aborted and changes nothing.
-     - no test yet
+     - dr5_commands_after_abort; dv/unit/tx_mgr
    * - DR-6
      - critical
      - A holder aborts and reads line X again every thousand cycles. Its
@@ -71,7 +71,7 @@ names the test or run that covers each finding.
      - Tracker entries are freed only at the request's final answer or at
        the holder's commit. The timestamp is kept only across conflict
        aborts.
-     - no test yet
+     - formal proof age_fair_refusal. dr6_looping_holder passes, but the older-wins decisions are not built, so it refuses nothing (known issue)
    * - DR-7
      - major
      - With all 8 tracker entries in use, a younger transactional request
@@ -79,7 +79,7 @@ names the test or run that covers each finding.
        every retry.
      - A request that finds no free entry is handled as if its budget were
        spent.
-     - no test yet
+     - formal proof age_fair_refusal (no free entry). dr7_tracker_full fails because the older-wins decisions are not built (known issue)
    * - DR-8
      - major
      - The oldest thread merges into the other thread's younger transactional
@@ -89,7 +89,7 @@ names the test or run that covers each finding.
      - Transactional targets merge only into an entry of their own thread and
        transaction, non-transactional targets only into non-transactional
        entries, which keep the older age. Other misses replay.
-     - no test yet
+     - merge rules in dv/unit/mshr; no top-level test yet
    * - DR-9
      - major
      - Data macros were chosen by way. After reset a small working set lay
@@ -98,7 +98,7 @@ names the test or run that covers each finding.
      - The macro is chosen by address bits [7:4] and addressed by set[6:2]
        and way, so two accesses meet with probability 1/16 whatever the
        placement.
-     - no test yet
+     - perf_load_throughput_small, perf_load_throughput_full
    * - DR-10
      - major
      - A load that lost its data macro in its third cycle delayed itself and
@@ -107,7 +107,7 @@ names the test or run that covers each finding.
      - Macros are claimed at acceptance. Port 1's ready drops for a macro
        conflict with port 0 or a reserved macro, and other agents use
        unclaimed macros and reserve after a short wait.
-     - no test yet
+     - perf_load_throughput_small and perf_load_throughput_full check every hit at 4 cycles
    * - DR-11
      - major
      - A COMMIT with 16 buffered partial stores to lines dirty before BEGIN
@@ -117,21 +117,21 @@ names the test or run that covers each finding.
        commit point marks them committed, and they drain afterwards with
        priority while snoops to their lines get SnpRetry. Each thread has
        its own command ready.
-     - no test yet
+     - perf_tx_latency. dr11_commit_full_buffer fails its own check that a snoop met a committed drain (known issue)
    * - DR-12
      - major
      - A thread whose transactions always overflow and fall back to a lock
        kept its first timestamp for ever and aborted other tenants without
        bound.
      - The timestamp is kept only across conflict aborts.
-     - no test yet
+     - dr12_timestamps
    * - DR-13
      - minor
      - With 4 MSHR entries kept for each thread, a thread running alone could
        have only 12 misses in flight.
      - The reservation applies only while the other thread holds an entry or
        has allocated one in the last 64 cycles.
-     - no test yet
+     - dr13_sixteen_misses; dv/unit/mshr
    * - DR-14
      - critical
      - A store from before BEGIN waits in the store buffer while a
@@ -140,7 +140,7 @@ names the test or run that covers each finding.
        with it.
      - An outer BEGIN is accepted only when the thread's store buffer is
        empty, so every entry of an active thread is transactional.
-     - no test yet
+     - sr_begin_waits_stores
    * - DR-15
      - critical
      - A dirty line is evicted and its WriteBack waits behind another
@@ -148,7 +148,7 @@ names the test or run that covers each finding.
        node first and returns the stale memory copy.
      - A ReadShared or ReadUnique is held in the MSHR until every write-back
        entry of its line has its WbAck.
-     - no test yet
+     - sr_miss_waits_writeback
    * - DR-16
      - critical
      - Both threads hold committed stores behind older non-transactional
@@ -157,7 +157,7 @@ names the test or run that covers each finding.
        drain moves.
      - An outer BEGIN is accepted only when the thread's store buffer is
        empty, so committed entries are never behind older stores.
-     - no test yet
+     - sr_commits_behind_stores
    * - DR-17
      - critical
      - Every allowed way of a set holds a write-set line or an S line with an
@@ -166,7 +166,7 @@ names the test or run that covers each finding.
      - An S line with an upgrade in flight is evictable, and ReadUnique
        always returns data so its fill can use a new way. The victim choice
        excludes only write-set lines and ways outside the thread's mask.
-     - no test yet
+     - sr_fills_with_upgrades
    * - DR-18
      - major
      - One thread offers a load hit on both ports every cycle. Its loads
@@ -175,7 +175,7 @@ names the test or run that covers each finding.
      - A store drain that has waited a few cycles reserves its macro like a
        fill, and a miss response that has waited a few cycles holds off one
        load acceptance to free a response slot.
-     - no test yet
+     - sr_load_stream_fairness
    * - DR-19
      - major
      - Ages compared as plain 48-bit numbers reverse order when the time
@@ -184,4 +184,4 @@ names the test or run that covers each finding.
        running one.
      - Timestamps compare by the sign of their difference modulo 2^48, then
        by core ID and thread.
-     - no test yet
+     - sr_age_wrap, sr_age_wrap_older_wins

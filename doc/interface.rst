@@ -1007,21 +1007,32 @@ The L1 relies on the following behaviour of the home node. The testbench's
 home-node model must obey it, and the fabric's model check assumes it.
 
 1. It processes one coherent request per line at a time, from its receipt
-   until its CompAck or WbAck, and requests of one cache to one line in
-   arrival order. It never snoops the requester of the request it is
-   processing.
+   until its CompAck or until it sends Cancel, and requests of one cache to
+   one line in arrival order. It never snoops the requester of the request it
+   is processing.
 2. It answers ReadUnique with data.
-3. Its fills are clean and grant S or E. It absorbs dirty data itself.
+3. Its fills are clean and grant S or E. It absorbs dirty data itself and
+   takes the data of every SnpAckData into memory. A ReadShared is granted E
+   only when no other cache is owner or sharer of the line. A cache that
+   answers SnpShared stays a sharer, not the owner.
 4. It keeps a cache that evicted a line silently, or by WriteBack, on the
    line's sharer list, so a read-set line that has left the cache is still
    snooped.
-5. It treats a write-back from a cache that no longer owns the line as
-   stale, acknowledges it and drops its data.
+5. It processes a WriteBack or WriteClean at once when no request of its
+   line is in progress or the one in progress waits only for CompAck, and
+   holds it while snoops of the line are outstanding. From the owner, a WriteBack writes memory and leaves the
+   cache a sharer, and a WriteClean writes memory and leaves the cache the
+   owner. From a cache that is not the owner, either one is stale and is
+   acknowledged with its data dropped.
 6. It resends a snoop answered SnpRetry, with the same op, line, age and
    transactional flag, until the snoop is answered otherwise. It never
    holds requests for other lines behind a retried snoop.
-7. On SnpRefuse it ends the request with Cancel to the requester and sends
-   no fill.
+7. On SnpRefuse it sends no fill. It goes on resending the request's other
+   snoops that were answered SnpRetry until each has been answered
+   otherwise, and only then ends the request with Cancel to the requester.
+   Every refusal tracker entry held for the request is thereby freed by a
+   final answer. No CompAck follows a Cancel. A request with ``tx`` 0 is
+   never cancelled.
 8. It accepts every request, snoop response, CompAck and data beat of the
    L1 without waiting for the L1 to accept a snoop or fill beat. In
    particular write-backs are accepted without waiting on a fill.
@@ -1055,11 +1066,15 @@ SnpUnique   E          SnpAck, becomes I
 SnpUnique   M          SnpAckData, becomes I
 ==========  =========  =============================================
 
-For a line that is invalid, the youngest write-back buffer entry of the line,
-sent or still waiting, supplies the data, and older entries of the line are
-marked stale. An entry whose data went to a snoop is still sent, and the home
-node drops it as stale (obligation 5). Without an entry the answer carries no
-data.
+For a line that is invalid, the youngest write-back buffer entry of the
+line that is not stale, sent or still waiting, supplies the data, and older
+entries of the line are marked stale. A snoop answered from a valid line
+marks every write-back entry of the line stale, because the cache copy is
+newer than any of them. A stale entry never supplies snoop data, so an
+invalid line whose entries are all stale is answered without data, as is
+one without an entry. Every entry, stale or not, is still sent and freed by
+its WbAck. The home node drops the data of an entry whose line the cache no
+longer owns (obligation 5).
 
 When the snoop is refused the state does not change and the answer is
 SnpRetry, or SnpRefuse when the requester's budget is spent (section
@@ -1099,15 +1114,20 @@ store of the other thread       R, signature or W
 ==============================  ==========================================
 
 A store meets a set at its ownership lookup and, for a non-transactional
-store, again when it is written. The install of a transactional ReadUnique
-fill into a line that is still present (an upgrade) is checked against the
-other thread's R and W bits before it sets the requester's W bit. The fill
-cannot be refused and retried, so where the requester would be refused, or
-the holder is draining, the requester's transaction aborts with cause
-conflict instead and the line is installed without the W bit. A conflict
-between the two threads of one core is a local conflict and follows the same
-rules as a snoop, with a replay of the load or a later retry of the store in
-place of SnpRetry.
+store, again when it is written. The W bit of one thread and the R bit or
+signature of the other never cover one line. The install of a
+transactional ReadUnique fill is therefore checked against the other
+thread's R bit, signature and W bit before it sets the requester's W bit,
+whether the line is still present (an upgrade) or is installed into a new
+way. The fill cannot be refused and retried, so where the requester would
+be refused, or the holder is draining, the requester's transaction aborts
+with cause conflict instead and the line is installed without the W bit.
+An upgrade fill is installed into the way that holds the line and keeps the
+R bits of both threads.
+
+A conflict between the two threads of one core is a local conflict and
+follows the same rules as a snoop, with a replay of the load or a later
+retry of the store in place of SnpRetry.
 
 Conflict policy
 ~~~~~~~~~~~~~~~
@@ -1124,6 +1144,13 @@ With the budget spent, a non-transactional requester wins and the holder
 aborts. A transactional requester loses. A remote one is answered
 SnpRefuse and its home node cancels its request, and a local one aborts its
 own thread with cause conflict.
+
+Under older wins, the transaction that is older than every other in the
+system is never refused and never loses to a transactional requester, with
+one exception. A request of it that was refused while a still older
+transaction held the line is cancelled once if that holder commits before
+the Cancel arrives. The transaction then aborts with cause conflict and the
+line, keeps its timestamp and is refused by no one on its retry.
 
 A holder that aborts does so with cause conflict and the line. When a snoop
 meets both threads, each is decided alone, and if either refuses, the snoop
@@ -1381,10 +1408,11 @@ accept both.
        upgrade in flight is invalidated by SnpUnique, and the ReadUnique fill
        brings data.
    * - Snoop and a write-back or WriteClean of the line
-     - A line valid in the cache is answered from the cache. A line invalid
-       in the cache is answered from the youngest write-back entry of the
-       line. The write-back is still sent and the home node
-       drops it as stale.
+     - A line valid in the cache is answered from the cache, and every
+       write-back entry of the line becomes stale. A line invalid in the
+       cache is answered from the youngest entry of the line that is not
+       stale. The write-back is still sent and the home node drops it as
+       stale.
    * - Two write-backs of one line
      - At most one is sent and unacknowledged, the second waits for the
        WbAck. A snoop takes the youngest entry's data and marks the older
@@ -1432,8 +1460,10 @@ accept both.
        ownership miss of the store buffers in that cycle is asked again
        later.
    * - Cancel and an MSHR entry
-     - The entry ends without a fill or CompAck. If its transaction is still
-       active, its thread aborts with cause conflict and the line.
+     - The entry ends without a fill or CompAck. If it belongs to the
+       thread's running transaction, the thread aborts with cause conflict
+       and the line and keeps its timestamp. If that transaction has
+       already ended, nothing else happens.
    * - Store and an abort in the same cycle
      - A store accepted in the abort cycle is transactional and discarded.
    * - Two snoops to different lines
