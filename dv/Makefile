@@ -1,6 +1,6 @@
-BUILD     ?= /work/build/dv
+BUILD     ?= $(abspath $(CURDIR)/..)/build/dv
 DUT       ?= rtl
-VERILATOR ?= /usr/local/bin/verilator
+VERILATOR ?= verilator
 ROOT      := $(abspath $(CURDIR)/..)
 OBJ       := $(BUILD)/$(DUT)
 SIM       := $(OBJ)/ewh_tb_top

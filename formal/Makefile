@@ -1,4 +1,4 @@
-BUILD     ?= /work/build/formal
+BUILD     ?= $(abspath $(CURDIR)/..)/build/formal
 CYCLES    ?= 50000
 VERILATOR ?= verilator
 NAMES     ?=

@@ -1,4 +1,4 @@
-BUILD ?= /work/build/syn
+BUILD ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)/build/syn
 FLOW_HOME ?= /opt/orfs/flow
 STA ?= sta
 

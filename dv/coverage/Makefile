@@ -1,4 +1,4 @@
-BUILD     ?= /work/build/coverage
+BUILD     ?= $(abspath $(CURDIR)/../..)/build/coverage
 JOBS      ?= 8
 ROOT      := $(abspath $(CURDIR)/../..)
 DV        := $(ROOT)/dv

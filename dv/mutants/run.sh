@@ -13,7 +13,7 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
-build=${BUILD:-/work/build/mutants}
+build=${BUILD:-$root/build/mutants}
 jobs=${JOBS:-4}
 minutes=20
 

@@ -1,10 +1,10 @@
 # make -C dv/unit/lsu test [SEED=n]
 
 REPO ?= $(abspath ../../..)
-BUILD ?= /work/build/lsu
+BUILD ?= $(REPO)/build/unit/lsu
 SEED ?= 1
 JOBS ?= 4
-VERILATOR ?= /usr/local/bin/verilator
+VERILATOR ?= verilator
 PKG ?= $(REPO)/rtl/ewh_pkg.sv
 
 SOURCES = $(PKG) \
