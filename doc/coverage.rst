@@ -90,15 +90,15 @@ This is the case for the macro branch under ``EWH_ASAP7_MACROS`` in
 Results
 -------
 
-The figures below were measured with ``make coverage`` on a test list of 37
-tests, 33 of which passed. The whole run (build, tests on 8 jobs and report)
+The figures below were measured with ``make coverage`` on a test list of 39
+tests, 36 of which passed (the other three are known failures). The whole run (build, tests on 8 jobs and report)
 took about four minutes on 8 cores.
 
 ================  =======  =====  =======  =======
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  =======
 Line              444      455    97.6     pass
-Branch            566      578    97.9     pass
+Branch            567      578    98.1     pass
 Cover points      0        0      none     fail
 ================  =======  =====  =======  =======
 
