@@ -111,7 +111,7 @@ The least covered files, lines and branches together:
 File                       Covered  Total  Percent
 =========================  =======  =====  =======
 ``ewh_mshr_respond.sv``    30       35     85.7
-``ewh_wb_buffer.sv``       62       68     91.2
+``ewh_wb_buffer.sv``       63       68     92.6
 ``ewh_load_pipe.sv``       55       59     93.2
 ``ewh_tx_mgr.sv``          63       66     95.5
 ``ewh_mshr.sv``            126      129    97.7
