@@ -95,7 +95,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | A plain fill with no evictable way aborts every active transaction of the core | Including a thread that holds no line in that set (seen with tx_capacity_abort at seed 402, not in the list). The specification states this rule; it weakens isolation. |
 | Way masks and device accesses have no dedicated top-level test | The isolation target (24 KiB write set while the other thread streams 1 MiB) is not measured. |
 | Test plan cover points are not measured | The testbench has no covergroups or cover properties, so make coverage reports that measure as KNOWN. |
-| Mutant M23 is waived as equivalent by inspection | It is not proved with eqy. |
+| Mutants M22 and M23 are waived | M23 is equivalent by inspection and M22 is an out-of-range select that Verilator does not model as X; neither is proved with eqy. |
 | Full-size synthesis timing is not reported | make synth runs the flow, but its ABC step did not finish within this work; no slack figure exists. ewh_tag_array (about 69,000 cells) and ewh_mshr (about 81,000 generic cells) are too large for the unit-by-unit layout, and only ewh_tx_mgr has been laid out. The gate-level Icarus check has not been run. |
 | Reduced-size configurations do not elaborate | The package fixes the set, way and thread widths, so pnr cannot run the whole block at a smaller Cfg. |
 | Snoops claim the four line macros even when the line misses | This costs load bandwidth under heavy snoop traffic; the throughput figures above had no snoops. |
