@@ -53,7 +53,7 @@ run_test() {
     echo "no build"
     return
   fi
-  timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" test >> "$log" 2>&1
+  EWH_STOP_ON_FAIL=1 timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" test >> "$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "time-out"

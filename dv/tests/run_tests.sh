@@ -27,6 +27,8 @@ while read -r name seed args; do
     else
       unexpected=$((unexpected + 1))
       echo "FAIL  $name (seed $seed, ${seconds}s): $first"
+      # a planted fault needs only one failing test
+      [[ "${EWH_STOP_ON_FAIL:-0}" == 1 ]] && break
     fi
   fi
 done < "$list"
