@@ -100,3 +100,5 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Reduced-size configurations do not elaborate | The package fixes the set, way and thread widths, so pnr cannot run the whole block at a smaller Cfg. |
 | Snoops claim the four line macros even when the line misses | This costs load bandwidth under heavy snoop traffic; the throughput figures above had no snoops. |
 | Liveness is not model-checked | The Murphi models check deadlock freedom on bounded programs; rumur's liveness check did not finish at this size (doc/models.rst). |
+| WriteClean copies are taken one at a time | Each waits for a home round trip, so with 16 transactional stores to lines dirty before BEGIN the COMMIT is accepted about 150 cycles after the last store (the commit itself still completes in 1 cycle). |
+| ewh_tx_mgr has a combinational path from the command input to the commit pulse | It meets timing in the unit layout (ewh_tx_mgr, +624 ps at the slow corner), but it crosses from a port into the whole block; it has not been timed in the full block. |
