@@ -1,6 +1,7 @@
 BUILD     ?= $(abspath $(CURDIR)/..)/build/dv
 DUT       ?= rtl
 VERILATOR ?= verilator
+BUILD_JOBS ?= 8
 ROOT      := $(abspath $(CURDIR)/..)
 OBJ       := $(BUILD)/$(DUT)
 SIM       := $(OBJ)/ewh_tb_top
@@ -22,7 +23,7 @@ TB_FILES := $(CURDIR)/tb/ewh_tb_if.sv $(CURDIR)/tb/ewh_tb_pkg.sv \
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
           --top-module ewh_tb_top -I$(CURDIR)/tb -I$(CURDIR)/tests \
-          --build-jobs 8 -CFLAGS -O1
+          --build-jobs $(BUILD_JOBS) -CFLAGS -O1
 
 .PHONY: build test clean
 

@@ -66,6 +66,7 @@ module ewh_age_fair_formal
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i      (refuse_query_i),
       .refuse_allowed_o    (refuse_allowed),
+      .refuse_take_i       ('0),
       .refuse_release_i    (refuse_release_i)
   );
 

@@ -27,6 +27,9 @@ module ewh_age_fair
 
     input  refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     output logic          [TrackerPorts-1:0] refuse_allowed_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [TrackerPorts-1:0] refuse_take_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  refuse_query_t [TrackerPorts-1:0] refuse_release_i
 );
 

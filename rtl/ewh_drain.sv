@@ -46,6 +46,7 @@ module ewh_drain
 
     output refuse_query_t refuse_query_o,
     input  logic          refuse_allowed_i,
+    output logic          refuse_take_o,
     output refuse_query_t refuse_release_o,
 
     output logic                          device_req_valid_o,
@@ -619,6 +620,7 @@ module ewh_drain
 
   // requester wins: the refusal tracker is not used
   assign refuse_query_o   = '0;
+  assign refuse_take_o    = 1'b0;
   assign refuse_release_o = '0;
 
   // verilator lint_off UNUSEDSIGNAL

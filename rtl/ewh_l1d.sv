@@ -185,6 +185,7 @@ module ewh_l1d
   // refusal tracker
   refuse_query_t [TrackerPorts-1:0] refuse_query;
   logic [TrackerPorts-1:0] refuse_allowed;
+  logic [TrackerPorts-1:0] refuse_take;
   refuse_query_t [TrackerPorts-1:0] refuse_release;
 
   // fabric engine internal channels
@@ -292,9 +293,10 @@ module ewh_l1d
       .mode_i(mode),
       .abort_o(lsu_abort),
       .tx_loads_busy_o(tx_loads_in_pipe),
-      .refuse_query_o(refuse_query[1]),
-      .refuse_allowed_i(refuse_allowed[1]),
-      .refuse_release_o(refuse_release[1])
+      .refuse_query_o(refuse_query[TrackerLoad1:TrackerLoad0]),
+      .refuse_allowed_i(refuse_allowed[TrackerLoad1:TrackerLoad0]),
+      .refuse_take_o(refuse_take[TrackerLoad1:TrackerLoad0]),
+      .refuse_release_o(refuse_release[TrackerLoad1:TrackerLoad0])
   );
 
   // tag and state arrays
@@ -539,9 +541,10 @@ module ewh_l1d
       .tx_age_i(tx_age),
       .mode_i(mode),
       .abort_o(drain_abort),
-      .refuse_query_o(refuse_query[2]),
-      .refuse_allowed_i(refuse_allowed[2]),
-      .refuse_release_o(refuse_release[2]),
+      .refuse_query_o(refuse_query[TrackerDrain]),
+      .refuse_allowed_i(refuse_allowed[TrackerDrain]),
+      .refuse_take_o(refuse_take[TrackerDrain]),
+      .refuse_release_o(refuse_release[TrackerDrain]),
       .device_req_valid_o(device_fab_req_valid),
       .device_req_ready_i(device_fab_req_ready),
       .device_req_o(device_fab_req),
@@ -593,9 +596,10 @@ module ewh_l1d
       .tx_age_i(tx_age),
       .mode_i(mode),
       .abort_o(snoop_abort),
-      .refuse_query_o(refuse_query[0]),
-      .refuse_allowed_i(refuse_allowed[0]),
-      .refuse_release_o(refuse_release[0])
+      .refuse_query_o(refuse_query[TrackerSnoop]),
+      .refuse_allowed_i(refuse_allowed[TrackerSnoop]),
+      .refuse_take_o(refuse_take[TrackerSnoop]),
+      .refuse_release_o(refuse_release[TrackerSnoop])
   );
 
   // age and fairness
@@ -615,6 +619,7 @@ module ewh_l1d
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i(refuse_query),
       .refuse_allowed_o(refuse_allowed),
+      .refuse_take_i(refuse_take),
       .refuse_release_i(refuse_release)
   );
 

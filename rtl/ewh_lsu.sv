@@ -63,11 +63,12 @@ module ewh_lsu
     output abort_req_t [NumThreads-1:0] abort_o,
     output logic       [NumThreads-1:0] tx_loads_busy_o,
 
-    output refuse_query_t refuse_query_o,
+    output refuse_query_t [LoadPorts-1:0] refuse_query_o,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          refuse_allowed_i,
+    input  logic          [LoadPorts-1:0] refuse_allowed_i,
     // verilator lint_on UNUSEDSIGNAL
-    output refuse_query_t refuse_release_o
+    output logic          [LoadPorts-1:0] refuse_take_o,
+    output refuse_query_t [LoadPorts-1:0] refuse_release_o
 );
 
   logic [LoadPorts-1:0] load_accept;
@@ -82,6 +83,7 @@ module ewh_lsu
 
   // requester wins, so no refusal is asked for or released
   assign refuse_query_o = '0;
+  assign refuse_take_o = '0;
   assign refuse_release_o = '0;
 
   assign load_accept = load_req_valid_i & load_req_ready_o;

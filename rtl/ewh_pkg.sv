@@ -391,7 +391,11 @@ package ewh_pkg;
   localparam int unsigned AbortSources = 5;
 
   // refusal tracker users
-  localparam int unsigned TrackerPorts = 3;
+  localparam int unsigned TrackerPorts = 4;
+  localparam int unsigned TrackerSnoop = 0;
+  localparam int unsigned TrackerLoad0 = 1;
+  localparam int unsigned TrackerLoad1 = 2;
+  localparam int unsigned TrackerDrain = 3;
 
   // request for the control tag port in cycle t+1 and data macros in t+2 and t+3
   typedef struct packed {
@@ -454,7 +458,7 @@ package ewh_pkg;
     logic [LineWidth-1:0] data;
   } wb_push_t;
 
-  // refusal tracker query: may this requester be refused on this line
+  // refusal tracker query, presented the cycle before the decision that may refuse
   typedef struct packed {
     logic       valid;
     age_t       requester;

@@ -68,6 +68,7 @@ module ewh_snoop
     // verilator lint_off UNUSEDSIGNAL
     input  logic          refuse_allowed_i,
     // verilator lint_on UNUSEDSIGNAL
+    output logic          refuse_take_o,
     output refuse_query_t refuse_release_o
 );
 
@@ -255,6 +256,7 @@ module ewh_snoop
   end
 
   assign refuse_query_o   = '0;
+  assign refuse_take_o    = 1'b0;
   assign refuse_release_o = '0;
 
   // C2 line read, write-back, signature and MSHR lookups

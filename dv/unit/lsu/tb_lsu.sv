@@ -56,9 +56,10 @@ module tb_lsu;
   mode_cfg_t mode;
   abort_req_t [NumThreads-1:0] abort;
   logic [NumThreads-1:0] tx_loads_busy;
-  refuse_query_t refuse_query;
-  logic refuse_allowed;
-  refuse_query_t refuse_release;
+  refuse_query_t [1:0] refuse_query;
+  logic [1:0] refuse_allowed;
+  logic [1:0] refuse_take;
+  refuse_query_t [1:0] refuse_release;
 
   ewh_lsu #(
       .Cfg(Cfg)
@@ -101,6 +102,7 @@ module tb_lsu;
       .tx_loads_busy_o(tx_loads_busy),
       .refuse_query_o(refuse_query),
       .refuse_allowed_i(refuse_allowed),
+      .refuse_take_o(refuse_take),
       .refuse_release_o(refuse_release)
   );
 
@@ -1490,7 +1492,9 @@ module tb_lsu;
       end
     end
 
-    check(refuse_query.valid == 1'b0 && refuse_release.valid == 1'b0, "refusal ports");
+    check(refuse_query[0].valid == 1'b0 && refuse_query[1].valid == 1'b0 &&
+          refuse_release[0].valid == 1'b0 && refuse_release[1].valid == 1'b0 && refuse_take == '0,
+          "refusal ports");
   endtask
 
   task automatic observe();
@@ -1536,7 +1540,7 @@ module tb_lsu;
     tx_abort = '0;
     tx_age = '0;
     mode = '0;
-    refuse_allowed = 1'b0;
+    refuse_allowed = '0;
   endtask
 
   int passed;

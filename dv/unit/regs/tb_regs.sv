@@ -120,6 +120,7 @@ module tb_regs;
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i(query),
       .refuse_allowed_o(allowed),
+      .refuse_take_i   ('0),
       .refuse_release_i(release_req)
   );
 

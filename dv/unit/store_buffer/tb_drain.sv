@@ -117,6 +117,7 @@ module tb_drain;
       .abort_o(drain_abort),
       .refuse_query_o(refuse_query),
       .refuse_allowed_i(1'b0),
+      .refuse_take_o(),
       .refuse_release_o(refuse_release),
       .device_req_valid_o(device_req_valid),
       .device_req_ready_i(device_req_ready),
