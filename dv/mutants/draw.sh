@@ -1,12 +1,13 @@
 #!/bin/bash
-# usage: draw.sh [-s SEED] [-c CONTROL] [-d DATAPATH] [TABLE]
+# usage: draw.sh [-s SEED] [-c CONTROL] [-d DATAPATH] [-f FILES] [TABLE]
 #
 # Draws one-line faults on the RTL of the units and appends them to TABLE
 # (default dv/mutants/mutants.tsv). Rows already in the table are kept as they
 # are, and a line already in the table is not drawn again.
 #
 # Candidate lines are the code lines of rtl/ewh_*.sv without ewh_pkg.sv and
-# ewh_l1d.sv. Blank lines, comments, declarations (ports, parameters, types,
+# ewh_l1d.sv, or those of them whose path matches the extended regular
+# expression FILES. Blank lines, comments, declarations (ports, parameters, types,
 # signals), loop headers, elaboration checks and everything from
 # `ifndef SYNTHESIS to the end of the module are left out, and so is a line
 # that no operator below applies to.
@@ -27,12 +28,14 @@ root=$(cd "$here/../.." && pwd)
 seed="emiwarden-htm mutants"
 control=15
 datapath=15
+files='.'
 
-while getopts "s:c:d:" option; do
+while getopts "s:c:d:f:" option; do
   case $option in
     s) seed=$OPTARG ;;
     c) control=$OPTARG ;;
     d) datapath=$OPTARG ;;
+    f) files=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
@@ -51,7 +54,8 @@ random_source() {
 # candidates as file, line, class, old text, new text
 candidates() {
   cd "$root"
-  ls rtl/ewh_*.sv | grep -v -e '^rtl/ewh_pkg\.sv$' -e '^rtl/ewh_l1d\.sv$' | sort | xargs perl -e '
+  ls rtl/ewh_*.sv | grep -v -e '^rtl/ewh_pkg\.sv$' -e '^rtl/ewh_l1d\.sv$' | grep -E -e "$files" | sort |
+    xargs perl -e '
     my %control = map { $_ => 1 } split " ", $ENV{CONTROL_WORDS};
     my @operators = (
       [qr/==/, "!="], [qr/!=/, "=="], [qr/&&/, "||"], [qr/\|\|/, "&&"],
@@ -150,7 +154,9 @@ grep -v '^#' "$table" | tail -n +2 | cut -f 2,3 > "$work/taken" || true
 last=$(grep -v '^#' "$table" | tail -n +2 | cut -f 1 | sed 's/^M//' | sort -n | tail -n 1)
 next=$((10#${last:-0} + 1))
 
-echo "# draw: seed '$seed', $control control, $datapath datapath" >> "$table"
+scope=""
+[ "$files" = . ] || scope=", files '$files'"
+echo "# draw: seed '$seed', $control control, $datapath datapath$scope" >> "$table"
 for class in control datapath; do
   count=$control
   [ $class = datapath ] && count=$datapath
