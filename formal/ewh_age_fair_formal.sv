@@ -16,6 +16,7 @@ module ewh_age_fair_formal
     input abort_cause_e [NumThreads-1:0] tx_abort_cause_i,
 
     input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
+    input logic          [TrackerPorts-1:0] refuse_take_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_release_i,
 
     input core_id_t   select_core_i,
@@ -66,7 +67,7 @@ module ewh_age_fair_formal
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i      (refuse_query_i),
       .refuse_allowed_o    (refuse_allowed),
-      .refuse_take_i       ('0),
+      .refuse_take_i       (refuse_take_i),
       .refuse_release_i    (refuse_release_i)
   );
 
@@ -80,11 +81,20 @@ module ewh_age_fair_formal
       .tx_commit_i     (tx_commit_i),
       .refuse_query_i  (refuse_query_i),
       .refuse_allowed_i(refuse_allowed),
+      .refuse_take_i   (refuse_take_i),
       .refuse_release_i(refuse_release_i),
       .entry_valid_i   (u_dut.entry_valid_q),
       .entry_key_i     (u_dut.entry_key_q),
       .entry_elapsed_i (u_dut.entry_elapsed_q),
-      .entry_holder_i  (u_dut.entry_holder_q)
+      .entry_holder_i  (u_dut.entry_holder_q),
+      .stage_valid_i    (u_dut.stage_valid_q),
+      .stage_key_i      (u_dut.stage_key_q),
+      .stage_holder_i   (u_dut.stage_holder_q),
+      .stage_hit_i      (u_dut.stage_hit_q),
+      .stage_in_budget_i(u_dut.stage_in_budget_q),
+      .stage_pending_i  (u_dut.stage_pending_q),
+      .stage_granted_i  (u_dut.stage_granted_q),
+      .stage_reserved_i (u_dut.stage_reserved_q)
   );
 
 endmodule

@@ -18,13 +18,24 @@ module ewh_age_fair_props
     input logic          [  NumThreads-1:0] tx_commit_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     input logic          [TrackerPorts-1:0] refuse_allowed_i,
+    input logic          [TrackerPorts-1:0] refuse_take_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_release_i,
 
     // tracker contents
     input logic [Entries-1:0]                  entry_valid_i,
     input logic [Entries-1:0][   KeyWidth-1:0] entry_key_i,
     input logic [Entries-1:0][BudgetWidth-1:0] entry_elapsed_i,
-    input logic [Entries-1:0][ NumThreads-1:0] entry_holder_i
+    input logic [Entries-1:0][ NumThreads-1:0] entry_holder_i,
+
+    // staged queries
+    input logic [TrackerPorts-1:0]                 stage_valid_i,
+    input logic [TrackerPorts-1:0][  KeyWidth-1:0] stage_key_i,
+    input thread_t [TrackerPorts-1:0]              stage_holder_i,
+    input logic [TrackerPorts-1:0][   Entries-1:0] stage_hit_i,
+    input logic [TrackerPorts-1:0]                 stage_in_budget_i,
+    input logic [TrackerPorts-1:0][   Entries-1:0] stage_pending_i,
+    input logic [TrackerPorts-1:0]                 stage_granted_i,
+    input logic [TrackerPorts-1:0][   Entries-1:0] stage_reserved_i
 );
 
   typedef logic [NumThreads-1:0] threads_t;
@@ -37,10 +48,33 @@ module ewh_age_fair_props
 
   // verilator lint_off UNUSEDSIGNAL
   // the requester timestamp, the holder and the valid bit are not part of the key
-  function automatic logic on_select(refuse_query_t query, key_t key);
-    return {query.requester.core, query.requester.thread, query.line} == key;
+  function automatic key_t key_of(refuse_query_t query);
+    return {query.requester.core, query.requester.thread, query.line};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic at_most_one(logic [Entries-1:0] value);
+    return (value & (value - 1'b1)) == '0;
+  endfunction
+
+  // queries of the last cycle, which the takes of this cycle refer to
+  logic     [TrackerPorts-1:0] asked_q;
+  key_t     [TrackerPorts-1:0] asked_key_q;
+  thread_t  [TrackerPorts-1:0] asked_holder_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asked_q <= '0;
+      asked_key_q <= '0;
+      asked_holder_q <= '0;
+    end else begin
+      for (int port = 0; port < TrackerPorts; port++) begin
+        asked_q[port] <= refuse_query_i[port].valid;
+        asked_key_q[port] <= key_of(refuse_query_i[port]);
+        asked_holder_q[port] <= refuse_query_i[port].holder;
+      end
+    end
+  end
 
   // refusals and final answers of the selected requester in this cycle
   logic     refused;
@@ -52,11 +86,11 @@ module ewh_age_fair_props
     refused_by = '0;
     released = 1'b0;
     for (int port = 0; port < TrackerPorts; port++) begin
-      if (refuse_allowed_i[port] && on_select(refuse_query_i[port], select_key)) begin
+      if (refuse_take_i[port] && (asked_key_q[port] == select_key)) begin
         refused = 1'b1;
-        refused_by[refuse_query_i[port].holder] = 1'b1;
+        refused_by[asked_holder_q[port]] = 1'b1;
       end
-      if (refuse_release_i[port].valid && on_select(refuse_release_i[port], select_key)) begin
+      if (refuse_release_i[port].valid && (key_of(refuse_release_i[port]) == select_key)) begin
         released = 1'b1;
       end
     end
@@ -105,14 +139,18 @@ module ewh_age_fair_props
     end
   end
 
-  // budget within the register's range
+  // budget within the register's range, and a take only where the answer allowed it
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    (budget_i >= elapsed_t'(Cfg.BudgetMin)) && (budget_i <= elapsed_t'(Cfg.BudgetMax)));
+  for (genvar port = 0; port < TrackerPorts; port++) begin : g_take
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+                     !refuse_take_i[port] || refuse_allowed_i[port]);
+  end
 
-  // a refusal is given only to a valid query
+  // an answer is given only to a query of the last cycle
   for (genvar port = 0; port < TrackerPorts; port++) begin : g_valid
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !refuse_allowed_i[port] || refuse_query_i[port].valid);
+                     !refuse_allowed_i[port] || asked_q[port]);
   end
 
   // never refused once budget cycles have passed since the first refusal
@@ -133,6 +171,56 @@ module ewh_age_fair_props
                      !holds[entry] || (entry_elapsed_i[entry] == elapsed_q));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !holds[entry] || (entry_holder_i[entry] == holders_q));
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_unique
+    for (genvar other = entry + 1; other < Entries; other++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(entry_valid_i[entry] && entry_valid_i[other] &&
+                         (entry_key_i[entry] == entry_key_i[other])));
+    end
+  end
+
+  for (genvar port = 0; port < TrackerPorts; port++) begin : g_stage
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (stage_valid_i[port] == asked_q[port]) &&
+                     (!asked_q[port] || ((stage_key_i[port] == asked_key_q[port]) &&
+                                         (stage_holder_i[port] == asked_holder_q[port]))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     stage_granted_i[port] == (stage_reserved_i[port] != '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     at_most_one(stage_reserved_i[port]) && at_most_one(stage_hit_i[port]) &&
+                     at_most_one(stage_pending_i[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (stage_reserved_i[port] & entry_valid_i) == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !stage_granted_i[port] || stage_valid_i[port]);
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_staged_entry
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(stage_valid_i[port] && entry_valid_i[entry] &&
+                         (entry_key_i[entry] == stage_key_i[port])) ||
+                       stage_hit_i[port][entry] || stage_pending_i[port][entry]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(stage_hit_i[port][entry] && entry_valid_i[entry]) ||
+                       ((entry_key_i[entry] == stage_key_i[port]) &&
+                        (stage_in_budget_i[port] == (entry_elapsed_i[entry] < budget_i))));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(stage_pending_i[port][entry] && entry_valid_i[entry]) ||
+                       ((entry_key_i[entry] == stage_key_i[port]) &&
+                        (entry_elapsed_i[entry] == elapsed_t'(1))));
+    end
+    for (genvar other = 0; other < TrackerPorts; other++) begin : g_group
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(stage_granted_i[port] && stage_granted_i[other]) ||
+                       ((stage_key_i[port] == stage_key_i[other]) ==
+                        (stage_reserved_i[port] == stage_reserved_i[other])));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(stage_valid_i[port] && stage_valid_i[other] &&
+                         (stage_key_i[port] == stage_key_i[other])) ||
+                       ((stage_hit_i[port] == stage_hit_i[other]) &&
+                        (stage_pending_i[port] == stage_pending_i[other]) &&
+                        (stage_reserved_i[port] == stage_reserved_i[other])));
+    end
   end
 
 endmodule

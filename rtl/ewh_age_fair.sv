@@ -27,9 +27,7 @@ module ewh_age_fair
 
     input  refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     output logic          [TrackerPorts-1:0] refuse_allowed_o,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic          [TrackerPorts-1:0] refuse_take_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  refuse_query_t [TrackerPorts-1:0] refuse_release_i
 );
 
@@ -106,59 +104,80 @@ module ewh_age_fair
   logic [Entries-1:0][NumThreads-1:0] entry_holder_q;
   elapsed_t [Entries-1:0] entry_elapsed_q;
 
-  logic [TrackerPorts-1:0][Entries-1:0] query_match;
-  logic [TrackerPorts-1:0][Entries-1:0] release_match;
-  logic [TrackerPorts-1:0] query_hit;
-  logic [TrackerPorts-1:0] query_shared;
-  logic [TrackerPorts-1:0] query_new;
-  logic [TrackerPorts-1:0] query_granted;
-  logic [TrackerPorts-1:0] query_in_budget;
-  logic [TrackerPorts-1:0][Entries-1:0] query_entry;
-  logic [TrackerPorts-1:0][TrackerPorts-1:0] query_same;
+  // queries of the last cycle, decided in this one
+  logic [TrackerPorts-1:0] stage_valid_q;
+  tracker_key_t [TrackerPorts-1:0] stage_key_q;
+  thread_t [TrackerPorts-1:0] stage_holder_q;
+  logic [TrackerPorts-1:0][Entries-1:0] stage_hit_q;
+  logic [TrackerPorts-1:0] stage_in_budget_q;
+  logic [TrackerPorts-1:0][Entries-1:0] stage_pending_q;
+  logic [TrackerPorts-1:0] stage_granted_q;
+  logic [TrackerPorts-1:0][Entries-1:0] stage_reserved_q;
 
-  // key compares do not depend on the query valid bits, which come late
+  // key compares
+  tracker_key_t [TrackerPorts-1:0] query_key;
+  logic [TrackerPorts-1:0][Entries-1:0] query_match;
+  logic [TrackerPorts-1:0][TrackerPorts-1:0] query_same;
+  logic [TrackerPorts-1:0][TrackerPorts-1:0] query_follows;
+  logic [TrackerPorts-1:0][Entries-1:0] release_match;
+
   always_comb begin
     for (int port = 0; port < TrackerPorts; port++) begin
+      query_key[port] = key_of(refuse_query_i[port]);
+    end
+    for (int port = 0; port < TrackerPorts; port++) begin
       for (int entry = 0; entry < Entries; entry++) begin
-        query_match[port][entry] = entry_valid_q[entry] &&
-            (entry_key_q[entry] == key_of(refuse_query_i[port]));
+        query_match[port][entry] = entry_valid_q[entry] && (entry_key_q[entry] == query_key[port]);
         release_match[port][entry] = entry_valid_q[entry] && refuse_release_i[port].valid &&
             (entry_key_q[entry] == key_of(refuse_release_i[port]));
       end
       for (int other = 0; other < TrackerPorts; other++) begin
-        query_same[port][other] = key_of(refuse_query_i[port]) == key_of(refuse_query_i[other]);
+        query_same[port][other] = query_key[port] == query_key[other];
+        query_follows[port][other] = stage_granted_q[other] &&
+            (stage_key_q[other] == query_key[port]);
       end
     end
   end
 
-  // budget left on each hit entry
+  // budget left one cycle ahead, for the decision in the next cycle
+  logic [Entries-1:0] entry_open;
+
   always_comb begin
-    for (int port = 0; port < TrackerPorts; port++) begin
-      query_hit[port] = |query_match[port];
-      query_in_budget[port] = 1'b0;
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (query_match[port][entry] && (entry_elapsed_q[entry] < mode_i.budget)) begin
-          query_in_budget[port] = 1'b1;
-        end
-      end
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_open[entry] = ({1'b0, entry_elapsed_q[entry]} + (BudgetWidth + 1)'(1)) <
+          {1'b0, mode_i.budget};
     end
   end
 
-  // a new key that an earlier port also queries in this cycle shares that port's entry
+  // new keys: one entry per key, ranked over the entries neither valid nor reserved
+  logic [TrackerPorts-1:0] query_hit;
+  logic [TrackerPorts-1:0] query_leader;
+  logic [TrackerPorts-1:0] query_new;
   logic [TrackerPorts-1:0][RankWidth-1:0] query_rank;
+  logic [Entries-1:0] reserved;
+  logic [Entries-1:0] available;
   logic [Entries-1:0][RankWidth-1:0] free_rank;
   logic [RankWidth-1:0] free_count;
-  logic [TrackerPorts-1:0] query_first;
+  logic [TrackerPorts-1:0][Entries-1:0] leader_entry;
+  logic [TrackerPorts-1:0][Entries-1:0] group_entry;
+  logic [TrackerPorts-1:0][Entries-1:0] pending_entry;
 
   always_comb begin
+    reserved = '0;
     for (int port = 0; port < TrackerPorts; port++) begin
-      query_shared[port] = 1'b0;
+      reserved = reserved | stage_reserved_q[port];
+    end
+    available = ~entry_valid_q & ~reserved;
+
+    for (int port = 0; port < TrackerPorts; port++) begin
+      query_hit[port] = |query_match[port];
+      query_leader[port] = 1'b1;
       for (int other = 0; other < port; other++) begin
         if (refuse_query_i[other].valid && query_same[port][other]) begin
-          query_shared[port] = 1'b1;
+          query_leader[port] = 1'b0;
         end
       end
-      query_new[port] = refuse_query_i[port].valid && !query_hit[port] && !query_shared[port];
+      query_new[port] = refuse_query_i[port].valid && !query_hit[port] && query_leader[port];
     end
 
     for (int port = 0; port < TrackerPorts; port++) begin
@@ -171,39 +190,97 @@ module ewh_age_fair
     free_count = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       free_rank[entry] = free_count;
-      if (!entry_valid_q[entry] && (free_count != RankWidth'(TrackerPorts))) begin
+      if (available[entry] && (free_count != RankWidth'(TrackerPorts))) begin
         free_count = free_count + RankWidth'(1);
       end
     end
 
     for (int port = 0; port < TrackerPorts; port++) begin
-      query_granted[port] = 1'b0;
       for (int entry = 0; entry < Entries; entry++) begin
-        query_entry[port][entry] = query_new[port] && !entry_valid_q[entry] &&
+        leader_entry[port][entry] = query_new[port] && available[entry] &&
             (free_rank[entry] == query_rank[port]);
-        query_granted[port] = query_granted[port] | query_entry[port][entry];
       end
     end
 
+    // a port that follows a leader with the same key shares its entry
     for (int port = 0; port < TrackerPorts; port++) begin
-      query_first[port] = query_granted[port];
-      for (int other = port - 1; other >= 0; other--) begin
-        if (refuse_query_i[other].valid && query_same[port][other] && !query_shared[other]) begin
-          query_first[port] = query_hit[other] ? query_in_budget[other] : query_granted[other];
+      group_entry[port] = '0;
+      for (int other = 0; other <= port; other++) begin
+        if (query_same[port][other]) begin
+          group_entry[port] = group_entry[port] | leader_entry[other];
+        end
+      end
+      if (!refuse_query_i[port].valid || query_hit[port]) begin
+        group_entry[port] = '0;
+      end
+    end
+
+    // an entry reserved in the last cycle for this key is allocated now if that port takes
+    for (int port = 0; port < TrackerPorts; port++) begin
+      pending_entry[port] = '0;
+      for (int other = 0; other < TrackerPorts; other++) begin
+        if (query_follows[port][other]) begin
+          pending_entry[port] = pending_entry[port] | stage_reserved_q[other];
         end
       end
     end
   end
 
-  // a query that finds neither its entry nor a free one is answered as budget spent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_hit_q <= '0;
+      stage_in_budget_q <= '0;
+      stage_pending_q <= '0;
+      stage_granted_q <= '0;
+      stage_reserved_q <= '0;
+    end else begin
+      for (int port = 0; port < TrackerPorts; port++) begin
+        stage_valid_q[port] <= refuse_query_i[port].valid;
+        stage_hit_q[port] <= refuse_query_i[port].valid ? query_match[port] : '0;
+        stage_in_budget_q[port] <= |(query_match[port] & entry_open);
+        stage_pending_q[port] <= refuse_query_i[port].valid ? pending_entry[port] : '0;
+        stage_granted_q[port] <= group_entry[port] != '0;
+        stage_reserved_q[port] <= group_entry[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < TrackerPorts; port++) begin
+      stage_key_q[port] <= query_key[port];
+      stage_holder_q[port] <= refuse_query_i[port].holder;
+    end
+  end
+
+  // answer from the staged compares and the live valid bits, so a freed entry answers no
+  logic [TrackerPorts-1:0] hit_live;
+  logic [TrackerPorts-1:0] pending_live;
+
   always_comb begin
     for (int port = 0; port < TrackerPorts; port++) begin
-      if (query_hit[port]) begin
-        refuse_allowed_o[port] = refuse_query_i[port].valid && query_in_budget[port];
-      end else if (query_shared[port]) begin
-        refuse_allowed_o[port] = refuse_query_i[port].valid && query_first[port];
+      hit_live[port] = |(stage_hit_q[port] & entry_valid_q);
+      pending_live[port] = |(stage_pending_q[port] & entry_valid_q);
+      refuse_allowed_o[port] = stage_valid_q[port] &&
+          ((hit_live[port] && stage_in_budget_q[port]) || pending_live[port] ||
+           stage_granted_q[port]);
+    end
+  end
+
+  // entry each taking port refuses through
+  logic [TrackerPorts-1:0][Entries-1:0] take_entry;
+
+  always_comb begin
+    for (int port = 0; port < TrackerPorts; port++) begin
+      if (hit_live[port]) begin
+        take_entry[port] = stage_hit_q[port];
+      end else if (pending_live[port]) begin
+        take_entry[port] = stage_pending_q[port];
       end else begin
-        refuse_allowed_o[port] = query_granted[port];
+        take_entry[port] = stage_reserved_q[port];
+      end
+      if (!refuse_take_i[port]) begin
+        take_entry[port] = '0;
       end
     end
   end
@@ -216,7 +293,6 @@ module ewh_age_fair
 
   always_comb begin
     entry_release = '0;
-    entry_allocate = '0;
     entry_refused_by = '0;
     entry_new_key = entry_key_q;
     for (int entry = 0; entry < Entries; entry++) begin
@@ -224,29 +300,14 @@ module ewh_age_fair
         if (release_match[port][entry]) begin
           entry_release[entry] = 1'b1;
         end
-        if (refuse_allowed_o[port] && query_match[port][entry]) begin
-          entry_refused_by[entry][refuse_query_i[port].holder] = 1'b1;
-        end
-        if (query_entry[port][entry]) begin
-          entry_allocate[entry] = 1'b1;
-          entry_new_key[entry] = key_of(refuse_query_i[port]);
-          entry_refused_by[entry][refuse_query_i[port].holder] = 1'b1;
+        if (take_entry[port][entry]) begin
+          entry_refused_by[entry][stage_holder_q[port]] = 1'b1;
+          entry_new_key[entry] = stage_key_q[port];
         end
       end
     end
-
-    // holders of a key that was allocated in this cycle by an earlier port
-    for (int port = 0; port < TrackerPorts; port++) begin
-      for (int other = 0; other < port; other++) begin
-        if (query_shared[port] && refuse_allowed_o[port] && refuse_query_i[other].valid &&
-            query_same[port][other]) begin
-          for (int entry = 0; entry < Entries; entry++) begin
-            if (query_entry[other][entry]) begin
-              entry_refused_by[entry][refuse_query_i[port].holder] = 1'b1;
-            end
-          end
-        end
-      end
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_allocate[entry] = (entry_refused_by[entry] != '0) && !entry_valid_q[entry];
     end
   end
 
@@ -255,7 +316,7 @@ module ewh_age_fair
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      entry_holder_next[entry] = (entry_allocate[entry] ? '0 : entry_holder_q[entry]) |
+      entry_holder_next[entry] = (entry_valid_q[entry] ? entry_holder_q[entry] : '0) |
           entry_refused_by[entry];
       entry_holder_next[entry] = entry_holder_next[entry] & ~tx_commit_i;
     end
@@ -294,11 +355,49 @@ module ewh_age_fair
   end
 
 `ifndef SYNTHESIS
+  // contract: a take follows an allowed answer, and the answer matches the tracker contents
+  logic [TrackerPorts-1:0] has_entry;
+  logic [TrackerPorts-1:0] entry_in_budget;
+
+  always_comb begin
+    for (int port = 0; port < TrackerPorts; port++) begin
+      has_entry[port] = 1'b0;
+      entry_in_budget[port] = 1'b0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (entry_valid_q[entry] && (entry_key_q[entry] == stage_key_q[port])) begin
+          has_entry[port] = 1'b1;
+          entry_in_budget[port] = entry_elapsed_q[entry] < mode_i.budget;
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < TrackerPorts; port++) begin : g_port_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(query_entry[port]));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(query_match[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        refuse_allowed_o[port] |-> refuse_query_i[port].valid);
+        refuse_take_i[port] |-> refuse_allowed_o[port]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        refuse_allowed_o[port] |-> stage_valid_q[port]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        refuse_allowed_o[port] && has_entry[port] |-> entry_in_budget[port]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        refuse_allowed_o[port] && !has_entry[port] |->
+        stage_granted_q[port] && ((stage_reserved_q[port] & entry_valid_q) == '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_reserved_q[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_hit_q[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_entry[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_granted_q[port] == (stage_reserved_q[port] != '0));
+    for (genvar other = 0; other < TrackerPorts; other++) begin : g_share
+      // one entry per key among the reservations of a cycle
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          stage_granted_q[port] && stage_granted_q[other] |->
+          ((stage_key_q[port] == stage_key_q[other]) ==
+           (stage_reserved_q[port] == stage_reserved_q[other])));
+      // every port that takes one entry in a cycle has its key
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ((take_entry[port] & take_entry[other]) != '0) |->
+          (stage_key_q[port] == stage_key_q[other]));
+    end
   end
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_assert
@@ -320,6 +419,7 @@ module ewh_age_fair
   assert property (@(posedge clk_i) disable iff (!rst_ni) allocations <= TrackerPorts);
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupied <= Entries);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_allocate & entry_valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_allocate & ~reserved) == '0);
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module tb_age_fair_props;
   logic          [     Threads-1:0][AbortCountWidth-1:0] consecutive_aborts;
   refuse_query_t [TrackerPorts-1:0]                      refuse_query;
   logic          [TrackerPorts-1:0]                      refuse_allowed;
+  logic          [TrackerPorts-1:0]                      refuse_take;
   refuse_query_t [TrackerPorts-1:0]                      refuse_release;
 
   ewh_age_fair u_dut (
@@ -42,6 +43,7 @@ module tb_age_fair_props;
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i      (refuse_query),
       .refuse_allowed_o    (refuse_allowed),
+      .refuse_take_i       (refuse_take),
       .refuse_release_i    (refuse_release)
   );
 
@@ -69,11 +71,20 @@ module tb_age_fair_props;
         .tx_commit_i     (tx_commit),
         .refuse_query_i  (refuse_query),
         .refuse_allowed_i(refuse_allowed),
+        .refuse_take_i   (refuse_take),
         .refuse_release_i(refuse_release),
         .entry_valid_i   (u_dut.entry_valid_q),
         .entry_key_i     (u_dut.entry_key_q),
         .entry_elapsed_i (u_dut.entry_elapsed_q),
-        .entry_holder_i  (u_dut.entry_holder_q)
+        .entry_holder_i  (u_dut.entry_holder_q),
+        .stage_valid_i    (u_dut.stage_valid_q),
+        .stage_key_i      (u_dut.stage_key_q),
+        .stage_holder_i   (u_dut.stage_holder_q),
+        .stage_hit_i      (u_dut.stage_hit_q),
+        .stage_in_budget_i(u_dut.stage_in_budget_q),
+        .stage_pending_i  (u_dut.stage_pending_q),
+        .stage_granted_i  (u_dut.stage_granted_q),
+        .stage_reserved_i (u_dut.stage_reserved_q)
     );
   end
 
@@ -94,25 +105,21 @@ module tb_age_fair_props;
     return query;
   endfunction
 
-  logic [TrackerPorts-1:0] refuse_valid;
   int unsigned refusals;
   int unsigned spent;
   int unsigned full;
 
-  for (genvar port = 0; port < TrackerPorts; port++) begin : g_valid
-    assign refuse_valid[port] = refuse_query[port].valid;
-  end
-
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      refusals <= refusals + $countones(refuse_allowed);
-      spent <= spent + $countones(refuse_valid & ~refuse_allowed);
+      refusals <= refusals + $countones(refuse_take);
+      spent <= spent + $countones(u_dut.stage_valid_q & ~refuse_allowed);
       full <= full + 32'(&u_dut.entry_valid_q);
     end
   end
 
   task automatic drive();
     for (int port = 0; port < TrackerPorts; port++) begin
+      refuse_take[port]    = refuse_allowed[port] && chance(80);
       refuse_query[port]   = random_query(60);
       refuse_release[port] = random_query(5);
     end
@@ -138,6 +145,7 @@ module tb_age_fair_props;
     tx_abort = '0;
     tx_abort_cause = '0;
     refuse_query = '0;
+    refuse_take = '0;
     refuse_release = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -149,6 +157,7 @@ module tb_age_fair_props;
     end
     @(negedge clk);
     refuse_query   = '0;
+    refuse_take    = '0;
     refuse_release = '0;
     @(negedge clk);
 
