@@ -17,6 +17,7 @@ module ewh_age_fair_formal
 
     input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     input logic          [TrackerPorts-1:0] refuse_take_i,
+    input logic          [  NumThreads-1:0] snoop_refused_by_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_release_i,
 
     input core_id_t   select_core_i,
@@ -68,6 +69,7 @@ module ewh_age_fair_formal
       .refuse_query_i      (refuse_query_i),
       .refuse_allowed_o    (refuse_allowed),
       .refuse_take_i       (refuse_take_i),
+      .snoop_refused_by_i  (snoop_refused_by_i),
       .refuse_release_i    (refuse_release_i)
   );
 
@@ -82,6 +84,7 @@ module ewh_age_fair_formal
       .refuse_query_i  (refuse_query_i),
       .refuse_allowed_i(refuse_allowed),
       .refuse_take_i   (refuse_take_i),
+      .snoop_refused_by_i(snoop_refused_by_i),
       .refuse_release_i(refuse_release_i),
       .entry_valid_i   (u_dut.entry_valid_q),
       .entry_key_i     (u_dut.entry_key_q),
@@ -92,7 +95,6 @@ module ewh_age_fair_formal
       .stage_holder_i   (u_dut.stage_holder_q),
       .stage_hit_i      (u_dut.stage_hit_q),
       .stage_in_budget_i(u_dut.stage_in_budget_q),
-      .stage_pending_i  (u_dut.stage_pending_q),
       .stage_granted_i  (u_dut.stage_granted_q),
       .stage_reserved_i (u_dut.stage_reserved_q)
   );

@@ -19,6 +19,7 @@ module ewh_age_fair_props
     input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     input logic          [TrackerPorts-1:0] refuse_allowed_i,
     input logic          [TrackerPorts-1:0] refuse_take_i,
+    input logic          [  NumThreads-1:0] snoop_refused_by_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_release_i,
 
     // tracker contents
@@ -33,7 +34,6 @@ module ewh_age_fair_props
     input thread_t [TrackerPorts-1:0]              stage_holder_i,
     input logic [TrackerPorts-1:0][   Entries-1:0] stage_hit_i,
     input logic [TrackerPorts-1:0]                 stage_in_budget_i,
-    input logic [TrackerPorts-1:0][   Entries-1:0] stage_pending_i,
     input logic [TrackerPorts-1:0]                 stage_granted_i,
     input logic [TrackerPorts-1:0][   Entries-1:0] stage_reserved_i
 );
@@ -88,7 +88,11 @@ module ewh_age_fair_props
     for (int port = 0; port < TrackerPorts; port++) begin
       if (refuse_take_i[port] && (asked_key_q[port] == select_key)) begin
         refused = 1'b1;
-        refused_by[asked_holder_q[port]] = 1'b1;
+        if (port == TrackerSnoop) begin
+          refused_by = refused_by | snoop_refused_by_i;
+        end else begin
+          refused_by[asked_holder_q[port]] = 1'b1;
+        end
       end
       if (refuse_release_i[port].valid && (key_of(refuse_release_i[port]) == select_key)) begin
         released = 1'b1;
@@ -146,6 +150,8 @@ module ewh_age_fair_props
     assume property (@(posedge clk_i) disable iff (!rst_ni)
                      !refuse_take_i[port] || refuse_allowed_i[port]);
   end
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !refuse_take_i[TrackerSnoop] || (snoop_refused_by_i != '0));
 
   // an answer is given only to a query of the last cycle
   for (genvar port = 0; port < TrackerPorts; port++) begin : g_valid
@@ -189,23 +195,20 @@ module ewh_age_fair_props
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      stage_granted_i[port] == (stage_reserved_i[port] != '0));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     at_most_one(stage_reserved_i[port]) && at_most_one(stage_hit_i[port]) &&
-                     at_most_one(stage_pending_i[port]));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (stage_reserved_i[port] & entry_valid_i) == '0);
+                     at_most_one(stage_reserved_i[port]) && at_most_one(stage_hit_i[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !stage_granted_i[port] || stage_valid_i[port]);
     for (genvar entry = 0; entry < Entries; entry++) begin : g_staged_entry
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        !(stage_valid_i[port] && entry_valid_i[entry] &&
                          (entry_key_i[entry] == stage_key_i[port])) ||
-                       stage_hit_i[port][entry] || stage_pending_i[port][entry]);
+                       stage_hit_i[port][entry] || stage_reserved_i[port][entry]);
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        !(stage_hit_i[port][entry] && entry_valid_i[entry]) ||
                        ((entry_key_i[entry] == stage_key_i[port]) &&
                         (stage_in_budget_i[port] == (entry_elapsed_i[entry] < budget_i))));
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       !(stage_pending_i[port][entry] && entry_valid_i[entry]) ||
+                       !(stage_reserved_i[port][entry] && entry_valid_i[entry]) ||
                        ((entry_key_i[entry] == stage_key_i[port]) &&
                         (entry_elapsed_i[entry] == elapsed_t'(1))));
     end
@@ -218,7 +221,6 @@ module ewh_age_fair_props
                        !(stage_valid_i[port] && stage_valid_i[other] &&
                          (stage_key_i[port] == stage_key_i[other])) ||
                        ((stage_hit_i[port] == stage_hit_i[other]) &&
-                        (stage_pending_i[port] == stage_pending_i[other]) &&
                         (stage_reserved_i[port] == stage_reserved_i[other])));
     end
   end

@@ -28,6 +28,7 @@ module ewh_age_fair
     input  refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     output logic          [TrackerPorts-1:0] refuse_allowed_o,
     input  logic          [TrackerPorts-1:0] refuse_take_i,
+    input  logic          [  NumThreads-1:0] snoop_refused_by_i,
     input  refuse_query_t [TrackerPorts-1:0] refuse_release_i
 );
 
@@ -110,7 +111,6 @@ module ewh_age_fair
   thread_t [TrackerPorts-1:0] stage_holder_q;
   logic [TrackerPorts-1:0][Entries-1:0] stage_hit_q;
   logic [TrackerPorts-1:0] stage_in_budget_q;
-  logic [TrackerPorts-1:0][Entries-1:0] stage_pending_q;
   logic [TrackerPorts-1:0] stage_granted_q;
   logic [TrackerPorts-1:0][Entries-1:0] stage_reserved_q;
 
@@ -151,6 +151,7 @@ module ewh_age_fair
 
   // new keys: one entry per key, ranked over the entries neither valid nor reserved
   logic [TrackerPorts-1:0] query_hit;
+  logic [TrackerPorts-1:0] query_inherits;
   logic [TrackerPorts-1:0] query_leader;
   logic [TrackerPorts-1:0] query_new;
   logic [TrackerPorts-1:0][RankWidth-1:0] query_rank;
@@ -169,6 +170,17 @@ module ewh_age_fair
     end
     available = ~entry_valid_q & ~reserved;
 
+    // a key still reserved from the last cycle keeps that entry, whether or not it was taken
+    for (int port = 0; port < TrackerPorts; port++) begin
+      pending_entry[port] = '0;
+      for (int other = 0; other < TrackerPorts; other++) begin
+        if (query_follows[port][other]) begin
+          pending_entry[port] = pending_entry[port] | stage_reserved_q[other];
+        end
+      end
+      query_inherits[port] = pending_entry[port] != '0;
+    end
+
     for (int port = 0; port < TrackerPorts; port++) begin
       query_hit[port] = |query_match[port];
       query_leader[port] = 1'b1;
@@ -177,7 +189,8 @@ module ewh_age_fair
           query_leader[port] = 1'b0;
         end
       end
-      query_new[port] = refuse_query_i[port].valid && !query_hit[port] && query_leader[port];
+      query_new[port] = refuse_query_i[port].valid && !query_hit[port] && !query_inherits[port] &&
+          query_leader[port];
     end
 
     for (int port = 0; port < TrackerPorts; port++) begin
@@ -210,18 +223,11 @@ module ewh_age_fair
           group_entry[port] = group_entry[port] | leader_entry[other];
         end
       end
+      if (query_inherits[port]) begin
+        group_entry[port] = pending_entry[port];
+      end
       if (!refuse_query_i[port].valid || query_hit[port]) begin
         group_entry[port] = '0;
-      end
-    end
-
-    // an entry reserved in the last cycle for this key is allocated now if that port takes
-    for (int port = 0; port < TrackerPorts; port++) begin
-      pending_entry[port] = '0;
-      for (int other = 0; other < TrackerPorts; other++) begin
-        if (query_follows[port][other]) begin
-          pending_entry[port] = pending_entry[port] | stage_reserved_q[other];
-        end
       end
     end
   end
@@ -231,7 +237,6 @@ module ewh_age_fair
       stage_valid_q <= '0;
       stage_hit_q <= '0;
       stage_in_budget_q <= '0;
-      stage_pending_q <= '0;
       stage_granted_q <= '0;
       stage_reserved_q <= '0;
     end else begin
@@ -239,7 +244,6 @@ module ewh_age_fair
         stage_valid_q[port] <= refuse_query_i[port].valid;
         stage_hit_q[port] <= refuse_query_i[port].valid ? query_match[port] : '0;
         stage_in_budget_q[port] <= |(query_match[port] & entry_open);
-        stage_pending_q[port] <= refuse_query_i[port].valid ? pending_entry[port] : '0;
         stage_granted_q[port] <= group_entry[port] != '0;
         stage_reserved_q[port] <= group_entry[port];
       end
@@ -253,17 +257,15 @@ module ewh_age_fair
     end
   end
 
-  // answer from the staged compares and the live valid bits, so a freed entry answers no
+  // Answer from the staged compares and the live valid bits. An entry freed since the query
+  // answers no, and a reserved entry is either still free or was taken for this key last cycle.
   logic [TrackerPorts-1:0] hit_live;
-  logic [TrackerPorts-1:0] pending_live;
 
   always_comb begin
     for (int port = 0; port < TrackerPorts; port++) begin
       hit_live[port] = |(stage_hit_q[port] & entry_valid_q);
-      pending_live[port] = |(stage_pending_q[port] & entry_valid_q);
       refuse_allowed_o[port] = stage_valid_q[port] &&
-          ((hit_live[port] && stage_in_budget_q[port]) || pending_live[port] ||
-           stage_granted_q[port]);
+          ((hit_live[port] && stage_in_budget_q[port]) || stage_granted_q[port]);
     end
   end
 
@@ -274,8 +276,6 @@ module ewh_age_fair
     for (int port = 0; port < TrackerPorts; port++) begin
       if (hit_live[port]) begin
         take_entry[port] = stage_hit_q[port];
-      end else if (pending_live[port]) begin
-        take_entry[port] = stage_pending_q[port];
       end else begin
         take_entry[port] = stage_reserved_q[port];
       end
@@ -301,7 +301,11 @@ module ewh_age_fair
           entry_release[entry] = 1'b1;
         end
         if (take_entry[port][entry]) begin
-          entry_refused_by[entry][stage_holder_q[port]] = 1'b1;
+          if (port == TrackerSnoop) begin
+            entry_refused_by[entry] = entry_refused_by[entry] | snoop_refused_by_i;
+          end else begin
+            entry_refused_by[entry][stage_holder_q[port]] = 1'b1;
+          end
           entry_new_key[entry] = stage_key_q[port];
         end
       end
@@ -372,6 +376,10 @@ module ewh_age_fair
     end
   end
 
+  // a snoop can be refused by both threads, and names them beside its take
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_take_i[TrackerSnoop] |-> (snoop_refused_by_i != '0));
+
   for (genvar port = 0; port < TrackerPorts; port++) begin : g_port_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         refuse_take_i[port] |-> refuse_allowed_o[port]);
@@ -382,6 +390,11 @@ module ewh_age_fair
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         refuse_allowed_o[port] && !has_entry[port] |->
         stage_granted_q[port] && ((stage_reserved_q[port] & entry_valid_q) == '0));
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_reserved
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          stage_valid_q[port] && stage_reserved_q[port][entry] && entry_valid_q[entry] |->
+          (entry_key_q[entry] == stage_key_q[port]) && (entry_elapsed_q[entry] == elapsed_t'(1)));
+    end
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_reserved_q[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_hit_q[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_entry[port]));

@@ -27,6 +27,7 @@ module tb_age_fair_props;
   refuse_query_t [TrackerPorts-1:0]                      refuse_query;
   logic          [TrackerPorts-1:0]                      refuse_allowed;
   logic          [TrackerPorts-1:0]                      refuse_take;
+  threads_t                                              snoop_refused_by;
   refuse_query_t [TrackerPorts-1:0]                      refuse_release;
 
   ewh_age_fair u_dut (
@@ -44,6 +45,7 @@ module tb_age_fair_props;
       .refuse_query_i      (refuse_query),
       .refuse_allowed_o    (refuse_allowed),
       .refuse_take_i       (refuse_take),
+      .snoop_refused_by_i  (snoop_refused_by),
       .refuse_release_i    (refuse_release)
   );
 
@@ -72,6 +74,7 @@ module tb_age_fair_props;
         .refuse_query_i  (refuse_query),
         .refuse_allowed_i(refuse_allowed),
         .refuse_take_i   (refuse_take),
+        .snoop_refused_by_i(snoop_refused_by),
         .refuse_release_i(refuse_release),
         .entry_valid_i   (u_dut.entry_valid_q),
         .entry_key_i     (u_dut.entry_key_q),
@@ -82,7 +85,6 @@ module tb_age_fair_props;
         .stage_holder_i   (u_dut.stage_holder_q),
         .stage_hit_i      (u_dut.stage_hit_q),
         .stage_in_budget_i(u_dut.stage_in_budget_q),
-        .stage_pending_i  (u_dut.stage_pending_q),
         .stage_granted_i  (u_dut.stage_granted_q),
         .stage_reserved_i (u_dut.stage_reserved_q)
     );
@@ -118,6 +120,7 @@ module tb_age_fair_props;
   end
 
   task automatic drive();
+    snoop_refused_by = threads_t'(1 + ($urandom % ((1 << Threads) - 1)));
     for (int port = 0; port < TrackerPorts; port++) begin
       refuse_take[port]    = refuse_allowed[port] && chance(80);
       refuse_query[port]   = random_query(60);
@@ -146,6 +149,7 @@ module tb_age_fair_props;
     tx_abort_cause = '0;
     refuse_query = '0;
     refuse_take = '0;
+    snoop_refused_by = '0;
     refuse_release = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);

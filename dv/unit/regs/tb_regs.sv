@@ -2,7 +2,7 @@ module tb_regs;
   import ewh_pkg::*;
 
   localparam int unsigned Threads = 2;
-  localparam int unsigned Ports = 3;
+  localparam int unsigned Ports = TrackerPorts;
   localparam int unsigned TrackerSize = 8;
   localparam core_id_t CoreId = 6'h2A;
 
@@ -83,6 +83,16 @@ module tb_regs;
   refuse_query_t [Ports-1:0] query;
   refuse_query_t [Ports-1:0] release_req;
   logic [Ports-1:0] allowed;
+  logic [Ports-1:0] take;
+  thread_t snoop_holder;
+  logic [Threads-1:0] snoop_refused_by;
+
+  // the snoop port names the refusing thread beside its take
+  always_ff @(posedge clk) begin
+    snoop_holder <= query[TrackerSnoop].holder;
+  end
+
+  assign snoop_refused_by = take[TrackerSnoop] ? (Threads'(1) << snoop_holder) : '0;
   mode_cfg_t mode;
   logic mode_write;
 
@@ -120,7 +130,8 @@ module tb_regs;
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i(query),
       .refuse_allowed_o(allowed),
-      .refuse_take_i   ('0),
+      .refuse_take_i   (take),
+      .snoop_refused_by_i(snoop_refused_by),
       .refuse_release_i(release_req)
   );
 
@@ -498,20 +509,33 @@ module tb_regs;
   task automatic idle_tracker();
     query = '0;
     release_req = '0;
+    take = '0;
   endtask
 
-  // one query on port 0 in the current cycle, checked against the reference
+  // a take is held for the current cycle only
+  task automatic take_now(logic [Ports-1:0] ports);
+    take = ports;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        take = '0;
+      end
+    join_none
+  endtask
+
+  // one query on port 0 in the current cycle, answered and taken in the next one
   task automatic query_check(refuse_query_t request, string what);
     bit expect_allowed;
     query = '0;
     query[0] = request;
-    #1;
+    @(negedge clk);
+    query = '0;
     expect_allowed = model_query(request);
     check(allowed[0] == expect_allowed, $sformatf(
           "%s: allowed %0d, expected %0d", what, allowed[0], expect_allowed));
-    check(allowed[2:1] == '0, $sformatf("%s: answer on an idle port", what));
-    @(negedge clk);
-    query = '0;
+    check(allowed[Ports-1:1] == '0, $sformatf("%s: answer on an idle port", what));
+    take_now(Ports'(allowed[0]));
   endtask
 
   task automatic release_now(refuse_query_t request, int port);
@@ -945,11 +969,11 @@ module tb_regs;
     query[0] = requests[0];
     query[2] = requests[0];
     query[2].requester.timestamp = 48'h1234;
-    #1;
-    check(allowed == 3'b101, $sformatf("one key on two ports: allowed %03b", allowed));
-    void'(model_query(requests[0]));
     @(negedge clk);
     query = '0;
+    check(allowed == 4'b0101, $sformatf("one key on two ports: allowed %04b", allowed));
+    void'(model_query(requests[0]));
+    take_now(allowed);
     for (int index = 1; index < 8; index++) begin
       query_check(requests[index], $sformatf("filling entry %0d", index));
     end
@@ -962,18 +986,18 @@ module tb_regs;
     query[0] = requests[8];
     query[1] = requests[9];
     query[2] = requests[10];
-    #1;
+    @(negedge clk);
+    query = '0;
     granted = allowed;
     check($countones(granted) == 2, $sformatf(
-          "three new keys, two free entries: allowed %03b", granted));
-    for (int port = 0; port < Ports; port++) begin
+          "three new keys, two free entries: allowed %04b", granted));
+    for (int port = 0; port < 3; port++) begin
       if (granted[port]) begin
         void'(model_query(requests[8+port]));
       end
     end
-    @(negedge clk);
-    query = '0;
-    for (int port = 0; port < Ports; port++) begin
+    take_now(granted);
+    for (int port = 0; port < 3; port++) begin
       query_check(requests[8+port], $sformatf("key of port %0d in a later cycle", port));
     end
 
@@ -981,10 +1005,8 @@ module tb_regs;
     query = '0;
     query[1] = requests[11];
     query[1].valid = 1'b0;
-    #1;
-    check(allowed == '0, "answer without a valid query");
     @(negedge clk);
-    query = '0;
+    check(allowed == '0, "answer without a valid query");
     tx_event('0, 2'b01, '0, CauseNone, CauseNone);
     for (int index = 0; index < 8; index++) begin
       query_check(requests[index], $sformatf("entry %0d after the holder committed", index));
@@ -995,27 +1017,58 @@ module tb_regs;
 
   task automatic test_tracker_random();
     refuse_query_t keys[12];
+    bit pending;
+    int pending_pick;
+    int pending_port;
     begin_test("tracker_random");
     apb_write_check(OffsetBudget, 32'($urandom_range(16, 40)));
     idle_tracker();
     for (int index = 0; index < 12; index++) begin
       keys[index] = make_query(1, 6'($urandom_range(0, 3)), 1'(index), 34'(index % 5), 1'(index));
     end
+    pending = 0;
     repeat (4000) begin
       int pick;
       int port;
+      int fresh;
       pick = $urandom_range(0, 11);
-      port = $urandom_range(0, 2);
+      port = $urandom_range(0, Ports - 1);
       query = '0;
       release_req = '0;
+      take = '0;
       tx_commit = '0;
       tx_abort = '0;
+
+      // answer and take for the query of the last cycle
+      fresh = -1;
+      if (pending) begin
+        bit expect_allowed;
+        bit known;
+        known = model_find(keys[pending_pick]) >= 0;
+        expect_allowed = model_query(keys[pending_pick]);
+        check(allowed[pending_port] == expect_allowed, $sformatf(
+              "key %0d on port %0d: allowed %0d, expected %0d",
+              pending_pick,
+              pending_port,
+              allowed[pending_port],
+              expect_allowed
+              ));
+        take[pending_port] = allowed[pending_port];
+        if (expect_allowed && !known) begin
+          fresh = model_find(keys[pending_pick]);
+        end
+      end
+      pending = 0;
+
       case ($urandom_range(
           0, 19
       ))
         0: begin
+          // a release meets only entries that were there before this cycle
           release_req[port] = keys[pick];
-          model_release(keys[pick]);
+          if (model_find(keys[pick]) != fresh) begin
+            model_release(keys[pick]);
+          end
         end
         1: begin
           tx_commit[pick%2] = 1'b1;
@@ -1032,23 +1085,17 @@ module tb_regs;
           model_keep[pick%2] = 1;
         end
         default: begin
-          bit expect_allowed;
           keys[pick].requester.timestamp = timestamp_t'($urandom());
           query[port] = keys[pick];
-          #1;
-          expect_allowed = model_query(keys[pick]);
-          check(allowed[port] == expect_allowed, $sformatf(
-                "key %0d on port %0d: allowed %0d, expected %0d",
-                pick,
-                port,
-                allowed[port],
-                expect_allowed
-                ));
+          pending = 1;
+          pending_pick = pick;
+          pending_port = port;
         end
       endcase
       @(negedge clk);
       tx_cause = '{default: CauseNone};
     end
+    take = '0;
     query = '0;
     release_req = '0;
     tx_commit = '0;
@@ -1073,6 +1120,7 @@ module tb_regs;
     tx_cause = '{default: CauseNone};
     query = '0;
     release_req = '0;
+    take = '0;
     begin_test("reset");
     do_reset();
     end_test();
