@@ -186,6 +186,7 @@ module ewh_l1d
   refuse_query_t [TrackerPorts-1:0] refuse_query;
   logic [TrackerPorts-1:0] refuse_allowed;
   logic [TrackerPorts-1:0] refuse_take;
+  logic [NumThreads-1:0] snoop_refused_by;
   refuse_query_t [TrackerPorts-1:0] refuse_release;
 
   // fabric engine internal channels
@@ -599,6 +600,7 @@ module ewh_l1d
       .refuse_query_o(refuse_query[TrackerSnoop]),
       .refuse_allowed_i(refuse_allowed[TrackerSnoop]),
       .refuse_take_o(refuse_take[TrackerSnoop]),
+      .refused_by_o(snoop_refused_by),
       .refuse_release_o(refuse_release[TrackerSnoop])
   );
 
@@ -620,6 +622,7 @@ module ewh_l1d
       .refuse_query_i(refuse_query),
       .refuse_allowed_o(refuse_allowed),
       .refuse_take_i(refuse_take),
+      .snoop_refused_by_i(snoop_refused_by),
       .refuse_release_i(refuse_release)
   );
 

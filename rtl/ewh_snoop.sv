@@ -17,10 +17,7 @@ module ewh_snoop
 
     input  logic     snp_valid_i,
     output logic     snp_ready_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // the requester age and flag only matter to older-wins decisions
     input  fab_snp_t snp_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic         rsp_valid_o,
     input  logic         rsp_ready_i,
@@ -56,19 +53,18 @@ module ewh_snoop
     input  logic       [NumThreads-1:0] sig_query_hit_i,
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // ages, modes and the refusal answer are used by older-wins decisions only
     input age_t      [NumThreads-1:0] tx_age_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the policy is used here
     input mode_cfg_t                  mode_i,
     // verilator lint_on UNUSEDSIGNAL
 
     output abort_req_t [NumThreads-1:0] abort_o,
 
     output refuse_query_t refuse_query_o,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic          refuse_allowed_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic          refuse_take_o,
+    output logic [NumThreads-1:0] refused_by_o,
     output refuse_query_t refuse_release_o
 );
 
@@ -105,6 +101,8 @@ module ewh_snoop
   fab_snp_op_e [Entries-1:0] op_q;
   snoop_id_t [Entries-1:0] id_q;
   line_addr_t [Entries-1:0] line_q;
+  age_t [Entries-1:0] age_q;
+  logic [Entries-1:0] tx_q;
   fab_rsp_out_op_e [Entries-1:0] answer_q;
   line_data_t [Entries-1:0] data_q;
 
@@ -172,6 +170,42 @@ module ewh_snoop
   assign ctrl_lookup_o = c1_valid_q;
   assign ctrl_set_o = c1_valid_q ? set_of(line_q[c1_entry_q]) : '0;
 
+  // C1 age compares and tracker query
+  age_t c1_age;
+  logic [NumThreads-1:0] c1_older;
+  logic [NumThreads-1:0] c2_older_q;
+
+  assign c1_age = age_q[c1_entry_q];
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      c1_older[thread] = c1_valid_q && (mode_i.policy == PolicyOlderWins) &&
+          tx_state_i[thread].active && age_older(tx_age_i[thread], c1_age);
+    end
+  end
+
+  // A thread that makes an outer BEGIN in C1 is compared with its old age, which is harmless
+  // because it holds no R, W or signature bit in C2 and so cannot meet the snoop there.
+  always_comb begin
+    refuse_query_o = '0;
+    refuse_query_o.valid = c1_older != '0;
+    refuse_query_o.requester = c1_age;
+    refuse_query_o.line = line_q[c1_entry_q];
+    for (int thread = NumThreads - 1; thread >= 0; thread--) begin
+      if (c1_older[thread]) begin
+        refuse_query_o.holder = thread_t'(thread);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_older_q <= '0;
+    end else begin
+      c2_older_q <= c1_older;
+    end
+  end
+
   // C2 decision on the live state
   line_addr_t c2_line;
   set_t c2_set;
@@ -180,8 +214,11 @@ module ewh_snoop
   logic [NumThreads-1:0] holds_write;
   logic [NumThreads-1:0] committed_write;
   logic [NumThreads-1:0] meets;
+  logic [NumThreads-1:0] defends;
   logic [NumThreads-1:0] loses;
   logic retry;
+  logic refused;
+  logic budget_left;
   logic speculative;
   logic line_valid;
   logic from_cache;
@@ -206,20 +243,27 @@ module ewh_snoop
   // a W line left by a committed transaction is held until its drain ends
   assign retry = |committed_write;
 
-  // requester wins: every active holder that the snoop meets aborts
-  assign loses = retry ? '0 : meets;
+  // an older holder refuses within the budget, and past it refuses only a transactional requester
+  assign defends = meets & c2_older_q;
+  assign budget_left = refuse_allowed_i;
+  assign refused = !retry && (defends != '0) && (budget_left || tx_q[c2_entry_q]);
+
+  // every other holder that the snoop meets aborts, unless the snoop is held off
+  assign loses = (retry || refused) ? '0 : meets;
 
   // a losing holder's W line carries speculative data and is answered as invalid
   assign speculative = |(loses & holds_write);
   assign line_valid = ctrl_result_i.hit && !speculative;
   assign from_cache = line_valid && (ctrl_result_i.state == MesiM);
   assign from_wb = !line_valid && wb_hit_i;
-  assign change_state = ctrl_result_i.hit && !retry &&
+  assign change_state = ctrl_result_i.hit && !retry && !refused &&
       (c2_unique || speculative || (ctrl_result_i.state != MesiS));
 
   always_comb begin
     if (retry) begin
       answer = RspSnpRetry;
+    end else if (refused) begin
+      answer = budget_left ? RspSnpRetry : RspSnpRefuse;
     end else if (from_cache || from_wb) begin
       answer = RspSnpAckData;
     end else begin
@@ -255,9 +299,24 @@ module ewh_snoop
     end
   end
 
-  assign refuse_query_o   = '0;
-  assign refuse_take_o    = 1'b0;
-  assign refuse_release_o = '0;
+  // tracker take and release
+  refuse_query_t release_q;
+
+  assign refuse_take_o = c2_valid_q && refused && budget_left;
+  assign refused_by_o = refuse_take_o ? defends : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q.valid <= c2_valid_q && (answer != RspSnpRetry);
+      release_q.requester <= age_q[c2_entry_q];
+      release_q.line <= c2_line;
+      release_q.holder <= '0;
+    end
+  end
+
+  assign refuse_release_o = release_q;
 
   // C2 line read, write-back, signature and MSHR lookups
   always_comb begin
@@ -272,7 +331,7 @@ module ewh_snoop
 
   assign ctrl_tag_o = c2_valid_q ? tag_of(c2_line) : '0;
   assign wb_lookup_o = c2_valid_q;
-  assign wb_cached_o = c2_valid_q && line_valid && !retry;
+  assign wb_cached_o = c2_valid_q && line_valid && !retry && !refused;
   assign wb_line_o = c2_valid_q ? c2_line : '0;
   assign sig_query_line_o = c2_valid_q ? c2_line : '0;
   assign probe_line_o = c2_valid_q ? c2_line : '0;
@@ -419,6 +478,8 @@ module ewh_snoop
       op_q[alloc_ptr_q]   <= snp_i.op;
       id_q[alloc_ptr_q]   <= snp_i.id;
       line_q[alloc_ptr_q] <= snp_i.line;
+      age_q[alloc_ptr_q]  <= snp_i.age;
+      tx_q[alloc_ptr_q]   <= snp_i.tx;
     end
   end
 
@@ -486,6 +547,41 @@ module ewh_snoop
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_update_o.valid |-> c2_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_valid_q && retry |-> !ctrl_update_o.valid && (loses == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_valid_q && refused |-> !ctrl_update_o.valid && (loses == '0) && !wb_cached_o);
+
+  // refusals: only under older wins, a take only for an allowed SnpRetry, none for a drain
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_take_o |-> refuse_allowed_i && (answer == RspSnpRetry) && !retry);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_valid_q && (answer == RspSnpRefuse) |-> refused && !budget_left && tx_q[c2_entry_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_release_o.valid |-> $past(c2_valid_q) && ($past(answer) != RspSnpRetry));
+
+  // an outer BEGIN between C1 and C2 leaves the thread holding nothing in C2, so the age
+  // compared in C1 is the age of every transaction that the C2 decision can meet
+  logic [NumThreads-1:0] c2_active_q;
+  age_t [NumThreads-1:0] c2_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_active_q <= '0;
+      c2_age_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        c2_active_q[thread] <= tx_state_i[thread].active;
+        c2_age_q[thread] <= tx_age_i[thread];
+      end
+    end
+  end
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_age_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c2_valid_q && tx_state_i[thread].active && !c2_active_q[thread] |-> !meets[thread]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c2_valid_q && tx_state_i[thread].active && c2_active_q[thread] |->
+        (tx_age_i[thread] == c2_age_q[thread]));
+  end
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_abort_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         abort_o[thread].valid |-> tx_state_i[thread].active);
