@@ -1076,10 +1076,11 @@ one without an entry. Every entry, stale or not, is still sent and freed by
 its WbAck. The home node drops the data of an entry whose line the cache no
 longer owns (obligation 5).
 
-When the snoop is refused the state does not change and the answer is
-SnpRetry, or SnpRefuse when the requester's budget is spent (section
-Conflicts). A snoop of a line with the W bit of a thread that is draining a
-committed transaction is answered SnpRetry, whatever the policy.
+When the snoop is refused the state does not change, no thread aborts and
+the answer is SnpRetry, or SnpRefuse when the requester's budget is spent
+(section Conflict policy). A snoop of a line with the W bit of a thread that
+is draining a committed transaction is answered SnpRetry, whatever the
+policy. Such a retry is not a refusal and uses no budget.
 
 An MSHR entry of the snooped line takes no part in the answer. The home node
 has ordered the snooped request before that entry's request (obligation 1),
@@ -1154,25 +1155,42 @@ line, keeps its timestamp and is refused by no one on its retry.
 
 A holder that aborts does so with cause conflict and the line. When a snoop
 meets both threads, each is decided alone, and if either refuses, the snoop
-is refused and neither thread aborts. A local access that wins over a holder
-that aborts is still replayed (load) or retried (store) once, and goes ahead
-on its next attempt. A thread draining a committed transaction is never
-aborted and refuses every access to its W lines until it has drained. That
-refusal uses no budget.
+is refused and neither thread aborts. Both threads use the one budget of the
+requester, so they never split into a SnpRetry and a SnpRefuse. A local
+access that wins over a holder that aborts is still replayed (load) or
+retried (store) once, and goes ahead on its next attempt. A thread draining a
+committed transaction is never aborted and refuses every access to its W
+lines until it has drained. That refusal uses no budget and goes before
+every other outcome. A snoop that meets such a line is answered SnpRetry
+even when the other thread would refuse it with SnpRefuse or lose to it, and
+neither thread aborts.
 
 Refusal budget
 ~~~~~~~~~~~~~~
 
 The budget (register BUDGET) is a number of cycles. The refusal tracker has
 8 entries, each for one requester (core and thread) on one line. The first
-refusal of a requester on a line records the time. The requester is refused
-again only while fewer than budget cycles have passed since then, after
-which its budget is spent. A requester that finds no free entry is handled
-as if its budget were spent. An entry is freed when its request is finally
-answered (any snoop answer other than SnpRetry, or the local access
-performed) or when the holder commits, never when the holder aborts. A
-refused requester is therefore refused for at most the budget, however often
-the holder aborts and reads the line again.
+refusal of a requester on a line takes an entry and records the cycle of
+that decision. The requester is refused again only in decisions made fewer
+than budget cycles after it, and from then on its budget is spent. A
+requester that finds no free entry is handled as if its budget were spent.
+
+An entry records every holder thread that refused through it. It is freed
+when its request is finally answered (any snoop answer other than SnpRetry,
+or the local access performed) or when every recorded holder has committed,
+never when a holder aborts. A refused requester is therefore refused for at
+most the budget, however often the holder aborts and reads the line again.
+A refusal after the entry was freed is a first refusal again. A requester
+whose entry is freed in the cycle before a decision is handled in that
+decision as if its budget were spent.
+
+For snoops the budget is met at the ports as follows. From the first refusal
+of a requester on a line, its snoops of the line are answered SnpRetry only
+in decisions made fewer than budget cycles after the first refusal, leaving
+aside the retries of a committed drain. On the outgoing response channel the
+last of these SnpRetry answers leaves at most budget + 16 cycles after the
+first one, plus one cycle for every cycle between them in which the channel
+is held off (``fab_rsp_out_valid_o`` high and ``fab_rsp_out_ready_i`` low).
 
 Age
 ~~~

@@ -290,24 +290,60 @@ is still sent.
 Snoop pipeline
 --------------
 
-Snoops enter a queue of 4 entries and are processed in order. Each runs one
-control-port operation that reads the four line macros in C2. In C2 the unit
-reads the live state, both threads' R and W bits, both signatures, the
-write-back buffer and the transaction state, and decides.
+Snoops enter a queue of 4 entries, each holding the op, ID, line, requester
+age and transactional flag, and are processed in order. Each runs one
+control-port operation that reads the four line macros in C2. The age
+compares and the refusal tracker lookup sit in C1, so the C2 decision only
+combines registered results with the tag compare.
+
+=========  ===================================================================
+Cycle      Work
+=========  ===================================================================
+t          control-port request of the oldest entry not yet issued, granted
+           in the same cycle
+C1 (t+1)   set lookup on the control tag copy. For each thread, active and
+           its transaction age older than the requester age (``age_older``
+           on the 55-bit age), under older wins only. Tracker query when
+           either thread is such a candidate. Candidates registered into C2
+C2 (t+2)   tag compare, live state and R and W bits of the hit way, both
+           signatures, write-back lookup, live transaction state, tracker
+           answer for the C1 query, decision, state update, aborts, tracker
+           take, first read of the four line macros
+C3 (t+3)   line data from the macros, tracker release of a final answer
+           decided in C2
+=========  ===================================================================
+
+The decision in C2 is made in this order.
 
 * A W bit of a thread that is not active (a committed drain) makes the
-  answer SnpRetry and changes nothing.
-* Otherwise every active thread with W on the line, or with R or a
-  signature hit for SnpUnique, loses and aborts.
+  answer SnpRetry. Nothing changes and the tracker is not touched.
+* A thread defends when it is active, the snoop meets it (W on the line, or
+  R or a signature hit for SnpUnique) and it was a candidate in C1. If any
+  thread defends, the snoop is refused. The answer is SnpRetry with the
+  tracker's allowed answer, and the take names the defending threads. The
+  answer is SnpRefuse without it when the snoop is transactional. Nothing
+  changes and no thread aborts.
+* Otherwise every active thread that the snoop meets loses and aborts,
+  which covers requester wins and a non-transactional requester whose
+  budget is spent.
 * A line whose losing holder had W is treated as invalid. A valid M line is
   answered with its data, taken from the macros in C3, and an invalid line
   with the write-back buffer's data when it has an entry.
 * SnpUnique invalidates the line and clears its R and W bits. SnpShared
   makes E and M lines S.
 
-Answers and data beats leave in snoop order, and the two beats of one snoop
-are not separated.
+Every answer other than SnpRetry releases the requester's tracker entry from
+a register in C3. Answers and data beats leave in snoop order, and the two
+beats of one snoop are not separated.
 
+A thread's age register changes only at an outer BEGIN, and the new age is
+seen from the next cycle. A thread that begins in the C1 cycle is therefore
+compared with its old age, or is not a candidate at all. It is active in C2
+but can hold no R, W or signature bit there, because its first load sets R
+in its own C2 three cycles after the BEGIN at the earliest and its store
+buffer was empty. Such a thread cannot meet the snoop, so the stale compare
+never reaches a decision. A thread that is active in both C1 and C2 runs the
+same transaction in both. The snoop unit asserts both facts.
 Transaction manager
 -------------------
 
@@ -332,14 +368,44 @@ according to its cause. The transaction age is {timestamp, core ID, thread}.
 A 16-bit consecutive-abort count per thread saturates and is cleared by a
 commit.
 
-The refusal tracker has 8 entries keyed by requester core, thread and line.
-It is queried by the snoop unit, the load pipes and the drain. A query that
-hits its entry may be refused while the entry's elapsed-cycle count is below
-the budget. A query without an entry allocates one and may be refused, and a
-query that finds no free entry is answered as if its budget were spent.
-Queries with the same key in one cycle share an entry. Each entry records
-which holder threads refused through it. It is freed when its request is
-released, or when every such holder has committed, and never by an abort.
+The refusal tracker has 8 entries keyed by requester core, thread and line,
+each with a holder mask and an elapsed-cycle count that starts at 1 in the
+cycle after the entry is taken and saturates. It has four ports (snoop unit,
+load pipe 0, load pipe 1, drain). A user that may refuse in cycle k+1
+queries in cycle k with the requester age, the line and the holder thread.
+
+=========  ===================================================================
+Cycle      Work
+=========  ===================================================================
+k          key compares against the entries, against the other ports and
+           against the keys reserved in cycle k-1. Budget check of a hit
+           entry for cycle k+1. Reservation of a free entry for each new key.
+           Results registered
+k+1        allowed answer from the registered results and the live entry
+           valid bits. Take of the refusing port, which records its holder
+           and allocates the reserved entry when the key has none
+=========  ===================================================================
+
+A query that hits an entry is allowed while the entry's count in k+1 is
+below the budget and the entry is still valid. A new key takes a reserved
+entry. Entries that are neither valid nor reserved in k-1 are ranked, and
+the new keys of a cycle take them in port order, so an allowed new key
+always finds its entry free in k+1. Ports that ask for one key in one cycle
+share its reservation. A key that finds its reservation of k-1 keeps it,
+whether or not it was taken in k, so consecutive queries of a new key
+neither waste an entry nor split across two. A port without a reservation
+or a valid entry is answered as if the budget were spent. This is
+conservative in two cases: an entry freed in cycle k leaves its key
+without an answer in k+1, and a reservation that was not taken keeps its
+entry from the ranking in the cycle after.
+
+The load pipes and the drain record the query's holder at a take. The snoop
+unit instead names the threads that refused in C2 beside its take
+(``snoop_refused_by_i``), because either or both threads can refuse one
+snoop and only the tag compare in C2 tells which. An entry is freed by a
+release with its key (any cycle), or when every recorded holder has
+committed, and never by an abort. A take and a commit of its holder in one
+cycle leave no holder, so no entry is kept.
 
 Signatures
 ----------
