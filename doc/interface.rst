@@ -1180,17 +1180,18 @@ when its request is finally answered (any snoop answer other than SnpRetry,
 or the local access performed) or when every recorded holder has committed,
 never when a holder aborts. A refused requester is therefore refused for at
 most the budget, however often the holder aborts and reads the line again.
-A refusal after the entry was freed is a first refusal again. A requester
-whose entry is freed in the cycle before a decision is handled in that
-decision as if its budget were spent.
+A refusal after the entry was freed is a first refusal again. The tracker
+is looked up one cycle before the decision, so an entry freed in that cycle
+is not yet free for a new requester, and a requester whose own entry is
+freed in that cycle is handled as if its budget were spent.
 
 For snoops the budget is met at the ports as follows. From the first refusal
 of a requester on a line, its snoops of the line are answered SnpRetry only
 in decisions made fewer than budget cycles after the first refusal, leaving
 aside the retries of a committed drain. On the outgoing response channel the
 last of these SnpRetry answers leaves at most budget + 16 cycles after the
-first one, plus one cycle for every cycle between them in which the channel
-is held off (``fab_rsp_out_valid_o`` high and ``fab_rsp_out_ready_i`` low).
+first one, plus every cycle between them in which the channel is held off
+(``fab_rsp_out_valid_o`` high and ``fab_rsp_out_ready_i`` low).
 
 Age
 ~~~
