@@ -29,13 +29,13 @@ module ewh_age_fair_props
     input logic [Entries-1:0][ NumThreads-1:0] entry_holder_i,
 
     // staged queries
-    input logic [TrackerPorts-1:0]                 stage_valid_i,
-    input logic [TrackerPorts-1:0][  KeyWidth-1:0] stage_key_i,
-    input thread_t [TrackerPorts-1:0]              stage_holder_i,
-    input logic [TrackerPorts-1:0][   Entries-1:0] stage_hit_i,
-    input logic [TrackerPorts-1:0]                 stage_in_budget_i,
-    input logic [TrackerPorts-1:0]                 stage_granted_i,
-    input logic [TrackerPorts-1:0][   Entries-1:0] stage_reserved_i
+    input logic    [TrackerPorts-1:0]               stage_valid_i,
+    input logic    [TrackerPorts-1:0][KeyWidth-1:0] stage_key_i,
+    input thread_t [TrackerPorts-1:0]               stage_holder_i,
+    input logic    [TrackerPorts-1:0][ Entries-1:0] stage_hit_i,
+    input logic    [TrackerPorts-1:0]               stage_in_budget_i,
+    input logic    [TrackerPorts-1:0]               stage_granted_i,
+    input logic    [TrackerPorts-1:0][ Entries-1:0] stage_reserved_i
 );
 
   typedef logic [NumThreads-1:0] threads_t;
@@ -58,9 +58,9 @@ module ewh_age_fair_props
   endfunction
 
   // queries of the last cycle, which the takes of this cycle refer to
-  logic     [TrackerPorts-1:0] asked_q;
-  key_t     [TrackerPorts-1:0] asked_key_q;
-  thread_t  [TrackerPorts-1:0] asked_holder_q;
+  logic    [TrackerPorts-1:0] asked_q;
+  key_t    [TrackerPorts-1:0] asked_key_q;
+  thread_t [TrackerPorts-1:0] asked_holder_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

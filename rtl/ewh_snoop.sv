@@ -61,11 +61,11 @@ module ewh_snoop
 
     output abort_req_t [NumThreads-1:0] abort_o,
 
-    output refuse_query_t refuse_query_o,
-    input  logic          refuse_allowed_i,
-    output logic          refuse_take_o,
-    output logic [NumThreads-1:0] refused_by_o,
-    output refuse_query_t refuse_release_o
+    output refuse_query_t                  refuse_query_o,
+    input  logic                           refuse_allowed_i,
+    output logic                           refuse_take_o,
+    output logic          [NumThreads-1:0] refused_by_o,
+    output refuse_query_t                  refuse_release_o
 );
 
   // a snoop holds its entry from acceptance until its answer and data have left
@@ -303,7 +303,7 @@ module ewh_snoop
   refuse_query_t release_q;
 
   assign refuse_take_o = c2_valid_q && refused && budget_left;
-  assign refused_by_o = refuse_take_o ? defends : '0;
+  assign refused_by_o  = refuse_take_o ? defends : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,6 +551,8 @@ module ewh_snoop
       c2_valid_q && refused |-> !ctrl_update_o.valid && (loses == '0) && !wb_cached_o);
 
   // refusals: only under older wins, a take only for an allowed SnpRetry, none for a drain
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_valid_q && refused |-> $past(mode_i.policy) == PolicyOlderWins);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refuse_take_o |-> refuse_allowed_i && (answer == RspSnpRetry) && !retry);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -987,7 +987,7 @@ module tb_regs;
     query[1] = requests[9];
     query[2] = requests[10];
     @(negedge clk);
-    query = '0;
+    query   = '0;
     granted = allowed;
     check($countones(granted) == 2, $sformatf(
           "three new keys, two free entries: allowed %04b", granted));
