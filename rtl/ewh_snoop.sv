@@ -299,25 +299,6 @@ module ewh_snoop
     end
   end
 
-  // tracker take and release
-  refuse_query_t release_q;
-
-  assign refuse_take_o = c2_valid_q && refused && budget_left;
-  assign refused_by_o  = refuse_take_o ? defends : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q <= '0;
-    end else begin
-      release_q.valid <= c2_valid_q && (answer != RspSnpRetry);
-      release_q.requester <= age_q[c2_entry_q];
-      release_q.line <= c2_line;
-      release_q.holder <= '0;
-    end
-  end
-
-  assign refuse_release_o = release_q;
-
   // C2 line read, write-back, signature and MSHR lookups
   always_comb begin
     access_o = '0;
@@ -482,6 +463,25 @@ module ewh_snoop
       tx_q[alloc_ptr_q]   <= snp_i.tx;
     end
   end
+
+  // tracker take and release
+  refuse_query_t release_q;
+
+  assign refuse_take_o = c2_valid_q && refused && budget_left;
+  assign refused_by_o  = refuse_take_o ? defends : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q.valid <= c2_valid_q && (answer != RspSnpRetry);
+      release_q.requester <= age_q[c2_entry_q];
+      release_q.line <= c2_line;
+      release_q.holder <= '0;
+    end
+  end
+
+  assign refuse_release_o = release_q;
 
 `ifndef SYNTHESIS
   // answers hold until taken
