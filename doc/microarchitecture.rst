@@ -318,11 +318,11 @@ The decision in C2 is made in this order.
 * A W bit of a thread that is not active (a committed drain) makes the
   answer SnpRetry. Nothing changes and the tracker is not touched.
 * A thread defends when it is active, the snoop meets it (W on the line, or
-  R or a signature hit for SnpUnique) and it was a candidate in C1. If any
-  thread defends, the snoop is refused. The answer is SnpRetry with the
-  tracker's allowed answer, and the take names the defending threads. The
-  answer is SnpRefuse without it when the snoop is transactional. Nothing
-  changes and no thread aborts.
+  R or a signature hit for SnpUnique) and it was a candidate in C1. When a
+  thread defends and the tracker allows the refusal, the answer is SnpRetry
+  and the take names the defending threads. When a thread defends without
+  that and the snoop is transactional, the answer is SnpRefuse. In both
+  cases nothing changes and no thread aborts.
 * Otherwise every active thread that the snoop meets loses and aborts,
   which covers requester wins and a non-transactional requester whose
   budget is spent.
@@ -339,11 +339,13 @@ beats of one snoop are not separated.
 A thread's age register changes only at an outer BEGIN, and the new age is
 seen from the next cycle. A thread that begins in the C1 cycle is therefore
 compared with its old age, or is not a candidate at all. It is active in C2
-but can hold no R, W or signature bit there, because its first load sets R
-in its own C2 three cycles after the BEGIN at the earliest and its store
-buffer was empty. Such a thread cannot meet the snoop, so the stale compare
+but can hold no R, W or signature bit there. Its first load sets R in its
+own C2, three cycles after the BEGIN at the earliest, its store buffer was
+empty and its signature was cleared when its last transaction ended. Such a
+thread cannot meet the snoop, so the stale compare
 never reaches a decision. A thread that is active in both C1 and C2 runs the
 same transaction in both. The snoop unit asserts both facts.
+
 Transaction manager
 -------------------
 
