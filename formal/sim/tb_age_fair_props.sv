@@ -26,6 +26,8 @@ module tb_age_fair_props;
   logic          [     Threads-1:0][AbortCountWidth-1:0] consecutive_aborts;
   refuse_query_t [TrackerPorts-1:0]                      refuse_query;
   logic          [TrackerPorts-1:0]                      refuse_allowed;
+  logic          [TrackerPorts-1:0]                      refuse_take;
+  threads_t                                              snoop_refused_by;
   refuse_query_t [TrackerPorts-1:0]                      refuse_release;
 
   ewh_age_fair u_dut (
@@ -42,6 +44,8 @@ module tb_age_fair_props;
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i      (refuse_query),
       .refuse_allowed_o    (refuse_allowed),
+      .refuse_take_i       (refuse_take),
+      .snoop_refused_by_i  (snoop_refused_by),
       .refuse_release_i    (refuse_release)
   );
 
@@ -60,20 +64,29 @@ module tb_age_fair_props;
 
   for (genvar key = 0; key < Keys; key++) begin : g_key
     ewh_age_fair_props u_props (
-        .clk_i           (clk),
-        .rst_ni          (rst_n),
-        .select_core_i   (key_core(key)),
-        .select_thread_i (key_thread(key)),
-        .select_line_i   (key_line(key)),
-        .budget_i        (mode.budget),
-        .tx_commit_i     (tx_commit),
-        .refuse_query_i  (refuse_query),
-        .refuse_allowed_i(refuse_allowed),
-        .refuse_release_i(refuse_release),
-        .entry_valid_i   (u_dut.entry_valid_q),
-        .entry_key_i     (u_dut.entry_key_q),
-        .entry_elapsed_i (u_dut.entry_elapsed_q),
-        .entry_holder_i  (u_dut.entry_holder_q)
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .select_core_i     (key_core(key)),
+        .select_thread_i   (key_thread(key)),
+        .select_line_i     (key_line(key)),
+        .budget_i          (mode.budget),
+        .tx_commit_i       (tx_commit),
+        .refuse_query_i    (refuse_query),
+        .refuse_allowed_i  (refuse_allowed),
+        .refuse_take_i     (refuse_take),
+        .snoop_refused_by_i(snoop_refused_by),
+        .refuse_release_i  (refuse_release),
+        .entry_valid_i     (u_dut.entry_valid_q),
+        .entry_key_i       (u_dut.entry_key_q),
+        .entry_elapsed_i   (u_dut.entry_elapsed_q),
+        .entry_holder_i    (u_dut.entry_holder_q),
+        .stage_valid_i     (u_dut.stage_valid_q),
+        .stage_key_i       (u_dut.stage_key_q),
+        .stage_holder_i    (u_dut.stage_holder_q),
+        .stage_hit_i       (u_dut.stage_hit_q),
+        .stage_in_budget_i (u_dut.stage_in_budget_q),
+        .stage_granted_i   (u_dut.stage_granted_q),
+        .stage_reserved_i  (u_dut.stage_reserved_q)
     );
   end
 
@@ -94,25 +107,22 @@ module tb_age_fair_props;
     return query;
   endfunction
 
-  logic [TrackerPorts-1:0] refuse_valid;
   int unsigned refusals;
   int unsigned spent;
   int unsigned full;
 
-  for (genvar port = 0; port < TrackerPorts; port++) begin : g_valid
-    assign refuse_valid[port] = refuse_query[port].valid;
-  end
-
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      refusals <= refusals + $countones(refuse_allowed);
-      spent <= spent + $countones(refuse_valid & ~refuse_allowed);
+      refusals <= refusals + $countones(refuse_take);
+      spent <= spent + $countones(u_dut.stage_valid_q & ~refuse_allowed);
       full <= full + 32'(&u_dut.entry_valid_q);
     end
   end
 
   task automatic drive();
+    snoop_refused_by = threads_t'(1 + ($urandom % ((1 << Threads) - 1)));
     for (int port = 0; port < TrackerPorts; port++) begin
+      refuse_take[port]    = refuse_allowed[port] && chance(80);
       refuse_query[port]   = random_query(60);
       refuse_release[port] = random_query(5);
     end
@@ -138,6 +148,8 @@ module tb_age_fair_props;
     tx_abort = '0;
     tx_abort_cause = '0;
     refuse_query = '0;
+    refuse_take = '0;
+    snoop_refused_by = '0;
     refuse_release = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -149,6 +161,7 @@ module tb_age_fair_props;
     end
     @(negedge clk);
     refuse_query   = '0;
+    refuse_take    = '0;
     refuse_release = '0;
     @(negedge clk);
 
