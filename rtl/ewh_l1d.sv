@@ -259,6 +259,8 @@ module ewh_l1d
   ) u_lsu (
       .clk_i(clk_i),
       .rst_ni(rst_n),
+      .core_id_i(core_id_i),
+      .time_i(time_i),
       .load_req_valid_i(load_req_valid_i),
       .load_req_ready_o(load_req_ready_o),
       .load_req_i(load_req_i),

@@ -17,14 +17,20 @@ module ewh_load_pipe
     input logic      accept_i,
     input load_req_t req_i,
 
+    input core_id_t   core_id_i,
+    input timestamp_t time_i,
+
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input logic      [NumThreads-1:0] tx_abort_i,
+    input age_t      [NumThreads-1:0] tx_age_i,
+    input logic                       older_wins_i,
+    input logic                       thread0_older_i,
 
     output logic           tag_lookup_o,
     output set_t           tag_set_o,
     output tag_t           tag_tag_o,
     // verilator lint_off UNUSEDSIGNAL
-    // a load needs no state or read bits, the hit implies a valid line
+    // a load needs no state bits, the hit implies a valid line
     input  lookup_result_t tag_result_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic           tag_read_set_o,
@@ -54,6 +60,11 @@ module ewh_load_pipe
 
     output abort_req_t [NumThreads-1:0] abort_o,
     output logic       [NumThreads-1:0] tx_busy_o,
+
+    output refuse_query_t refuse_query_o,
+    input  logic          refuse_allowed_i,
+    output logic          refuse_take_o,
+    output refuse_query_t refuse_release_o,
 
     output logic      rsp_valid_o,
     output load_rsp_t rsp_o
@@ -177,6 +188,30 @@ module ewh_load_pipe
       c1_req_q.size
   );
 
+  // refusal query for the c2 decision, keyed by requester thread and line
+  thread_t c1_other;
+  age_t c1_age;
+
+  assign c1_other = ~c1_req_q.thread;
+
+  always_comb begin
+    c1_age = tx_age_i[c1_req_q.thread];
+    if (!c1_tx_q) begin
+      c1_age.timestamp = time_i;
+      c1_age.core = core_id_i;
+      c1_age.thread = c1_req_q.thread;
+    end
+  end
+
+  always_comb begin
+    refuse_query_o = '0;
+    refuse_query_o.valid = older_wins_i && c1_valid_q && !c1_req_q.device &&
+        tx_state_i[c1_other].active;
+    refuse_query_o.requester = c1_age;
+    refuse_query_o.line = line_of(c1_req_q.addr);
+    refuse_query_o.holder = c1_other;
+  end
+
   // c2: tag compare, state checks, macro read
   logic c2_killed;
   logic c2_live;
@@ -186,7 +221,14 @@ module ewh_load_pipe
   logic c2_update_tag;
   logic c2_update_clash;
   logic [NumThreads-1:0] c2_holder;
+  thread_t c2_other;
   logic c2_conflict;
+  logic c2_met;
+  logic c2_holder_older;
+  logic c2_refuse;
+  logic c2_self_abort;
+  logic c2_holder_abort;
+  logic c2_release;
   logic c2_hit_done;
   action_e c2_action;
   abort_req_t [NumThreads-1:0] c2_abort;
@@ -216,6 +258,16 @@ module ewh_load_pipe
   assign c2_conflict = c2_hit && (c2_holder != '0);
   assign c2_hit_done = c2_live && c2_hit && !c2_update_clash && !c2_conflict;
 
+  // local conflict decision; the age order and the tracker answer both come from flops
+  assign c2_other = ~c2_req_q.thread;
+  assign c2_met = c2_live && c2_conflict && !c2_update_clash && !tx_state_i[c2_other].draining;
+  assign c2_holder_older = !c2_tx_q || ((c2_other == thread_t'(0)) == thread0_older_i);
+  assign c2_refuse = older_wins_i && c2_holder_older && refuse_allowed_i;
+  assign c2_self_abort = older_wins_i && c2_holder_older && !refuse_allowed_i && c2_tx_q;
+  assign c2_holder_abort = !c2_refuse && !c2_self_abort;
+
+  assign refuse_take_o = c2_met && c2_refuse;
+
   assign macro_read_o = c2_hit;
   assign macro_select_o = c2_select_q;
   assign macro_row_o = row_of(set_of(c2_line), tag_result_i.way);
@@ -242,22 +294,38 @@ module ewh_load_pipe
     end
   end
 
-  // requester wins: a conflicting holder aborts unless it is past its commit point
+  // the losing side of a local conflict aborts; a draining holder never does
   always_comb begin
     c2_abort = '0;
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      if (c2_live && c2_hit && !c2_update_clash && c2_holder[thread]
-          && !tx_state_i[thread].draining) begin
-        c2_abort[thread].valid = 1'b1;
-        c2_abort[thread].cause = CauseConflict;
-        c2_abort[thread].line  = c2_line;
-      end
+    if (c2_met && c2_holder_abort) begin
+      c2_abort[c2_other].valid = 1'b1;
+      c2_abort[c2_other].cause = CauseConflict;
+      c2_abort[c2_other].line  = c2_line;
+    end
+    if (c2_met && c2_self_abort) begin
+      c2_abort[c2_req_q.thread].valid = 1'b1;
+      c2_abort[c2_req_q.thread].cause = CauseConflict;
+      c2_abort[c2_req_q.thread].line  = c2_line;
     end
     if (c2_live && c2_req_q.device && c2_tx_q) begin
       c2_abort[c2_req_q.thread].valid = 1'b1;
       c2_abort[c2_req_q.thread].cause = CauseDisallowed;
       c2_abort[c2_req_q.thread].line  = c2_line;
     end
+  end
+
+  // a load that goes ahead where the other thread holds nothing frees its tracker entry
+  assign c2_release = older_wins_i && c2_live && !c2_req_q.device &&
+      ((c2_action == ActionData) || (c2_action == ActionMiss)) &&
+      !(c2_hit && tag_result_i.read[c2_other]);
+
+  always_comb begin
+    refuse_release_o = '0;
+    refuse_release_o.valid = c2_release;
+    refuse_release_o.requester.core = core_id_i;
+    refuse_release_o.requester.thread = c2_req_q.thread;
+    refuse_release_o.line = c2_line;
+    refuse_release_o.holder = c2_other;
   end
 
   // c3: macro output, alignment, forwarding merge, miss request
@@ -400,6 +468,10 @@ module ewh_load_pipe
     if (c3_valid_q && c3_tx_q) tx_busy_o[c3_req_q.thread] = 1'b1;
   end
 
+  if (NumThreads != 2) begin : g_thread_check
+    $error("a local conflict pairs each thread with exactly one other");
+  end
+
 `ifndef SYNTHESIS
   logic [2:0] accepted_q;
   load_id_t [3:0] accepted_id_q;
@@ -431,6 +503,15 @@ module ewh_load_pipe
   // from the second reset cycle, because a reset that is low from time zero
   // reaches these flops only at the first clock edge in simulation
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !fill_rsp_ready_o);
+
+  // refusals only under older wins, never to a draining holder, and never with an abort
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_take_o |-> older_wins_i && refuse_allowed_i && !tx_state_i[c2_other].draining);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_take_o |-> c2_abort == '0 && c2_action == ActionReplay);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(refuse_take_o && refuse_release_o.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !older_wins_i |-> !refuse_query_o.valid && !refuse_take_o && !refuse_release_o.valid);
 `endif
 
 endmodule

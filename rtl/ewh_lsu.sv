@@ -17,6 +17,9 @@ module ewh_lsu
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
+    input core_id_t   core_id_i,
+    input timestamp_t time_i,
+
     input  logic      [LoadPorts-1:0] load_req_valid_i,
     output logic      [LoadPorts-1:0] load_req_ready_o,
     input  load_req_t [LoadPorts-1:0] load_req_i,
@@ -54,9 +57,9 @@ module ewh_lsu
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input logic      [NumThreads-1:0] tx_abort_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // ages, policy and the refusal answer are only read by the older-wins decision
     input age_t      [NumThreads-1:0] tx_age_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the conflict policy is read here
     input mode_cfg_t                  mode_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -64,9 +67,7 @@ module ewh_lsu
     output logic       [NumThreads-1:0] tx_loads_busy_o,
 
     output refuse_query_t [LoadPorts-1:0] refuse_query_o,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic          [LoadPorts-1:0] refuse_allowed_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic          [LoadPorts-1:0] refuse_take_o,
     output refuse_query_t [LoadPorts-1:0] refuse_release_o
 );
@@ -81,10 +82,21 @@ module ewh_lsu
   logic [LoadPorts-1:0][NumThreads-1:0] port_busy;
   forward_t [LoadPorts-1:0][NumThreads-1:0] port_forward;
 
-  // requester wins, so no refusal is asked for or released
-  assign refuse_query_o = '0;
-  assign refuse_take_o = '0;
-  assign refuse_release_o = '0;
+  // transaction age order of the two threads
+  // Ages change only at an outer BEGIN, and a thread holds no line until cycles
+  // after it, so the compare is registered to keep it off the c2 decision.
+  logic older_wins;
+  logic thread0_older_q;
+
+  assign older_wins = mode_i.policy == PolicyOlderWins;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thread0_older_q <= 1'b1;
+    end else begin
+      thread0_older_q <= age_older(tx_age_i[0], tx_age_i[1]);
+    end
+  end
 
   assign load_accept = load_req_valid_i & load_req_ready_o;
 
@@ -133,8 +145,13 @@ module ewh_lsu
         .rst_ni(rst_ni),
         .accept_i(load_accept[port]),
         .req_i(load_req_i[port]),
+        .core_id_i(core_id_i),
+        .time_i(time_i),
         .tx_state_i(tx_state_i),
         .tx_abort_i(tx_abort_i),
+        .tx_age_i(tx_age_i),
+        .older_wins_i(older_wins),
+        .thread0_older_i(thread0_older_q),
         .tag_lookup_o(tag_lookup_o[port]),
         .tag_set_o(tag_set_o[port]),
         .tag_tag_o(tag_tag_o[port]),
@@ -157,6 +174,10 @@ module ewh_lsu
         .hold_o(load_hold[port]),
         .abort_o(port_abort[port]),
         .tx_busy_o(port_busy[port]),
+        .refuse_query_o(refuse_query_o[port]),
+        .refuse_allowed_i(refuse_allowed_i[port]),
+        .refuse_take_o(refuse_take_o[port]),
+        .refuse_release_o(refuse_release_o[port]),
         .rsp_valid_o(load_rsp_valid_o[port]),
         .rsp_o(load_rsp_o[port])
     );

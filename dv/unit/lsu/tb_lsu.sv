@@ -12,6 +12,8 @@ module tb_lsu;
   localparam int unsigned AgentWaitBound = 4 * (ReserveWait + 2);
   localparam int unsigned SbDepth = 8;
 
+  localparam core_id_t CoreId = 6'd13;
+
   typedef logic [ChunkWidth-1:0] chunk_t;
   typedef logic [LoadDataWidth-1:0] load_data_t;
 
@@ -60,12 +62,15 @@ module tb_lsu;
   logic [1:0] refuse_allowed;
   logic [1:0] refuse_take;
   refuse_query_t [1:0] refuse_release;
+  timestamp_t time_now;
 
   ewh_lsu #(
       .Cfg(Cfg)
   ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .core_id_i(CoreId),
+      .time_i(time_now),
       .load_req_valid_i(load_req_valid),
       .load_req_ready_o(load_req_ready),
       .load_req_i(load_req),
@@ -113,7 +118,8 @@ module tb_lsu;
     PhaseSaturated,
     PhaseHammer,
     PhaseThroughputFull,
-    PhaseThroughputSmall
+    PhaseThroughputSmall,
+    PhaseOlderWins
   } phase_e;
 
   typedef struct {
@@ -128,6 +134,7 @@ module tb_lsu;
     int ack_pct;
     int pool_lines;
     int cached_pct;
+    int allowed_pct;
   } phase_cfg_t;
 
   phase_cfg_t pc;
@@ -179,6 +186,9 @@ module tb_lsu;
 
   tx_model_t txm[NumThreads];
   bit abort_seen[NumThreads];
+  timestamp_t age_base;
+  timestamp_t stamp[NumThreads];
+  logic [LoadPorts-1:0] allowed_draw;
 
   // core load generators
   bit gen_valid[LoadPorts];
@@ -337,9 +347,38 @@ module tb_lsu;
     CovCount
   } cov_e;
 
+  // coverage of the older-wins decisions
+  typedef enum int {
+    OwQuery,
+    OwRefused,
+    OwSpentPlain,
+    OwSpentTx,
+    OwRequesterOlder,
+    OwDraining,
+    OwRelease,
+    OwCount
+  } ow_cov_e;
+
+  int ow_cov[OwCount];
+
   int cov[CovCount];
 
   // helpers
+
+  // the smaller age is the older: timestamps by the sign of their difference, then core, then thread
+  function automatic bit older_than(timestamp_t a_time, int a_thread, timestamp_t b_time,
+                                    int b_thread);
+    longint signed difference;
+    difference = longint'(a_time) - longint'(b_time);
+    if (difference >= (longint'(1) << 47)) difference -= longint'(1) << 48;
+    if (difference < -(longint'(1) << 47)) difference += longint'(1) << 48;
+    if (difference != 0) return difference < 0;
+    return a_thread < b_thread;
+  endfunction
+
+  function automatic bit older_wins_phase();
+    return pc.kind == PhaseOlderWins;
+  endfunction
 
   function automatic bit chance(int pct);
     return int'($urandom_range(99, 0)) < pct;
@@ -509,6 +548,10 @@ module tb_lsu;
       agent_wait_max[agent] = 0;
     end
     claimed_model = '0;
+    age_base = chance(50) ? timestamp_t'(48'hffff_ffff_f000) : timestamp_t'({$urandom, $urandom});
+    for (int thread = 0; thread < NumThreads; thread++) stamp[thread] = age_base;
+    allowed_draw = '0;
+    for (int i = 0; i < OwCount; i++) ow_cov[i] = 0;
     store_tokens = 0;
     precedence_phase = -1;
     accepted_loads = 0;
@@ -1003,6 +1046,7 @@ module tb_lsu;
         end
       end else if (chance(pc.tx_pct)) begin
         tx.active = 1'b1;
+        stamp[thread] = age_base + timestamp_t'(cycle) - timestamp_t'($urandom_range(60, 0));
       end
       abort_seen[thread] = 1'b0;
       txm[thread] = tx;
@@ -1016,6 +1060,7 @@ module tb_lsu;
         void'(mshr_q[port].pop_front());
       end
       ack_draw[port] = chance(pc.ack_pct) && mshr_q[port].size() < 6;
+      allowed_draw[port] = chance(pc.allowed_pct);
     end
 
     // core
@@ -1044,7 +1089,14 @@ module tb_lsu;
       tx_state[thread].draining = txm[thread].draining;
       tx_state[thread].epoch = txm[thread].epoch;
       tx_abort[thread] = txm[thread].pulse;
+      tx_age[thread].timestamp = stamp[thread];
+      tx_age[thread].core = CoreId;
+      tx_age[thread].thread = thread_t'(thread);
     end
+    mode = '0;
+    mode.policy = older_wins_phase() ? PolicyOlderWins : PolicyRequesterWins;
+    refuse_allowed = allowed_draw;
+    time_now = age_base + timestamp_t'(cycle);
     for (int agent = 0; agent < CtrlAgents; agent++) begin
       ctrl_req[agent] = agent_pending[agent] ? agent_op[agent].req : '0;
       agent_access[agent] = '0;
@@ -1225,10 +1277,33 @@ module tb_lsu;
     end
 
     for (int port = 0; port < LoadPorts; port++) begin
-      // c1: the own thread's store buffer
+      // c1: the own thread's store buffer and the refusal query
       if (pipe_m[port][1].valid) begin
         pipe_m[port][1].fwd =
             forward_of(int'(pipe_m[port][1].req.thread), pipe_m[port][1].req.addr);
+      end
+      begin
+        load_rec_t rec;
+        bit expect_query;
+        int thread;
+        rec = pipe_m[port][1];
+        thread = int'(rec.req.thread);
+        expect_query = older_wins_phase() && rec.valid && rec.launched && !rec.req.device &&
+            tx_state[1-thread].active;
+        check(refuse_query[port].valid == expect_query, $sformatf(
+              "port %0d refusal query %0d, expected %0d", port, refuse_query[port].valid,
+              expect_query));
+        if (expect_query) begin
+          age_t expect_age;
+          expect_age.timestamp = rec.tx ? stamp[thread] : time_now;
+          expect_age.core = CoreId;
+          expect_age.thread = rec.req.thread;
+          check(refuse_query[port].requester == expect_age &&
+                refuse_query[port].line == line_of(rec.req.addr) &&
+                refuse_query[port].holder == thread_t'(1 - thread), $sformatf(
+                "port %0d refusal query key", port));
+          ow_cov[OwQuery]++;
+        end
       end
 
       // c2: hit, conflicts, read set
@@ -1236,9 +1311,13 @@ module tb_lsu;
         load_rec_t rec;
         bit expect_read;
         bit expect_touch;
+        bit expect_take;
+        bit expect_release;
         rec = pipe_m[port][2];
         expect_read = 1'b0;
         expect_touch = 1'b0;
+        expect_take = 1'b0;
+        expect_release = 1'b0;
         rec.action = ExpNone;
         if (rec.valid && rec.launched && !rec.dead) begin
           logic [ChunkBytes-1:0] need;
@@ -1278,21 +1357,38 @@ module tb_lsu;
                 ((result.hit && ctrl_update.way == result.way) ||
                  (ctrl_update.tag_write && ctrl_update.tag == tag_of(line)));
             holder = result.hit && result.write[other];
+            expect_release = older_wins_phase() && !clash && !holder &&
+                (result.hit || forward_all || !forward_any) && !(result.hit && result.read[other]);
             if (clash) begin
               rec.action = ExpReplay;
               cov[CovUpdateReplay]++;
             end else if (holder) begin
+              bit holder_older;
+              bit refused;
               rec.action = ExpReplay;
-              if (!tx_state[other].draining) begin
+              holder_older = !rec.tx || older_than(stamp[other], other, stamp[thread], thread);
+              refused = older_wins_phase() && holder_older && refuse_allowed[port];
+              if (tx_state[other].draining) begin
+                cov[CovConflictDraining]++;
+                if (older_wins_phase()) ow_cov[OwDraining]++;
+              end else if (refused) begin
+                expect_take = 1'b1;
+                ow_cov[OwRefused]++;
+              end else begin
                 abort_exp_t exp;
+                bit self;
+                self = older_wins_phase() && holder_older && rec.tx;
                 exp.due = cycle + 1;
-                exp.thread = other;
+                exp.thread = self ? thread : other;
                 exp.cause = CauseConflict;
                 exp.line = line;
                 abort_exp.push_back(exp);
                 cov[CovConflictAbort]++;
-              end else begin
-                cov[CovConflictDraining]++;
+                if (older_wins_phase()) begin
+                  if (!holder_older) ow_cov[OwRequesterOlder]++;
+                  else if (self) ow_cov[OwSpentTx]++;
+                  else ow_cov[OwSpentPlain]++;
+                end
               end
             end else if (result.hit) begin
               int macro;
@@ -1329,6 +1425,18 @@ module tb_lsu;
           cov[CovReadSet]++;
         end
         check(tag_touch[port] == expect_touch, $sformatf("port %0d touch", port));
+        check(refuse_take[port] == expect_take, $sformatf(
+              "port %0d refusal take %0d, expected %0d", port, refuse_take[port], expect_take));
+        check(refuse_release[port].valid == expect_release, $sformatf(
+              "port %0d release %0d, expected %0d", port, refuse_release[port].valid,
+              expect_release));
+        if (expect_release) begin
+          check(refuse_release[port].requester.core == CoreId &&
+                refuse_release[port].requester.thread == rec.req.thread &&
+                refuse_release[port].line == line_of(rec.req.addr), $sformatf(
+                "port %0d release key", port));
+          ow_cov[OwRelease]++;
+        end
         pipe_m[port][2] = rec;
       end
 
@@ -1492,9 +1600,6 @@ module tb_lsu;
       end
     end
 
-    check(refuse_query[0].valid == 1'b0 && refuse_query[1].valid == 1'b0 &&
-          refuse_release[0].valid == 1'b0 && refuse_release[1].valid == 1'b0 && refuse_take == '0,
-          "refusal ports");
   endtask
 
   task automatic observe();
@@ -1541,6 +1646,7 @@ module tb_lsu;
     tx_age = '0;
     mode = '0;
     refuse_allowed = '0;
+    time_now = '0;
   endtask
 
   int passed;
@@ -1589,6 +1695,11 @@ module tb_lsu;
         if (cov[i] == 0) fail($sformatf("coverage point %s never reached", cov_e'(i)));
       end
     end
+    if (cfg.kind == PhaseOlderWins) begin
+      for (int i = 0; i < OwCount; i++) begin
+        if (ow_cov[i] == 0) fail($sformatf("coverage point %s never reached", ow_cov_e'(i)));
+      end
+    end
     rate = real'(accepted_loads) / real'(cfg.cycles);
     if (min_rate > 0.0) begin
       if (rate < min_rate) fail($sformatf("%0.3f loads per cycle, below %0.2f", rate, min_rate));
@@ -1602,6 +1713,11 @@ module tb_lsu;
       string line;
       line = "  coverage:";
       for (int i = 0; i < CovCount; i++) line = {line, $sformatf(" %s=%0d", cov_e'(i), cov[i])};
+      if (cfg.kind == PhaseOlderWins) begin
+        for (int i = 0; i < OwCount; i++) begin
+          line = {line, $sformatf(" %s=%0d", ow_cov_e'(i), ow_cov[i])};
+        end
+      end
       $display("%s", line);
     end
     if (errors == 0) passed++;
@@ -1631,7 +1747,8 @@ module tb_lsu;
         tx_pct: 5,
         ack_pct: 70,
         pool_lines: 48,
-        cached_pct: 70
+        cached_pct: 70,
+        allowed_pct: 0
     };
     run_phase("mixed", cfg, 1'b1, 0.0);
 
@@ -1646,9 +1763,26 @@ module tb_lsu;
         tx_pct: 5,
         ack_pct: 90,
         pool_lines: 96,
-        cached_pct: 50
+        cached_pct: 50,
+        allowed_pct: 0
     };
     run_phase("saturated", cfg, 1'b1, 0.0);
+
+    cfg = '{
+        kind: PhaseOlderWins,
+        cycles: 40000,
+        load_pct: 80,
+        device_pct: 2,
+        store_pct: 30,
+        snoop_pct: 6,
+        fill_pct: 6,
+        tx_pct: 20,
+        ack_pct: 80,
+        pool_lines: 24,
+        cached_pct: 80,
+        allowed_pct: 50
+    };
+    run_phase("older_wins", cfg, 1'b1, 0.0);
 
     cfg = '{
         kind: PhaseHammer,
@@ -1661,7 +1795,8 @@ module tb_lsu;
         tx_pct: 0,
         ack_pct: 90,
         pool_lines: 24,
-        cached_pct: 100
+        cached_pct: 100,
+        allowed_pct: 0
     };
     run_phase("hammer", cfg, 1'b0, 0.0);
 
@@ -1676,7 +1811,8 @@ module tb_lsu;
         tx_pct: 0,
         ack_pct: 100,
         pool_lines: 0,
-        cached_pct: 100
+        cached_pct: 100,
+        allowed_pct: 0
     };
     run_phase("throughput_full", cfg, 1'b0, 1.8);
 
@@ -1691,7 +1827,8 @@ module tb_lsu;
         tx_pct: 0,
         ack_pct: 100,
         pool_lines: 16,
-        cached_pct: 100
+        cached_pct: 100,
+        allowed_pct: 0
     };
     run_phase("throughput_small", cfg, 1'b0, 1.8);
 
