@@ -6,12 +6,13 @@ module ewh_drain
     parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
     localparam int unsigned NumThreads = Cfg.Threads
 ) (
-    input logic     clk_i,
+    input logic       clk_i,
     // verilator lint_off SYNCASYNCNET
     // the assertions' disable iff samples the asynchronous reset
-    input logic     rst_ni,
+    input logic       rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input core_id_t core_id_i,
+    input core_id_t   core_id_i,
+    input timestamp_t time_i,
 
     input  sb_entry_t [NumThreads-1:0] sb_head_i,
     output logic      [NumThreads-1:0] sb_pop_o,
@@ -41,7 +42,10 @@ module ewh_drain
     input  tx_state_t  [NumThreads-1:0] tx_state_i,
     input  logic       [NumThreads-1:0] tx_abort_i,
     input  age_t       [NumThreads-1:0] tx_age_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the conflict policy is read here
     input  mode_cfg_t                   mode_i,
+    // verilator lint_on UNUSEDSIGNAL
     output abort_req_t [NumThreads-1:0] abort_o,
 
     output refuse_query_t refuse_query_o,
@@ -63,24 +67,20 @@ module ewh_drain
   localparam int unsigned ChunkAddrWidth = PaddrWidth - ChunkOffset;
   localparam int unsigned Candidates = 2 * NumThreads;
   localparam int unsigned CandidateWidth = $clog2(Candidates);
+  // one pending copy for every write-back entry the drain may fill
+  localparam int unsigned CopySlots = Cfg.WbEntries - 1;
+  localparam int unsigned SlotWidth = $clog2(CopySlots);
 
   typedef logic [ChunkAddrWidth-1:0] chunk_addr_t;
   typedef logic [CandidateWidth-1:0] candidate_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [CopySlots-1:0] slot_mask_t;
 
   typedef enum logic [1:0] {
-    OpLookup     = 2'd0,
-    OpWrite      = 2'd1,
-    OpCopyRead   = 2'd2,
-    OpCopyCommit = 2'd3
+    OpLookup = 2'd0,
+    OpWrite  = 2'd1,
+    OpCopy   = 2'd2
   } op_kind_e;
-
-  typedef enum logic [2:0] {
-    CopyIdle       = 3'd0,
-    CopyNeedRead   = 3'd1,
-    CopyReading    = 3'd2,
-    CopyNeedCommit = 3'd3,
-    CopyCommitting = 3'd4
-  } copy_phase_e;
 
   typedef struct packed {
     logic                    valid;
@@ -91,6 +91,7 @@ module ewh_drain
     logic                    tx;
     logic                    full;
     epoch_t                  epoch;
+    slot_t                   slot;
   } op_t;
 
   typedef struct packed {
@@ -100,17 +101,8 @@ module ewh_drain
     logic mark;
     logic owned;
     logic requested;
-    logic capture;
+    logic push;
   } late_t;
-
-  typedef struct packed {
-    copy_phase_e             phase;
-    thread_t                 thread;
-    logic [SbIndexWidth-1:0] index;
-    chunk_addr_t             chunk;
-    epoch_t                  epoch;
-    way_t                    way;
-  } copy_t;
 
   // verilator lint_off UNUSEDSIGNAL
   // address helpers read only the chunk address of the operation
@@ -125,15 +117,39 @@ module ewh_drain
   function automatic logic [ChunksPerLine-1:0] op_bank(op_t op);
     return ChunksPerLine'(1) << op.chunk[OffsetWidth-ChunkOffset-1:0];
   endfunction
+
+  function automatic line_addr_t chunk_line(chunk_addr_t chunk);
+    return chunk[ChunkAddrWidth-1:OffsetWidth-ChunkOffset];
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic slot_mask_t lowest_slot(slot_mask_t value);
+    return value & (~value + 1'b1);
+  endfunction
+
+  function automatic slot_t slot_index(slot_mask_t onehot);
+    slot_t index;
+    index = '0;
+    for (int slot = 0; slot < CopySlots; slot++) begin
+      if (onehot[slot]) begin
+        index = index | slot_t'(slot);
+      end
+    end
+    return index;
+  endfunction
 
   op_t c1_q;
   op_t c2_q;
   late_t c3_q;
-  copy_t copy_q;
-  copy_t copy_next;
-  logic [LineWidth-1:0] copy_data_q;
   candidate_t pointer_q;
+
+  // pending WriteClean copies of lines dirty before BEGIN
+  slot_mask_t copy_valid_q;
+  slot_mask_t copy_busy_q;
+  thread_t [CopySlots-1:0] copy_thread_q;
+  logic [CopySlots-1:0][SbIndexWidth-1:0] copy_index_q;
+  chunk_addr_t [CopySlots-1:0] copy_chunk_q;
+  epoch_t [CopySlots-1:0] copy_epoch_q;
 
   // per-thread work in flight
   logic [NumThreads-1:0] write_busy;
@@ -150,10 +166,9 @@ module ewh_drain
           (c3_q.op.valid && c3_q.op.kind == OpWrite && c3_q.op.thread == thread_t'(thread) &&
            (c3_q.merge || c3_q.mark));
       lookup_busy[thread] =
-          (c1_q.valid && c1_q.kind != OpWrite && c1_q.thread == thread_t'(thread)) ||
-          (c2_q.valid && c2_q.kind != OpWrite && c2_q.thread == thread_t'(thread)) ||
-          (c3_q.op.valid && c3_q.op.kind != OpWrite && c3_q.op.thread == thread_t'(thread)) ||
-          (copy_q.phase != CopyIdle && copy_q.thread == thread_t'(thread));
+          (c1_q.valid && c1_q.kind == OpLookup && c1_q.thread == thread_t'(thread)) ||
+          (c2_q.valid && c2_q.kind == OpLookup && c2_q.thread == thread_t'(thread)) ||
+          (c3_q.op.valid && c3_q.op.kind == OpLookup && c3_q.op.thread == thread_t'(thread));
     end
   end
 
@@ -173,9 +188,9 @@ module ewh_drain
       candidate[thread].tx = sb_head_i[thread].tx;
       candidate[thread].full = &sb_head_i[thread].mask;
       candidate[thread].epoch = tx_state_i[thread].epoch;
+      candidate[thread].slot = '0;
       eligible[thread] = sb_head_i[thread].valid && sb_head_i[thread].owned &&
-          !sb_head_i[thread].device && !write_busy[thread] && copy_q.phase == CopyIdle &&
-          !read_merge_in_c1;
+          !sb_head_i[thread].device && !write_busy[thread] && !read_merge_in_c1;
       committed[thread] = sb_head_i[thread].committed;
 
       candidate[NumThreads+thread].valid = 1'b1;
@@ -186,12 +201,13 @@ module ewh_drain
       candidate[NumThreads+thread].tx = sb_lookup_i[thread].tx;
       candidate[NumThreads+thread].full = 1'b0;
       candidate[NumThreads+thread].epoch = tx_state_i[thread].epoch;
+      candidate[NumThreads+thread].slot = '0;
       eligible[NumThreads+thread] = sb_lookup_i[thread].valid && !lookup_busy[thread];
       committed[NumThreads+thread] = 1'b0;
     end
   end
 
-  // committed writes go ahead of everything but a copy in progress
+  // committed writes go ahead of the other candidates
   assign pool = |(eligible & committed) ? (eligible & committed) : eligible;
 
   logic pick_valid;
@@ -208,24 +224,40 @@ module ewh_drain
     end
   end
 
-  // the copy steps are requested ahead of everything else
+  // copy requests go ahead of everything else, one every other cycle, and only while the
+  // write-back buffer has room
+  slot_mask_t copy_waiting;
+  slot_mask_t copy_pick;
+  slot_t copy_slot;
+  logic copy_in_c1;
   logic copy_request;
-  op_t  copy_op;
-  op_t  request_op;
+  op_t copy_op;
+  op_t request_op;
+
+  always_comb begin
+    for (int slot = 0; slot < CopySlots; slot++) begin
+      copy_waiting[slot] = copy_valid_q[slot] && !copy_busy_q[slot] &&
+          copy_epoch_q[slot] == tx_state_i[copy_thread_q[slot]].epoch;
+    end
+  end
+
+  assign copy_pick = lowest_slot(copy_waiting);
+  assign copy_slot = slot_index(copy_pick);
+  assign copy_in_c1 = c1_q.valid && c1_q.kind == OpCopy;
+  assign copy_request = (copy_waiting != '0) && wb_push_ready_i && !copy_in_c1 &&
+      !read_merge_in_c1;
 
   always_comb begin
     copy_op.valid = 1'b1;
-    copy_op.kind = copy_q.phase == CopyNeedRead ? OpCopyRead : OpCopyCommit;
-    copy_op.thread = copy_q.thread;
-    copy_op.index = copy_q.index;
-    copy_op.chunk = copy_q.chunk;
+    copy_op.kind = OpCopy;
+    copy_op.thread = copy_thread_q[copy_slot];
+    copy_op.index = copy_index_q[copy_slot];
+    copy_op.chunk = copy_chunk_q[copy_slot];
     copy_op.tx = 1'b1;
     copy_op.full = 1'b0;
-    copy_op.epoch = copy_q.epoch;
+    copy_op.epoch = copy_epoch_q[copy_slot];
+    copy_op.slot = copy_slot;
   end
-
-  assign copy_request = (copy_q.phase == CopyNeedRead && !read_merge_in_c1) ||
-      copy_q.phase == CopyNeedCommit;
 
   always_comb begin
     request_op = '0;
@@ -246,14 +278,55 @@ module ewh_drain
       if (!request_op.full) begin
         ctrl_req_o.macros_second[op_macro(request_op)] = 1'b1;
       end
-    end else if (request_op.valid && request_op.kind == OpCopyRead) begin
+    end else if (request_op.valid && request_op.kind == OpCopy) begin
       ctrl_req_o.macros_first = line_macros(set_of(op_line(request_op)));
     end
   end
 
-  // stage C1: tag read
+  // transaction age order of the two threads
+  // Ages change only at an outer BEGIN, and a thread holds no line until cycles
+  // after it, so the compare is registered to keep it off the c2 decision.
+  logic older_wins;
+  logic thread0_older_q;
+
+  assign older_wins = mode_i.policy == PolicyOlderWins;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thread0_older_q <= 1'b1;
+    end else begin
+      thread0_older_q <= age_older(tx_age_i[0], tx_age_i[1]);
+    end
+  end
+
+  // stage C1: tag read and refusal query
+  thread_t thread1;
+  thread_t other1;
+  age_t age1;
+
   assign ctrl_lookup_o = c1_q.valid;
   assign ctrl_set_o = c1_q.valid ? set_of(op_line(c1_q)) : '0;
+
+  assign thread1 = c1_q.thread;
+  assign other1 = ~c1_q.thread;
+
+  always_comb begin
+    age1 = tx_age_i[thread1];
+    if (!c1_q.tx) begin
+      age1.timestamp = time_i;
+      age1.core = core_id_i;
+      age1.thread = thread1;
+    end
+  end
+
+  always_comb begin
+    refuse_query_o = '0;
+    refuse_query_o.valid = older_wins && c1_q.valid && !(c1_q.kind == OpWrite && c1_q.tx) &&
+        tx_state_i[other1].active;
+    refuse_query_o.requester = age1;
+    refuse_query_o.line = op_line(c1_q);
+    refuse_query_o.holder = other1;
+  end
 
   // stage C2: decision on the live state
   thread_t thread2;
@@ -264,9 +337,15 @@ module ewh_drain
   logic owned_state;
   logic own_write;
   logic other_holds;
+  logic checked;
   logic conflict;
+  logic holder_older;
+  logic refuse;
+  logic self_abort;
+  logic holder_abort;
   logic live;
   logic writable;
+  logic performed;
 
   assign thread2 = c2_q.thread;
   assign other2 = ~c2_q.thread;
@@ -281,27 +360,57 @@ module ewh_drain
       sig_query_hit_i[other2];
 
   // a transactional write needs no check, its W bit already keeps the other thread out
-  assign conflict = c2_q.valid && epoch_ok2 && other_holds && !(c2_q.kind == OpWrite && c2_q.tx);
+  assign checked = c2_q.valid && !(c2_q.kind == OpWrite && c2_q.tx);
+  assign conflict = checked && epoch_ok2 && other_holds;
   assign live = c2_q.valid && epoch_ok2 && !conflict;
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
+
+  // every conflict is retried; a plain requester is younger than any holder
+  assign holder_older = !c2_q.tx || ((other2 == thread_t'(0)) == thread0_older_q);
+  assign refuse = older_wins && holder_older && refuse_allowed_i;
+  assign self_abort = older_wins && holder_older && !refuse_allowed_i && c2_q.tx;
+  assign holder_abort = !refuse && !self_abort;
+
+  assign refuse_take_o = conflict && !tx_state_i[other2].draining && refuse;
 
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
   assign sig_query_line_o = c2_q.valid ? line2 : '0;
 
   always_comb begin
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      abort_o[thread].valid = conflict && other2 == thread_t'(thread) &&
-          !tx_state_i[thread].draining;
-      abort_o[thread].cause = abort_o[thread].valid ? CauseConflict : CauseNone;
-      abort_o[thread].line = abort_o[thread].valid ? line2 : '0;
+    abort_o = '0;
+    if (conflict && !tx_state_i[other2].draining) begin
+      if (holder_abort) begin
+        abort_o[other2].valid = 1'b1;
+        abort_o[other2].cause = CauseConflict;
+        abort_o[other2].line  = line2;
+      end else if (self_abort) begin
+        abort_o[thread2].valid = 1'b1;
+        abort_o[thread2].cause = CauseConflict;
+        abort_o[thread2].line  = line2;
+      end
     end
   end
+
+  // copy slot of the line, if a lookup already left one
+  slot_mask_t slot_match;
+  slot_mask_t slot_free;
+
+  always_comb begin
+    for (int slot = 0; slot < CopySlots; slot++) begin
+      slot_match[slot] = copy_valid_q[slot] && copy_thread_q[slot] == thread2 &&
+          chunk_line(copy_chunk_q[slot]) == line2;
+    end
+  end
+
+  assign slot_free = lowest_slot(~copy_valid_q);
 
   state_update_t update;
   line_access_t early_access;
   late_t late_next;
   logic early_pop;
-  logic copy_push;
+  slot_mask_t slot_allocate;
+  slot_mask_t slot_done;
+  slot_mask_t slot_retry;
 
   always_comb begin
     update = '0;
@@ -311,32 +420,34 @@ module ewh_drain
     early_access.set_low = line2[1:0];
     early_access.row = row_of(set_of(line2), ctrl_result_i.way);
     early_pop = 1'b0;
-    copy_push = 1'b0;
+    performed = 1'b0;
+    slot_allocate = '0;
+    slot_done = '0;
+    slot_retry = '0;
     miss_req_o = '0;
     late_next = '0;
     late_next.op = c2_q;
     late_next.way = ctrl_result_i.way;
-    copy_next = copy_q;
 
     if (c2_q.valid) begin
-      unique case (c2_q.kind)
+      case (c2_q.kind)
         OpLookup: begin
           if (live && owned_state) begin
             if (!c2_q.tx || own_write) begin
-              late_next.mark  = 1'b1;
+              late_next.mark = 1'b1;
               late_next.owned = 1'b1;
+              performed = 1'b1;
             end else if (ctrl_result_i.state == MesiE) begin
               update.valid = 1'b1;
               update.write_set[thread2] = 1'b1;
               late_next.mark = 1'b1;
               late_next.owned = 1'b1;
-            end else if (copy_q.phase == CopyIdle) begin
-              // first W on a dirty line: keep the old data in a WriteClean first
-              copy_next.phase  = CopyNeedRead;
-              copy_next.thread = thread2;
-              copy_next.index  = c2_q.index;
-              copy_next.chunk  = c2_q.chunk;
-              copy_next.epoch  = c2_q.epoch;
+              performed = 1'b1;
+            end else if (write_ok2 && (slot_match != '0 || slot_free != '0)) begin
+              // first W on a dirty line: the entry waits as requested for its copy
+              slot_allocate = slot_match != '0 ? '0 : slot_free;
+              late_next.mark = 1'b1;
+              late_next.requested = 1'b1;
             end
           end else if (live && !(c2_q.tx && tx_abort_i[thread2])) begin
             miss_req_o.valid = 1'b1;
@@ -349,6 +460,7 @@ module ewh_drain
             miss_req_o.size = SizeByte;
             late_next.mark = miss_ack_i;
             late_next.requested = miss_ack_i;
+            performed = miss_ack_i;
           end
         end
 
@@ -366,6 +478,7 @@ module ewh_drain
               early_access.banks = op_bank(c2_q);
               early_pop = c2_q.full;
               late_next.merge = !c2_q.full;
+              performed = 1'b1;
             end
           end else if (live) begin
             // the line left the cache or lost ownership after the lookup
@@ -373,38 +486,42 @@ module ewh_drain
           end
         end
 
-        OpCopyRead: begin
-          if (live && ctrl_result_i.hit && ctrl_result_i.state == MesiM && !own_write) begin
-            early_access.valid = 1'b1;
-            early_access.banks = '1;
-            late_next.capture = 1'b1;
-            copy_next.phase = CopyNeedCommit;
-            copy_next.way = ctrl_result_i.way;
-          end else begin
-            copy_next.phase = CopyIdle;
+        OpCopy: begin
+          if (live && write_ok2) begin
+            slot_done[c2_q.slot] = 1'b1;
+            performed = 1'b1;
+            late_next.mark = 1'b1;
+            if (ctrl_result_i.hit && ctrl_result_i.state == MesiM && !own_write) begin
+              if (wb_push_ready_i) begin
+                // old data leaves for the write-back buffer in C3 while the line becomes E
+                // with W in C2, and a snoop in that C3 finds the push
+                update.valid = 1'b1;
+                update.state_write = 1'b1;
+                update.state = MesiE;
+                update.write_set[thread2] = 1'b1;
+                early_access.valid = 1'b1;
+                early_access.banks = '1;
+                late_next.push = 1'b1;
+                late_next.owned = 1'b1;
+              end else begin
+                slot_done = '0;
+                slot_retry[c2_q.slot] = 1'b1;
+                performed = 1'b0;
+                late_next.mark = 1'b0;
+              end
+            end else if (owned_state && own_write) begin
+              late_next.owned = 1'b1;
+            end else if (owned_state) begin
+              update.valid = 1'b1;
+              update.write_set[thread2] = 1'b1;
+              late_next.owned = 1'b1;
+            end
+          end else if (epoch_ok2) begin
+            slot_retry[c2_q.slot] = 1'b1;
           end
         end
 
-        OpCopyCommit: begin
-          if (live && ctrl_result_i.hit && ctrl_result_i.state == MesiM && !own_write &&
-              ctrl_result_i.way == copy_q.way) begin
-            if (wb_push_ready_i) begin
-              // state and copy leave together, also in an abort cycle
-              update.valid = 1'b1;
-              update.state_write = 1'b1;
-              update.state = MesiE;
-              update.write_set[thread2] = 1'b1;
-              copy_push = 1'b1;
-              late_next.mark = 1'b1;
-              late_next.owned = 1'b1;
-              copy_next.phase = CopyIdle;
-            end else begin
-              copy_next.phase = CopyNeedCommit;
-            end
-          end else begin
-            copy_next.phase = CopyIdle;
-          end
-        end
+        default: ;
       endcase
     end
 
@@ -422,26 +539,57 @@ module ewh_drain
       early_access = '0;
     end
 
-    late_next.op.valid = late_next.mark || late_next.merge || late_next.capture;
-
-    // requests and cancels of copy steps not yet in flight
-    if (copy_q.phase inside {CopyNeedRead, CopyNeedCommit} &&
-        (tx_abort_i[copy_q.thread] || copy_q.epoch != tx_state_i[copy_q.thread].epoch)) begin
-      copy_next.phase = CopyIdle;
-    end else if (ctrl_gnt_i && copy_request) begin
-      copy_next.phase = copy_q.phase == CopyNeedRead ? CopyReading : CopyCommitting;
-    end
+    late_next.op.valid = late_next.mark || late_next.merge || late_next.push;
   end
 
   assign ctrl_update_o = update;
 
-  assign wb_push_valid_o = copy_push;
-  assign wb_push_o.write_clean = copy_push;
-  assign wb_push_o.line = copy_push ? line2 : '0;
-  assign wb_push_o.data = copy_push ? copy_data_q : '0;
+  always_comb begin
+    refuse_release_o = '0;
+    refuse_release_o.valid = older_wins && checked && performed;
+    refuse_release_o.requester.core = core_id_i;
+    refuse_release_o.requester.thread = thread2;
+    refuse_release_o.line = line2;
+    refuse_release_o.holder = other2;
+  end
 
-  // stage C3: merge write of a partial store, marks, copy capture
+  // copy slots
+  slot_mask_t slot_drop;
+  slot_mask_t slot_grant;
+
+  always_comb begin
+    for (int slot = 0; slot < CopySlots; slot++) begin
+      slot_drop[slot] = tx_abort_i[copy_thread_q[slot]] ||
+          copy_epoch_q[slot] != tx_state_i[copy_thread_q[slot]].epoch;
+    end
+  end
+
+  assign slot_grant = (ctrl_gnt_i && copy_request) ? copy_pick : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= '0;
+      copy_busy_q  <= '0;
+    end else begin
+      copy_valid_q <= (copy_valid_q & ~slot_done & ~slot_drop) | slot_allocate;
+      copy_busy_q  <= (copy_busy_q & ~slot_retry & ~slot_done & ~slot_allocate) | slot_grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < CopySlots; slot++) begin
+      if (slot_allocate[slot]) begin
+        copy_thread_q[slot] <= thread2;
+        copy_index_q[slot] <= c2_q.index;
+        copy_chunk_q[slot] <= c2_q.chunk;
+        copy_epoch_q[slot] <= c2_q.epoch;
+      end
+    end
+  end
+
+  // stage C3: merge write of a partial store, marks, WriteClean push
   thread_t thread3;
+  line_addr_t line3;
   logic epoch_ok3;
   logic write_ok3;
   logic [3:0] macro3;
@@ -450,6 +598,7 @@ module ewh_drain
   logic late_pop;
 
   assign thread3 = c3_q.op.thread;
+  assign line3 = op_line(c3_q.op);
   assign epoch_ok3 = c3_q.op.epoch == tx_state_i[thread3].epoch;
   assign write_ok3 = epoch_ok3 && !tx_abort_i[thread3];
   assign macro3 = op_macro(c3_q.op);
@@ -469,7 +618,7 @@ module ewh_drain
       late_access.write = 1'b1;
       late_access.set_low = macro3[1:0];
       late_access.banks = op_bank(c3_q.op);
-      late_access.row = row_of(set_of(op_line(c3_q.op)), c3_q.way);
+      late_access.row = row_of(set_of(line3), c3_q.way);
       for (int bank = 0; bank < ChunksPerLine; bank++) begin
         late_access.data[bank] = late_access.banks[bank] ? merged : '0;
       end
@@ -478,6 +627,20 @@ module ewh_drain
   end
 
   assign access_o = late_access.valid ? late_access : early_access;
+
+  // the push was promised room in C2 and goes out even in an abort cycle, because the
+  // line may already have been invalidated with the W bit
+  always_comb begin
+    wb_push_valid_o = c3_q.op.valid && c3_q.push;
+    wb_push_o = '0;
+    if (wb_push_valid_o) begin
+      wb_push_o.write_clean = 1'b1;
+      wb_push_o.line = line3;
+      for (int bank = 0; bank < ChunksPerLine; bank++) begin
+        wb_push_o.data[ChunkWidth*bank+:ChunkWidth] = macro_rdata_i[{bank[1:0], line3[1:0]}];
+      end
+    end
+  end
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -596,41 +759,23 @@ module ewh_drain
       c1_q <= '0;
       c2_q <= '0;
       c3_q <= '0;
-      copy_q <= '0;
       pointer_q <= '0;
     end else begin
-      c1_q   <= ctrl_gnt_i ? request_op : '0;
-      c2_q   <= c1_q;
-      c3_q   <= late_next;
-      copy_q <= copy_next;
+      c1_q <= ctrl_gnt_i ? request_op : '0;
+      c2_q <= c1_q;
+      c3_q <= late_next;
       if (request_op.valid && !copy_request) begin
         pointer_q <= ctrl_gnt_i ? pick + candidate_t'(1) : pick;
       end
     end
   end
 
-  // copy data arrives the cycle after the read
-  always_ff @(posedge clk_i) begin
-    if (c3_q.op.valid && c3_q.capture) begin
-      for (int bank = 0; bank < ChunksPerLine; bank++) begin
-        copy_data_q[ChunkWidth*bank+:ChunkWidth] <= macro_rdata_i[{bank[1:0], macro3[1:0]}];
-      end
-    end
-  end
-
-  // requester wins: the refusal tracker is not used
-  assign refuse_query_o   = '0;
-  assign refuse_take_o    = 1'b0;
-  assign refuse_release_o = '0;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // ages, modes and the tracker answer serve the older-wins policy, which the drain does not refuse in
-  logic unused;
-  assign unused = ^{tx_age_i, mode_i, refuse_allowed_i};
-  // verilator lint_on UNUSEDSIGNAL
-
   if (NumThreads != 2) begin : g_thread_check
     $error("the drain pairs each thread with exactly one other");
+  end
+
+  if (CopySlots < 2) begin : g_slot_check
+    $error("the write-back buffer needs an entry for the drain besides the fill path's");
   end
 
 `ifndef SYNTHESIS
@@ -653,8 +798,39 @@ module ewh_drain
   // state changes only from the decision stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_update_o.valid |-> c2_q.valid);
 
-  // a write-back push is only offered when it is taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> wb_push_ready_i);
+  // a WriteClean push follows a C2 that found room, and changed the line with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wb_push_valid_o |-> $past(wb_push_ready_i && update.valid && c2_q.kind == OpCopy));
+
+  // refusals only under older wins, never to a draining holder, and never beside an abort
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   refuse_take_o |-> older_wins && refuse_allowed_i && abort_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(refuse_take_o && live));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !older_wins |-> !refuse_query_o.valid && !refuse_take_o &&
+                                   !refuse_release_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {abort_o[0].valid, abort_o[1].valid}));
+
+  // one pending copy per thread and line
+  logic copy_twice;
+
+  always_comb begin
+    copy_twice = 1'b0;
+    for (int first = 0; first < CopySlots; first++) begin
+      for (int second = first + 1; second < CopySlots; second++) begin
+        if (copy_valid_q[first] && copy_valid_q[second] &&
+            copy_thread_q[first] == copy_thread_q[second] &&
+            chunk_line(copy_chunk_q[first]) == chunk_line(copy_chunk_q[second])) begin
+          copy_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_twice);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_allocate));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_allocate & copy_valid_q) == '0);
 
   // device request and data hold until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)

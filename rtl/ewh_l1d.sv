@@ -518,6 +518,7 @@ module ewh_l1d
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .core_id_i(core_id_i),
+      .time_i(time_i),
       .sb_head_i(sb_head),
       .sb_pop_o(sb_pop),
       .sb_lookup_i(sb_lookup),

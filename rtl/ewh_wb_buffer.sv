@@ -96,15 +96,18 @@ module ewh_wb_buffer
     end
   end
 
-  // the fill path checks for a free entry when its op starts and pushes three cycles
-  // later, so the drain never takes the last free entry.
+  // The fill path checks for a free entry when its op starts and pushes three cycles
+  // later, so the drain never takes the last free entry. Port 1 ready promises room for a
+  // drain push in the next cycle, after this cycle's pushes, and that push is always taken.
   logic [PushPorts-1:0] push;
   entry_mask_t [PushPorts-1:0] push_pick;
   logic [PushPorts-1:0][EntryWidth-1:0] push_index;
 
   assign push_ready_o[0] = free_count >= CountWidth'(1);
-  assign push_ready_o[1] = free_count >= (CountWidth'(2) + CountWidth'(push_valid_i[0]));
-  assign push = push_valid_i & push_ready_o;
+  assign push_ready_o[1] = free_count >=
+      (CountWidth'(2) + CountWidth'(push_valid_i[0]) + CountWidth'(push_valid_i[1]));
+  assign push[0] = push_valid_i[0] && push_ready_o[0];
+  assign push[1] = push_valid_i[1];
 
   always_comb begin
     push_pick[0] = lowest_entry(~valid);
@@ -345,9 +348,11 @@ module ewh_wb_buffer
       (int'(wb_ack_txn_i) < int'(TxnWbBase) + int'(Entries)) &&
       (entries_q[ack_index].state == WbSent));
 
-  // pushes are only offered space that exists
+  // pushes are only offered space that exists, and a drain push was promised its entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push[0] && push[1] |-> free_count >= CountWidth'(3));
+      push[0] && push[1] |-> free_count >= CountWidth'(2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i[1] |-> $past(push_ready_o[1]) && free_count >= CountWidth'(1));
   assert property (@(posedge clk_i) disable iff (!rst_ni) push[1] |-> $countones(
       push_pick[1] & ~valid
   ) == 1);

@@ -44,6 +44,7 @@ module tb_drain;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
   logic wb_push_valid;
   logic wb_push_ready;
+  logic wb_ready_last;
   wb_push_t wb_push;
   miss_req_t miss_req;
   logic miss_ack;
@@ -52,6 +53,10 @@ module tb_drain;
   abort_req_t [T-1:0] drain_abort;
   refuse_query_t refuse_query;
   refuse_query_t refuse_release;
+  logic refuse_allowed;
+  logic refuse_take;
+  age_t [T-1:0] tx_age;
+  mode_cfg_t mode;
   logic device_req_valid;
   logic device_req_ready;
   fab_req_t device_req;
@@ -89,7 +94,8 @@ module tb_drain;
   ewh_drain u_drain (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .core_id_i(6'd9),
+      .core_id_i(CoreId),
+      .time_i(48'(cycle)),
       .sb_head_i(sb_head),
       .sb_pop_o(sb_pop),
       .sb_lookup_i(sb_lookup),
@@ -112,12 +118,12 @@ module tb_drain;
       .sig_query_hit_i(sig_hit),
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
-      .tx_age_i('0),
-      .mode_i('0),
+      .tx_age_i(tx_age),
+      .mode_i(mode),
       .abort_o(drain_abort),
       .refuse_query_o(refuse_query),
-      .refuse_allowed_i(1'b0),
-      .refuse_take_o(),
+      .refuse_allowed_i(refuse_allowed),
+      .refuse_take_o(refuse_take),
       .refuse_release_o(refuse_release),
       .device_req_valid_o(device_req_valid),
       .device_req_ready_i(device_req_ready),
@@ -201,6 +207,25 @@ module tb_drain;
   int unsigned seen_demote_path;
   int unsigned seen_retry_draining;
   int unsigned seen_withheld;
+  int unsigned seen_refused;
+  int unsigned seen_spent_plain;
+  int unsigned seen_spent_tx;
+  int unsigned seen_requester_older;
+  int unsigned seen_release;
+
+  // ages: begin timestamps of both threads on core 9
+  localparam core_id_t CoreId = 6'd9;
+  timestamp_t stamp[T];
+
+  function automatic bit older_than(timestamp_t a_time, int a_thread, timestamp_t b_time,
+                                    int b_thread);
+    longint signed difference;
+    difference = longint'(a_time) - longint'(b_time);
+    if (difference >= (longint'(1) << 47)) difference -= longint'(1) << 48;
+    if (difference < -(longint'(1) << 47)) difference += longint'(1) << 48;
+    if (difference != 0) return difference < 0;
+    return a_thread < b_thread;
+  endfunction
 
   task automatic fail(string message);
     errors++;
@@ -310,6 +335,9 @@ module tb_drain;
   // abort and commit in the cycle of their cause
   always_comb begin
     for (int t = 0; t < T; t++) begin
+      tx_age[t].timestamp = stamp[t];
+      tx_age[t].core = CoreId;
+      tx_age[t].thread = thread_t'(t);
       tx_abort[t] = tx_state[t].active &&
           (cause[t] || drain_abort[t].valid || store_abort[t].valid);
       tx_commit[t] = commit_plan[t] && !tx_abort[t];
@@ -356,6 +384,7 @@ module tb_drain;
     end else begin
       cycle++;
       grant_history <= {grant_history[1:0], ctrl_req.valid && ctrl_gnt};
+      check_decision();
 
       // store acceptance and the expected memory
       for (int t = 0; t < T; t++) begin
@@ -397,10 +426,11 @@ module tb_drain;
           if (ctrl_update.state_write && ctrl_update.state == MesiE) seen_copy++;
         end
       end
+      // a WriteClean push uses the room promised in the cycle before
       if (wb_push_valid) begin
         int i;
         i = line_index(wb_push.line);
-        if (!wb_push_ready || !wb_push.write_clean || i < 0) begin
+        if (!wb_ready_last || !wb_push.write_clean || i < 0) begin
           fail("write-back push");
         end else begin
           for (int b = 0; b < 64; b++) begin
@@ -412,6 +442,7 @@ module tb_drain;
           for (int b = 0; b < 64; b++) memory[i][b] = wb_push.data[8*b+:8];
         end
       end
+      wb_ready_last = wb_push_ready;
 
       // data macros
       if (access.valid) begin
@@ -538,6 +569,7 @@ module tb_drain;
           phase[t] = PhaseIdle;
         end else if (begin_plan[t] && phase[t] == PhaseIdle && sb_empty[t]) begin
           phase[t] = PhaseActive;
+          stamp[t] = 48'(cycle) - 48'($urandom_range(0, 40));
         end else if (ack_plan[t] && phase[t] == PhaseAborted) begin
           phase[t] = PhaseIdle;
         end
@@ -610,6 +642,7 @@ module tb_drain;
   int unsigned p_begin;
   int unsigned p_abort;
   int unsigned p_grant;
+  int unsigned p_allowed;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -618,6 +651,7 @@ module tb_drain;
       ctrl_gnt = $urandom_range(0, 99) < p_grant;
       ack_roll = $urandom_range(0, 99) < 70;
       wb_push_ready = $urandom_range(0, 99) < 80;
+      refuse_allowed = $urandom_range(0, 99) < p_allowed;
       device_req_ready = $urandom_range(0, 99) < 60;
       device_dat_ready = $urandom_range(0, 99) < 60;
       device_ack_valid = 0;
@@ -786,6 +820,81 @@ module tb_drain;
     end
   end
 
+  // conflict decision of the operation in C2, from the model's state and the policy
+  task automatic check_decision();
+    bit older_wins;
+    bit checked;
+    bit conflict;
+    int i;
+    int t;
+    int o;
+    abort_req_t [T-1:0] expect_abort;
+    bit expect_take;
+    older_wins = mode.policy == PolicyOlderWins;
+    expect_abort = '0;
+    expect_take = 0;
+    t = int'(u_drain.c2_q.thread);
+    o = 1 - t;
+    i = line_index(line_of({u_drain.c2_q.chunk, 4'h0}));
+    checked = u_drain.c2_q.valid && !(u_drain.c2_q.kind == 2'd1 && u_drain.c2_q.tx) &&
+        u_drain.c2_q.epoch == epoch[t];
+    conflict = checked && i >= 0 &&
+        ((present[i] && (read_bit[i][o] || write_bit[i][o])) || signature[i][o]);
+    if (conflict && phase[o] != PhaseDraining) begin
+      bit holder_older;
+      holder_older = !u_drain.c2_q.tx || older_than(stamp[o], o, stamp[t], t);
+      if (older_wins && holder_older && refuse_allowed) begin
+        expect_take = 1;
+        seen_refused++;
+      end else if (older_wins && holder_older && u_drain.c2_q.tx) begin
+        expect_abort[t] = '{1'b1, CauseConflict, line_addr[i]};
+        seen_spent_tx++;
+      end else begin
+        expect_abort[o] = '{1'b1, CauseConflict, line_addr[i]};
+        if (older_wins && holder_older) seen_spent_plain++;
+        if (older_wins && !holder_older) seen_requester_older++;
+      end
+    end
+    if (drain_abort != expect_abort) begin
+      fail($sformatf("drain abort %p, expected %p", drain_abort, expect_abort));
+    end
+    if (refuse_take != expect_take) begin
+      fail($sformatf("refusal take %0d, expected %0d", refuse_take, expect_take));
+    end
+    if (conflict && (ctrl_update.valid || miss_req.valid)) begin
+      fail("a conflicting operation changed the line");
+    end
+    if (refuse_release.valid) begin
+      seen_release++;
+      if (!older_wins || conflict || refuse_release.requester.core != CoreId ||
+          refuse_release.requester.thread != thread_t'(t) ||
+          refuse_release.line != line_addr[i]) begin
+        fail("refusal release");
+      end
+    end
+
+    // query in C1, for the decision of the next cycle
+    begin
+      bit expect_query;
+      int t1;
+      t1 = int'(u_drain.c1_q.thread);
+      expect_query = older_wins && u_drain.c1_q.valid &&
+          !(u_drain.c1_q.kind == 2'd1 && u_drain.c1_q.tx) && phase[1-t1] == PhaseActive;
+      if (refuse_query.valid != expect_query) begin
+        fail($sformatf("refusal query %0d, expected %0d", refuse_query.valid, expect_query));
+      end else if (expect_query) begin
+        age_t expect_age;
+        expect_age.timestamp = u_drain.c1_q.tx ? stamp[t1] : 48'(cycle - 1);
+        expect_age.core = CoreId;
+        expect_age.thread = thread_t'(t1);
+        if (refuse_query.requester != expect_age || refuse_query.holder != thread_t'(1 - t1) ||
+            refuse_query.line != line_of({u_drain.c1_q.chunk, 4'h0})) begin
+          fail("refusal query key");
+        end
+      end
+    end
+  endtask
+
   // final memory: the cache where the line is valid, else the memory behind it
   task automatic check_memory();
     for (int i = 0; i < Lines; i++) begin
@@ -860,6 +969,11 @@ module tb_drain;
     ctrl_gnt = 0;
     ack_roll = 0;
     wb_push_ready = 0;
+    wb_ready_last = 0;
+    refuse_allowed = 0;
+    mode = '0;
+    p_allowed = 0;
+    for (int t = 0; t < T; t++) stamp[t] = '0;
     device_req_ready = 0;
     device_dat_ready = 0;
     device_ack_valid = 0;
@@ -904,12 +1018,30 @@ module tb_drain;
     p_grant = 90;
     run("transactions with frequent interrupts", RandomCycles / 4);
 
+    mode.policy = PolicyOlderWins;
+    p_store = 50;
+    p_event = 25;
+    p_abort = 2;
+    p_grant = 80;
+    p_allowed = 60;
+    run("older wins", RandomCycles / 4);
+
+    p_store = 80;
+    p_event = 15;
+    p_abort = 1;
+    p_allowed = 90;
+    run("older wins with full buffers", RandomCycles / 4);
+
     $display(
         "covered: copy %0d full %0d partial %0d conflict %0d device %0d commit %0d abort %0d retry %0d withheld grant %0d",
         seen_copy, seen_full, seen_partial, seen_conflict, seen_device, seen_commit, seen_abort,
         seen_retry_draining, seen_withheld);
+    $display("covered: refused %0d spent plain %0d spent tx %0d requester older %0d release %0d",
+             seen_refused, seen_spent_plain, seen_spent_tx, seen_requester_older, seen_release);
     if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
-        seen_device == 0 || seen_commit == 0 || seen_abort == 0) begin
+        seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
+        seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
+        seen_release == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
