@@ -128,9 +128,11 @@ Stage    Work
 C0       accept (loads of an aborted thread are dropped here), claim of
          the data macro for C2
 C1       tag-copy read for the set (not for device loads), store-buffer
-         forwarding query of both threads, keeping the load's own thread
+         forwarding query of both threads, keeping the load's own thread,
+         refusal-tracker query
 C2       tag compare on the live state, update clash and local conflict
-         checks, R bit set for a transactional hit, PLRU touch, macro read
+         decision, R bit set for a transactional hit, PLRU touch, macro
+         read, refusal take or release
 C3       macro output, alignment, forwarding merge, miss request to the
          MSHR file (accepted or refused in the same cycle)
 C4       registered response (data, replay, or a miss response)
@@ -146,11 +148,51 @@ data slot.
 
 A load in C2 replays when the control port updates, in the same cycle, the
 way it hits or writes its line's tag into its set. It neither sets R nor
-returns data. A load that hits a line with the other thread's W bit replays
-as well and raises a conflict abort of that thread unless it is draining.
-Every transactional load carries its thread's abort epoch, and a load whose
-thread aborts, or whose epoch is no longer current, is dropped at the next
-stage.
+returns data. Every transactional load carries its thread's abort epoch, and
+a load whose thread aborts, or whose epoch is no longer current, is dropped
+at the next stage.
+
+Local conflicts
+~~~~~~~~~~~~~~~
+
+A load that hits a line with the other thread's W bit replays, whatever
+happens to the holder. A draining holder is left alone and no budget is
+used. Under requester wins the holder aborts. Under older wins a plain load
+is younger than every holder, and a transactional load is older when its
+thread's transaction age is the smaller.
+
+=========================================  ====================================
+Case under older wins                      Outcome
+=========================================  ====================================
+requester older                            holder aborts
+holder older, tracker allows the refusal   refused, ``refuse_take_o`` asserted
+holder older, budget spent, plain load     holder aborts
+holder older, budget spent, transactional  requester's own thread aborts
+=========================================  ====================================
+
+Aborts carry cause conflict and the line. They leave the pipe from a
+register, so the transaction manager sees them in C3. A load that is
+refused, or whose own thread aborts, is answered ``LoadReplay`` in C4 unless
+the abort has dropped it.
+
+The refusal query is made in C1 for every cacheable load while older wins
+is selected and the other thread is active, because the W bit is not known
+before the C2 compare. Its key is the local core ID, the load's thread and
+its line, and the holder is the other thread. A transactional load gives
+its thread's transaction age and a plain one the current ``time_i``. The
+tracker answers in C2 from a register. A load that is answered with data
+or sent to the MSHR file releases its thread's entry on the line, except
+when the other thread holds the line's R bit, to avoid restarting the budget
+of a store of the thread that may be refused there.
+
+The C2 decision reads the live state flops of the hit way, as every
+decision does, and otherwise only flops: the policy, the holder's draining
+flag, the tracker answer and a flop that holds the age order of the two
+threads. The 48-bit compare therefore never follows the tag compare in one
+cycle. The age-order flop is loaded every cycle from ``age_older`` of the
+two transaction ages. A transaction age changes only at an outer BEGIN, and
+no load or store of that transaction reaches a C2 decision within two
+cycles of it, so the flop is current whenever it is read.
 
 A miss response from the MSHR file is taken in a cycle in which the port's
 C3 holds nothing that answers, and is driven in the next cycle. A load in C3
@@ -209,7 +251,7 @@ youngest entry first.
 
 The drain picks, round-robin, among the head writes and the ownership
 lookups of both buffers. A committed head write goes ahead of the others,
-and the steps of a WriteClean copy go ahead of everything. It has four kinds
+and a pending WriteClean copy goes ahead of everything. It has three kinds
 of control-port operation.
 
 =================  ==========================================================
@@ -218,23 +260,69 @@ Operation          Work
 ownership lookup   tag port only, for the oldest entry neither owned nor
                    requested. A hit in E or M marks the entries of the line
                    owned and, for a transactional entry, sets W on an E
-                   line. An M line starts a WriteClean copy. Otherwise an
-                   ownership miss (MissOwn) goes to the MSHR file.
+                   line. A transactional entry that finds an M line without
+                   its W bit takes a copy slot and marks the entries of the
+                   line requested. Otherwise an ownership miss (MissOwn) goes
+                   to the MSHR file.
 store write        for the head entry once its line is owned. The line
                    becomes M. A full chunk is written in C2. A partial chunk
                    is read in C2, merged and written in C3. A line that was
                    lost since the lookup sends the entry back to a lookup.
-copy read          reads the four macros of an M line in C2
-copy commit        tag port only. Pushes the copy to the write-back buffer as
-                   WriteClean, makes the line E and sets W in one cycle.
+copy               claims the four macros of the line in its first slot. In
+                   C2 an M line without the thread's W bit is read, becomes
+                   E and gets W, and the read data is pushed to the
+                   write-back buffer as WriteClean in C3. The entries of the
+                   line are marked owned.
 =================  ==========================================================
 
-Ownership lookups, copy steps and plain store writes check the other
-thread's R, W and signature. A conflict raises an abort of the other thread unless it is
-draining, and the operation is retried. A transactional store write needs no
-check, because the W bit already keeps the other thread out. Every operation
-carries its thread's abort epoch, and a write of an older epoch or in an
-abort cycle is dropped. Marks reach the store buffer in C3.
+Ownership lookups, copies and plain store writes check the other thread's R,
+W and signature. A transactional store write needs no check, because the W
+bit already keeps the other thread out. Every operation carries its
+thread's abort epoch, and a write of an older epoch or in an abort cycle is
+dropped. Marks reach the store buffer in C3.
+
+WriteClean copies
+~~~~~~~~~~~~~~~~~
+
+There are 7 copy slots, one for each write-back entry that the drain may
+fill. A slot holds the thread, the store-buffer index, the chunk and the
+epoch of the lookup that found the dirty line. Because its entries are
+marked requested, the thread's next lookup goes on to the next entry while
+the copy waits, so the copies of one transaction overlap with each other and
+with its lookups and misses. A second lookup of the same line, after a
+requested entry has been asked again, finds the slot and takes no other.
+
+The lowest waiting slot is requested when the write-back buffer reports room
+and no copy is in C1, which allows one copy every other cycle. A copy in C2
+that finds no room leaves its slot waiting. A copy that finds the line in E
+or already with the thread's W bit marks the entries owned without a push,
+and one that finds the line in S or absent sends them back to a lookup. A
+slot is freed when its copy is decided and dropped in the abort cycle of
+its thread or once its epoch is no longer current. A thread with a waiting
+copy has transactional entries that are not owned, so its outer COMMIT
+waits for the copy.
+
+The data is read in the same C2 that makes the line E with W, so no store
+can reach the line between the read and the state change. The push follows
+in C3, in the only cycle in which a snoop could meet the line between the
+two, and the write-back buffer answers such a snoop from the push. The push
+is made even when the thread aborts in C3, because the abort invalidates
+the line.
+
+Conflicts under older wins
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A checked operation that meets the other thread's R, W or signature bit is
+retried later and changes nothing. A draining holder is never aborted and
+uses no budget. Otherwise the outcome is that of the load pipes (section
+Local conflicts), with a retried operation in place of the replay. A plain
+lookup or store write is younger than every holder. A transactional lookup
+or copy compares ages through the drain's own age-order flop. The refusal
+query is made in C1 with the thread, line and other thread as holder, and
+the answer, the take strobe and the abort requests are driven in C2. An
+operation that is performed (an owned mark, an accepted ownership miss, a
+store write or a decided copy) releases its thread's tracker entry on the
+line.
 
 Device stores leave the head of a buffer on a separate path, one at a time,
 as a WriteDevice with ID 24 plus the thread and one data beat, and pop at
@@ -277,10 +365,14 @@ Write-back buffer
 -----------------
 
 The 8 entries hold a whole line each. Port 0 takes WriteBack pushes from the
-fill path and port 1 WriteClean pushes from the drain, and the drain is
-refused the last free entry. Entries are sent one at a time, request and two
-beats, round-robin among those with no older unacknowledged entry of the
-same line. WbAck frees an entry. A snoop lookup in C2 is answered from the
+fill path in the cycle its ready is high. Port 1 takes WriteClean pushes
+from the drain, and its ready promises an entry for a push in the next
+cycle. It is high while at least two entries stay free after the pushes of
+the same cycle, so the drain never takes the last free entry, and the push
+that follows is always taken. Entries are sent one at a time, request and
+two beats, round-robin among those with no older unacknowledged entry of
+the same line, so the copies of different lines leave back to back and
+two write-backs of one line never overlap. WbAck frees an entry. A snoop lookup in C2 is answered from the
 youngest entry of the line that is not stale, including one pushed in that
 cycle, and older entries of the line are marked stale. When the snoop unit
 answers from a valid cache line it raises ``wb_cached_o``, and every entry of

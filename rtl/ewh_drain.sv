@@ -224,8 +224,7 @@ module ewh_drain
     end
   end
 
-  // copy requests go ahead of everything else, one every other cycle, and only while the
-  // write-back buffer has room
+  // copy requests, ahead of everything else
   slot_mask_t copy_waiting;
   slot_mask_t copy_pick;
   slot_t copy_slot;
@@ -365,7 +364,7 @@ module ewh_drain
   assign live = c2_q.valid && epoch_ok2 && !conflict;
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
 
-  // every conflict is retried; a plain requester is younger than any holder
+  // conflict decision, the conflicting operation is always retried
   assign holder_older = !c2_q.tx || ((other2 == thread_t'(0)) == thread0_older_q);
   assign refuse = older_wins && holder_older && refuse_allowed_i;
   assign self_abort = older_wins && holder_older && !refuse_allowed_i && c2_q.tx;
@@ -391,7 +390,7 @@ module ewh_drain
     end
   end
 
-  // copy slot of the line, if a lookup already left one
+  // copy slot of the line
   slot_mask_t slot_match;
   slot_mask_t slot_free;
 
@@ -444,7 +443,7 @@ module ewh_drain
               late_next.owned = 1'b1;
               performed = 1'b1;
             end else if (write_ok2 && (slot_match != '0 || slot_free != '0)) begin
-              // first W on a dirty line: the entry waits as requested for its copy
+              // a dirty line is copied before its first W, and the entry waits as requested
               slot_allocate = slot_match != '0 ? '0 : slot_free;
               late_next.mark = 1'b1;
               late_next.requested = 1'b1;
@@ -802,7 +801,7 @@ module ewh_drain
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wb_push_valid_o |-> $past(wb_push_ready_i && update.valid && c2_q.kind == OpCopy));
 
-  // refusals only under older wins, never to a draining holder, and never beside an abort
+  // refusals only under older wins and never beside an abort
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    refuse_take_o |-> older_wins && refuse_allowed_i && abort_o == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(refuse_take_o && live));

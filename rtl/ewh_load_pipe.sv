@@ -188,7 +188,7 @@ module ewh_load_pipe
       c1_req_q.size
   );
 
-  // refusal query for the c2 decision, keyed by requester thread and line
+  // refusal query for c2
   thread_t c1_other;
   age_t c1_age;
 
@@ -258,7 +258,7 @@ module ewh_load_pipe
   assign c2_conflict = c2_hit && (c2_holder != '0);
   assign c2_hit_done = c2_live && c2_hit && !c2_update_clash && !c2_conflict;
 
-  // local conflict decision; the age order and the tracker answer both come from flops
+  // local conflict decision
   assign c2_other = ~c2_req_q.thread;
   assign c2_met = c2_live && c2_conflict && !c2_update_clash && !tx_state_i[c2_other].draining;
   assign c2_holder_older = !c2_tx_q || ((c2_other == thread_t'(0)) == thread0_older_i);
@@ -294,7 +294,7 @@ module ewh_load_pipe
     end
   end
 
-  // the losing side of a local conflict aborts; a draining holder never does
+  // abort of the losing side
   always_comb begin
     c2_abort = '0;
     if (c2_met && c2_holder_abort) begin
@@ -314,7 +314,8 @@ module ewh_load_pipe
     end
   end
 
-  // a load that goes ahead where the other thread holds nothing frees its tracker entry
+  // A load that goes ahead releases its tracker entry, but not while the other thread
+  // holds R on the line, because a store of its thread may be refused there.
   assign c2_release = older_wins_i && c2_live && !c2_req_q.device &&
       ((c2_action == ActionData) || (c2_action == ActionMiss)) &&
       !(c2_hit && tag_result_i.read[c2_other]);
@@ -504,7 +505,7 @@ module ewh_load_pipe
   // reaches these flops only at the first clock edge in simulation
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !fill_rsp_ready_o);
 
-  // refusals only under older wins, never to a draining holder, and never with an abort
+  // refusals only under older wins and never beside an abort
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refuse_take_o |-> older_wins_i && refuse_allowed_i && !tx_state_i[c2_other].draining);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
