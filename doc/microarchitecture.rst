@@ -275,6 +275,11 @@ copy               claims the four macros of the line in its first slot. In
                    line are marked owned.
 =================  ==========================================================
 
+Lookups of one thread can be granted in consecutive cycles. Because marks
+reach the store buffer only at the end of C3, the buffer's lookup candidate
+skips every entry whose line has a lookup in C1 or C2 or a mark due in C3,
+so that no line is looked up twice at once.
+
 Ownership lookups, copies and plain store writes check the other thread's R,
 W and signature. A transactional store write needs no check, because the W
 bit already keeps the other thread out. Every operation carries its

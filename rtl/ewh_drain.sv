@@ -4,6 +4,7 @@ module ewh_drain
     parameter ewh_cfg_t Cfg = DefaultCfg,
     parameter type fab_req_t = ewh_pkg::fab_req_t,
     parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
+    localparam int unsigned HoldLines = 3,
     localparam int unsigned NumThreads = Cfg.Threads
 ) (
     input logic       clk_i,
@@ -18,6 +19,8 @@ module ewh_drain
     output logic      [NumThreads-1:0] sb_pop_o,
     input  sb_entry_t [NumThreads-1:0] sb_lookup_i,
     output sb_mark_t  [NumThreads-1:0] sb_mark_o,
+    output logic       [NumThreads-1:0][HoldLines-1:0] sb_hold_valid_o,
+    output line_addr_t [  HoldLines-1:0]               sb_hold_line_o,
 
     output ctrl_req_t                                   ctrl_req_o,
     input  logic                                        ctrl_gnt_i,
@@ -153,7 +156,6 @@ module ewh_drain
 
   // per-thread work in flight
   logic [NumThreads-1:0] write_busy;
-  logic [NumThreads-1:0] lookup_busy;
   logic read_merge_in_c1;
 
   assign read_merge_in_c1 = c1_q.valid && c1_q.kind == OpWrite && !c1_q.full;
@@ -165,10 +167,23 @@ module ewh_drain
           (c2_q.valid && c2_q.kind == OpWrite && c2_q.thread == thread_t'(thread)) ||
           (c3_q.op.valid && c3_q.op.kind == OpWrite && c3_q.op.thread == thread_t'(thread) &&
            (c3_q.merge || c3_q.mark));
-      lookup_busy[thread] =
-          (c1_q.valid && c1_q.kind == OpLookup && c1_q.thread == thread_t'(thread)) ||
-          (c2_q.valid && c2_q.kind == OpLookup && c2_q.thread == thread_t'(thread)) ||
-          (c3_q.op.valid && c3_q.op.kind == OpLookup && c3_q.op.thread == thread_t'(thread));
+    end
+  end
+
+  // Lookups of one thread follow each other in consecutive cycles. The store buffer skips
+  // the lines of lookups in C1 and C2 and of those whose mark is due in C3, because its
+  // marks arrive only at the end of C3.
+  always_comb begin
+    sb_hold_line_o[0] = op_line(c1_q);
+    sb_hold_line_o[1] = op_line(c2_q);
+    sb_hold_line_o[2] = op_line(c3_q.op);
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      sb_hold_valid_o[thread][0] = c1_q.valid && c1_q.kind == OpLookup &&
+          c1_q.thread == thread_t'(thread);
+      sb_hold_valid_o[thread][1] = c2_q.valid && c2_q.kind == OpLookup &&
+          c2_q.thread == thread_t'(thread);
+      sb_hold_valid_o[thread][2] = c3_q.op.valid && c3_q.mark && c3_q.op.kind == OpLookup &&
+          c3_q.op.thread == thread_t'(thread);
     end
   end
 
@@ -202,7 +217,7 @@ module ewh_drain
       candidate[NumThreads+thread].full = 1'b0;
       candidate[NumThreads+thread].epoch = tx_state_i[thread].epoch;
       candidate[NumThreads+thread].slot = '0;
-      eligible[NumThreads+thread] = sb_lookup_i[thread].valid && !lookup_busy[thread];
+      eligible[NumThreads+thread] = sb_lookup_i[thread].valid;
       committed[NumThreads+thread] = 1'b0;
     end
   end

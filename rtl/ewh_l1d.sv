@@ -157,6 +157,8 @@ module ewh_l1d
   logic [NumThreads-1:0] sb_pop;
   sb_entry_t [NumThreads-1:0] sb_lookup;
   sb_mark_t [NumThreads-1:0] sb_mark;
+  logic [NumThreads-1:0][2:0] sb_hold_valid;
+  line_addr_t [2:0] sb_hold_line;
   logic [NumThreads-1:0] sb_empty;
   logic [NumThreads-1:0] sb_tx_owned;
   logic [NumThreads-1:0] sb_committed;
@@ -456,6 +458,8 @@ module ewh_l1d
         .pop_i(sb_pop[thread]),
         .lookup_o(sb_lookup[thread]),
         .mark_i(sb_mark[thread]),
+        .hold_valid_i(sb_hold_valid[thread]),
+        .hold_line_i(sb_hold_line),
         .own_grant_i(own_grant[thread]),
         .own_grant_line_i(own_grant_line),
         .forward_addr_i(forward_addr),
@@ -523,6 +527,8 @@ module ewh_l1d
       .sb_pop_o(sb_pop),
       .sb_lookup_i(sb_lookup),
       .sb_mark_o(sb_mark),
+      .sb_hold_valid_o(sb_hold_valid),
+      .sb_hold_line_o(sb_hold_line),
       .ctrl_req_o(ctrl_req[AgentDrain]),
       .ctrl_gnt_i(ctrl_gnt[AgentDrain]),
       .ctrl_lookup_o(agent_lookup[AgentDrain]),

@@ -4,6 +4,7 @@ module ewh_store_buffer
     parameter ewh_cfg_t Cfg = DefaultCfg,
     parameter type store_req_t = ewh_pkg::store_req_t,
     localparam int unsigned LoadPorts = 2,
+    localparam int unsigned HoldLines = 3,
     localparam int unsigned Entries = Cfg.SbEntries
 ) (
     input logic clk_i,
@@ -24,6 +25,9 @@ module ewh_store_buffer
     input  logic      pop_i,
     output sb_entry_t lookup_o,
     input  sb_mark_t  mark_i,
+
+    input logic       [HoldLines-1:0] hold_valid_i,
+    input line_addr_t [HoldLines-1:0] hold_line_i,
 
     input logic       own_grant_i,
     input line_addr_t own_grant_line_i,
@@ -322,12 +326,24 @@ module ewh_store_buffer
     end
   end
 
-  // head and lookup candidate
+  // head and lookup candidate, skipping lines whose lookup is still in flight
+  slots_t lookup_held;
   slots_t lookup_onehot;
   index_t lookup_index;
 
+  always_comb begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      lookup_held[slot] = 1'b0;
+      for (int hold = 0; hold < HoldLines; hold++) begin
+        if (hold_valid_i[hold] && line_of_chunk(chunk_q[slot]) == hold_line_i[hold]) begin
+          lookup_held[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
   assign lookup_onehot = oldest(
-      valid_q & ~owned_q & ~requested_q & ~device_q & ~committed_q, younger_part
+      valid_q & ~owned_q & ~requested_q & ~device_q & ~committed_q & ~lookup_held, younger_part
   );
   assign lookup_index = encode(lookup_onehot);
 

@@ -25,6 +25,8 @@ module tb_drain;
   logic [T-1:0] sb_pop;
   sb_entry_t [T-1:0] sb_lookup;
   sb_mark_t [T-1:0] sb_mark;
+  logic [T-1:0][2:0] sb_hold_valid;
+  line_addr_t [2:0] sb_hold_line;
   logic [T-1:0] own_grant;
   line_addr_t own_grant_line;
   forward_t [T-1:0][1:0] forward;
@@ -80,6 +82,8 @@ module tb_drain;
         .pop_i(sb_pop[t]),
         .lookup_o(sb_lookup[t]),
         .mark_i(sb_mark[t]),
+        .hold_valid_i(sb_hold_valid[t]),
+        .hold_line_i(sb_hold_line),
         .own_grant_i(own_grant[t]),
         .own_grant_line_i(own_grant_line),
         .forward_addr_i('0),
@@ -100,6 +104,8 @@ module tb_drain;
       .sb_pop_o(sb_pop),
       .sb_lookup_i(sb_lookup),
       .sb_mark_o(sb_mark),
+      .sb_hold_valid_o(sb_hold_valid),
+      .sb_hold_line_o(sb_hold_line),
       .ctrl_req_o(ctrl_req),
       .ctrl_gnt_i(ctrl_gnt),
       .ctrl_lookup_o(ctrl_lookup),

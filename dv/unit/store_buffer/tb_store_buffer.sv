@@ -21,6 +21,8 @@ module tb_store_buffer;
   logic tx_abort;
   logic pop;
   sb_mark_t mark;
+  logic [2:0] hold_valid;
+  line_addr_t [2:0] hold_line;
   logic own_grant;
   line_addr_t own_grant_line;
   paddr_t [LoadPorts-1:0] forward_addr;
@@ -51,6 +53,8 @@ module tb_store_buffer;
       .pop_i(pop),
       .lookup_o(lookup),
       .mark_i(mark),
+      .hold_valid_i(hold_valid),
+      .hold_line_i(hold_line),
       .own_grant_i(own_grant),
       .own_grant_line_i(own_grant_line),
       .forward_addr_i(forward_addr),
@@ -93,6 +97,7 @@ module tb_store_buffer;
   int unsigned seen_demote;
   int unsigned seen_grant;
   int unsigned seen_retry;
+  int unsigned seen_hold;
 
   chunk_t chunk_pool[8];
   chunk_t device_pool[2];
@@ -108,9 +113,18 @@ module tb_store_buffer;
     end
   endtask
 
+  // lines with a lookup in flight are skipped
+  function automatic bit held(chunk_t chunk);
+    for (int k = 0; k < 3; k++) begin
+      if (hold_valid[k] && hold_line[k] == line_of_chunk(chunk)) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic int lookup_candidate();
     foreach (model[i]) begin
       if (!model[i].owned && !model[i].requested && !model[i].device && !model[i].committed) begin
+        if (held(model[i].chunk)) continue;
         return i;
       end
     end
@@ -381,6 +395,8 @@ module tb_store_buffer;
     own_grant = 0;
     own_grant_line = '0;
     forward_addr = '0;
+    hold_valid = '0;
+    hold_line = '0;
   endtask
 
   task automatic random_inputs();
@@ -472,6 +488,13 @@ module tb_store_buffer;
     for (int port = 0; port < LoadPorts; port++) begin
       forward_addr[port] = {chunk_pool[$urandom_range(0, 7)], 4'($urandom)};
     end
+
+    // lookups in flight, changed after the mark so that the mark saw the old ones
+    for (int k = 0; k < 3; k++) begin
+      hold_valid[k] = $urandom_range(0, 99) < 25;
+      hold_line[k] = line_of_chunk(chunk_pool[$urandom_range(0, 7)]);
+    end
+    foreach (model[i]) if (held(model[i].chunk) && !model[i].owned && !model[i].requested) seen_hold++;
   endtask
 
   task automatic finish_scenario(string name);
@@ -554,16 +577,16 @@ module tb_store_buffer;
 
     if (seen_tx_merge == 0 || seen_plain_merge == 0 || seen_full == 0 || seen_discard == 0 ||
         seen_device_abort == 0 || seen_forward_layers == 0 || seen_demote == 0 ||
-        seen_grant == 0 || seen_retry == 0) begin
+        seen_grant == 0 || seen_retry == 0 || seen_hold == 0) begin
       failed++;
       $display("coverage hole");
     end else begin
       passed++;
     end
     $display(
-        "covered: tx merge %0d plain merge %0d full %0d discard %0d device abort %0d layered forward %0d demote %0d grant %0d retry %0d",
+        "covered: tx merge %0d plain merge %0d full %0d discard %0d device abort %0d layered forward %0d demote %0d grant %0d retry %0d hold %0d",
         seen_tx_merge, seen_plain_merge, seen_full, seen_discard, seen_device_abort,
-        seen_forward_layers, seen_demote, seen_grant, seen_retry);
+        seen_forward_layers, seen_demote, seen_grant, seen_retry, seen_hold);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
