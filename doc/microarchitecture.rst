@@ -370,14 +370,14 @@ Write-back buffer
 -----------------
 
 The 8 entries hold a whole line each. Port 0 takes WriteBack pushes from the
-fill path in the cycle its ready is high. Port 1 takes WriteClean pushes
-from the drain, and its ready promises an entry for a push in the next
-cycle. It is high while at least two entries stay free after the pushes of
-the same cycle, so the drain never takes the last free entry, and the push
-that follows is always taken. Entries are sent one at a time, request and
-two beats, round-robin among those with no older unacknowledged entry of
-the same line, so the copies of different lines leave back to back and
-two write-backs of one line never overlap. WbAck frees an entry. A snoop lookup in C2 is answered from the
+fill path and port 1 WriteClean pushes from the drain, and the drain is
+refused the last free entry. The drain decides on a push in C2 and makes it
+in C3, so it reads ``push_room_o``, which is high while at least two entries
+stay free after the pushes of the same cycle, and the push that follows
+always finds port 1 ready. Entries are sent one at a time, request and two
+beats, round-robin among those with no older unacknowledged entry of the
+same line, so the copies of different lines leave back to back and two
+write-backs of one line never overlap. WbAck frees an entry. A snoop lookup in C2 is answered from the
 youngest entry of the line that is not stale, including one pushed in that
 cycle, and older entries of the line are marked stale. When the snoop unit
 answers from a valid cache line it raises ``wb_cached_o``, and every entry of

@@ -34,6 +34,7 @@ module ewh_drain
 
     output logic     wb_push_valid_o,
     input  logic     wb_push_ready_i,
+    input  logic     wb_push_room_i,
     output wb_push_t wb_push_o,
 
     output miss_req_t miss_req_o,
@@ -258,7 +259,7 @@ module ewh_drain
   assign copy_pick = lowest_slot(copy_waiting);
   assign copy_slot = slot_index(copy_pick);
   assign copy_in_c1 = c1_q.valid && c1_q.kind == OpCopy;
-  assign copy_request = (copy_waiting != '0) && wb_push_ready_i && !copy_in_c1 &&
+  assign copy_request = (copy_waiting != '0) && wb_push_room_i && !copy_in_c1 &&
       !read_merge_in_c1;
 
   always_comb begin
@@ -506,7 +507,7 @@ module ewh_drain
             performed = 1'b1;
             late_next.mark = 1'b1;
             if (ctrl_result_i.hit && ctrl_result_i.state == MesiM && !own_write) begin
-              if (wb_push_ready_i) begin
+              if (wb_push_room_i) begin
                 // old data leaves for the write-back buffer in C3 while the line becomes E
                 // with W in C2, and a snoop in that C3 finds the push
                 update.valid = 1'b1;
@@ -812,9 +813,10 @@ module ewh_drain
   // state changes only from the decision stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_update_o.valid |-> c2_q.valid);
 
-  // a WriteClean push follows a C2 that found room, and changed the line with it
+  // a WriteClean push follows a C2 that found room and changed the line, and is taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wb_push_valid_o |-> $past(wb_push_ready_i && update.valid && c2_q.kind == OpCopy));
+                   wb_push_valid_o |-> $past(wb_push_room_i && update.valid && c2_q.kind == OpCopy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> wb_push_ready_i);
 
   // refusals only under older wins and never beside an abort
   assert property (@(posedge clk_i) disable iff (!rst_ni)

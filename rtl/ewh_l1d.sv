@@ -167,6 +167,7 @@ module ewh_l1d
   // write-back buffer
   logic [1:0] wb_push_valid;
   logic [1:0] wb_push_ready;
+  logic wb_push_room;
   wb_push_t [1:0] wb_push;
   logic [Cfg.WbEntries-1:0] wb_busy;
   line_addr_t [Cfg.WbEntries-1:0] wb_line;
@@ -415,6 +416,7 @@ module ewh_l1d
       .push_valid_i(wb_push_valid),
       .push_ready_o(wb_push_ready),
       .push_i(wb_push),
+      .push_room_o(wb_push_room),
       .fab_req_valid_o(wb_fab_req_valid),
       .fab_req_ready_i(wb_fab_req_ready),
       .fab_req_o(wb_fab_req),
@@ -540,6 +542,7 @@ module ewh_l1d
       .macro_rdata_i(macro_rdata),
       .wb_push_valid_o(wb_push_valid[1]),
       .wb_push_ready_i(wb_push_ready[1]),
+      .wb_push_room_i(wb_push_room),
       .wb_push_o(wb_push[1]),
       .miss_req_o(drain_miss),
       .miss_ack_i(drain_miss_ack),

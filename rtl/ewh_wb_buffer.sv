@@ -14,6 +14,7 @@ module ewh_wb_buffer
     input  logic     [PushPorts-1:0] push_valid_i,
     output logic     [PushPorts-1:0] push_ready_o,
     input  wb_push_t [PushPorts-1:0] push_i,
+    output logic                     push_room_o,
 
     output logic     fab_req_valid_o,
     input  logic     fab_req_ready_i,
@@ -97,17 +98,17 @@ module ewh_wb_buffer
   end
 
   // The fill path checks for a free entry when its op starts and pushes three cycles
-  // later, so the drain never takes the last free entry. Port 1 ready promises room for a
-  // drain push in the next cycle, after this cycle's pushes, and that push is always taken.
+  // later, so the drain never takes the last free entry. The drain decides on its push a
+  // cycle ahead, so room promises an entry for port 1 after this cycle's pushes.
   logic [PushPorts-1:0] push;
   entry_mask_t [PushPorts-1:0] push_pick;
   logic [PushPorts-1:0][EntryWidth-1:0] push_index;
 
   assign push_ready_o[0] = free_count >= CountWidth'(1);
-  assign push_ready_o[1] = free_count >=
+  assign push_ready_o[1] = free_count >= (CountWidth'(2) + CountWidth'(push_valid_i[0]));
+  assign push_room_o = free_count >=
       (CountWidth'(2) + CountWidth'(push_valid_i[0]) + CountWidth'(push_valid_i[1]));
-  assign push[0] = push_valid_i[0] && push_ready_o[0];
-  assign push[1] = push_valid_i[1];
+  assign push = push_valid_i & push_ready_o;
 
   always_comb begin
     push_pick[0] = lowest_entry(~valid);
@@ -348,11 +349,9 @@ module ewh_wb_buffer
       (int'(wb_ack_txn_i) < int'(TxnWbBase) + int'(Entries)) &&
       (entries_q[ack_index].state == WbSent));
 
-  // pushes are only offered space that exists, and a drain push was promised its entry
+  // pushes are only offered space that exists
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push[0] && push[1] |-> free_count >= CountWidth'(2));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_valid_i[1] |-> $past(push_ready_o[1]) && free_count >= CountWidth'(1));
+      push[0] && push[1] |-> free_count >= CountWidth'(3));
   assert property (@(posedge clk_i) disable iff (!rst_ni) push[1] |-> $countones(
       push_pick[1] & ~valid
   ) == 1);

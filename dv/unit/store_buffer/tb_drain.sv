@@ -46,6 +46,7 @@ module tb_drain;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
   logic wb_push_valid;
   logic wb_push_ready;
+  logic wb_push_room;
   logic wb_ready_last;
   wb_push_t wb_push;
   miss_req_t miss_req;
@@ -117,6 +118,7 @@ module tb_drain;
       .macro_rdata_i(macro_rdata),
       .wb_push_valid_o(wb_push_valid),
       .wb_push_ready_i(wb_push_ready),
+      .wb_push_room_i(wb_push_room),
       .wb_push_o(wb_push),
       .miss_req_o(miss_req),
       .miss_ack_i(miss_ack),
@@ -448,7 +450,7 @@ module tb_drain;
           for (int b = 0; b < 64; b++) memory[i][b] = wb_push.data[8*b+:8];
         end
       end
-      wb_ready_last = wb_push_ready;
+      wb_ready_last = wb_push_room;
 
       // data macros
       if (access.valid) begin
@@ -656,7 +658,8 @@ module tb_drain;
       int t;
       ctrl_gnt = $urandom_range(0, 99) < p_grant;
       ack_roll = $urandom_range(0, 99) < 70;
-      wb_push_ready = $urandom_range(0, 99) < 80;
+      wb_push_room = $urandom_range(0, 99) < 80;
+      wb_push_ready = 1;
       refuse_allowed = $urandom_range(0, 99) < p_allowed;
       device_req_ready = $urandom_range(0, 99) < 60;
       device_dat_ready = $urandom_range(0, 99) < 60;
@@ -975,6 +978,7 @@ module tb_drain;
     ctrl_gnt = 0;
     ack_roll = 0;
     wb_push_ready = 0;
+    wb_push_room = 0;
     wb_ready_last = 0;
     refuse_allowed = 0;
     mode = '0;
