@@ -152,6 +152,13 @@ returns data. Every transactional load carries its thread's abort epoch, and
 a load whose thread aborts, or whose epoch is no longer current, is dropped
 at the next stage.
 
+A miss response from the MSHR file is taken in a cycle in which the port's
+C3 holds nothing that answers, and is driven in the next cycle. A load in C3
+keeps its response slot even when the MSHR file takes it, which keeps the
+MSHR acknowledge off the path to the miss-response ready. A miss response
+that has waited ``ReserveWait`` cycles holds off one load acceptance on its
+port, which frees a slot four cycles later.
+
 Local conflicts
 ~~~~~~~~~~~~~~~
 
@@ -188,18 +195,11 @@ of a store of the thread that may be refused there.
 The C2 decision reads the live state flops of the hit way, as every
 decision does, and otherwise only flops: the policy, the holder's draining
 flag, the tracker answer and a flop that holds the age order of the two
-threads. The 48-bit compare therefore never follows the tag compare in one
-cycle. The age-order flop is loaded every cycle from ``age_older`` of the
+threads. The 55-bit age compare therefore never follows the tag compare in
+one cycle. The age-order flop is loaded every cycle from ``age_older`` of the
 two transaction ages. A transaction age changes only at an outer BEGIN, and
 no load or store of that transaction reaches a C2 decision within two
 cycles of it, so the flop is current whenever it is read.
-
-A miss response from the MSHR file is taken in a cycle in which the port's
-C3 holds nothing that answers, and is driven in the next cycle. A load in C3
-keeps its response slot even when the MSHR file takes it, which keeps the
-MSHR acknowledge off the path to the miss-response ready. A miss response
-that has waited ``ReserveWait`` cycles holds off one load acceptance on its
-port, which frees a slot four cycles later.
 
 Control port
 ------------
@@ -284,7 +284,11 @@ Ownership lookups, copies and plain store writes check the other thread's R,
 W and signature. A transactional store write needs no check, because the W
 bit already keeps the other thread out. Every operation carries its
 thread's abort epoch, and a write of an older epoch or in an abort cycle is
-dropped. Marks reach the store buffer in C3.
+dropped.
+
+Device stores leave the head of a buffer on a separate path, one at a time,
+as a WriteDevice with ID 24 plus the thread and one data beat, and pop at
+DeviceAck.
 
 WriteClean copies
 ~~~~~~~~~~~~~~~~~
@@ -302,7 +306,7 @@ and no copy is in C1, which allows one copy every other cycle. A copy in C2
 that finds no room leaves its slot waiting. A copy that finds the line in E
 or already with the thread's W bit marks the entries owned without a push,
 and one that finds the line in S or absent sends them back to a lookup. A
-slot is freed when its copy is decided and dropped in the abort cycle of
+slot is freed when its copy is decided, and dropped in the abort cycle of
 its thread or once its epoch is no longer current. A thread with a waiting
 copy has transactional entries that are not owned, so its outer COMMIT
 waits for the copy.
@@ -314,24 +318,21 @@ two, and the write-back buffer answers such a snoop from the push. The push
 is made even when the thread aborts in C3, because the abort invalidates
 the line.
 
-Conflicts under older wins
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Drain conflicts
+~~~~~~~~~~~~~~~
 
 A checked operation that meets the other thread's R, W or signature bit is
 retried later and changes nothing. A draining holder is never aborted and
-uses no budget. Otherwise the outcome is that of the load pipes (section
-Local conflicts), with a retried operation in place of the replay. A plain
-lookup or store write is younger than every holder. A transactional lookup
-or copy compares ages through the drain's own age-order flop. The refusal
-query is made in C1 with the thread, line and other thread as holder, and
-the answer, the take strobe and the abort requests are driven in C2. An
+uses no budget. Under requester wins the holder aborts. Under older wins the
+outcome is that of the load pipes (section Local conflicts), with a retried
+operation in place of the replay. A plain lookup or store write is younger
+than every holder. A transactional lookup or copy compares ages through the
+drain's own age-order flop. The refusal query is made in C1 with the thread,
+line and other thread as holder, and the answer is read in C2, where the
+take strobe and the abort requests are driven without a register. An
 operation that is performed (an owned mark, an accepted ownership miss, a
 store write or a decided copy) releases its thread's tracker entry on the
 line.
-
-Device stores leave the head of a buffer on a separate path, one at a time,
-as a WriteDevice with ID 24 plus the thread and one data beat, and pop at
-DeviceAck.
 
 MSHR file and fill path
 -----------------------
