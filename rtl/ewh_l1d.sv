@@ -157,6 +157,8 @@ module ewh_l1d
   logic [NumThreads-1:0] sb_pop;
   sb_entry_t [NumThreads-1:0] sb_lookup;
   sb_mark_t [NumThreads-1:0] sb_mark;
+  logic [NumThreads-1:0][2:0] sb_hold_valid;
+  line_addr_t [2:0] sb_hold_line;
   logic [NumThreads-1:0] sb_empty;
   logic [NumThreads-1:0] sb_tx_owned;
   logic [NumThreads-1:0] sb_committed;
@@ -165,6 +167,7 @@ module ewh_l1d
   // write-back buffer
   logic [1:0] wb_push_valid;
   logic [1:0] wb_push_ready;
+  logic wb_push_room;
   wb_push_t [1:0] wb_push;
   logic [Cfg.WbEntries-1:0] wb_busy;
   line_addr_t [Cfg.WbEntries-1:0] wb_line;
@@ -260,6 +263,8 @@ module ewh_l1d
   ) u_lsu (
       .clk_i(clk_i),
       .rst_ni(rst_n),
+      .core_id_i(core_id_i),
+      .time_i(time_i),
       .load_req_valid_i(load_req_valid_i),
       .load_req_ready_o(load_req_ready_o),
       .load_req_i(load_req_i),
@@ -412,6 +417,7 @@ module ewh_l1d
       .push_valid_i(wb_push_valid),
       .push_ready_o(wb_push_ready),
       .push_i(wb_push),
+      .push_room_o(wb_push_room),
       .fab_req_valid_o(wb_fab_req_valid),
       .fab_req_ready_i(wb_fab_req_ready),
       .fab_req_o(wb_fab_req),
@@ -455,6 +461,8 @@ module ewh_l1d
         .pop_i(sb_pop[thread]),
         .lookup_o(sb_lookup[thread]),
         .mark_i(sb_mark[thread]),
+        .hold_valid_i(sb_hold_valid[thread]),
+        .hold_line_i(sb_hold_line),
         .own_grant_i(own_grant[thread]),
         .own_grant_line_i(own_grant_line),
         .forward_addr_i(forward_addr),
@@ -517,10 +525,13 @@ module ewh_l1d
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .core_id_i(core_id_i),
+      .time_i(time_i),
       .sb_head_i(sb_head),
       .sb_pop_o(sb_pop),
       .sb_lookup_i(sb_lookup),
       .sb_mark_o(sb_mark),
+      .sb_hold_valid_o(sb_hold_valid),
+      .sb_hold_line_o(sb_hold_line),
       .ctrl_req_o(ctrl_req[AgentDrain]),
       .ctrl_gnt_i(ctrl_gnt[AgentDrain]),
       .ctrl_lookup_o(agent_lookup[AgentDrain]),
@@ -532,6 +543,7 @@ module ewh_l1d
       .macro_rdata_i(macro_rdata),
       .wb_push_valid_o(wb_push_valid[1]),
       .wb_push_ready_i(wb_push_ready[1]),
+      .wb_push_room_i(wb_push_room),
       .wb_push_o(wb_push[1]),
       .miss_req_o(drain_miss),
       .miss_ack_i(drain_miss_ack),

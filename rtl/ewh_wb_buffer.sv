@@ -14,6 +14,7 @@ module ewh_wb_buffer
     input  logic     [PushPorts-1:0] push_valid_i,
     output logic     [PushPorts-1:0] push_ready_o,
     input  wb_push_t [PushPorts-1:0] push_i,
+    output logic                     push_room_o,
 
     output logic     fab_req_valid_o,
     input  logic     fab_req_ready_i,
@@ -96,14 +97,17 @@ module ewh_wb_buffer
     end
   end
 
-  // the fill path checks for a free entry when its op starts and pushes three cycles
-  // later, so the drain never takes the last free entry.
+  // The fill path checks for a free entry when its op starts and pushes three cycles
+  // later, so the drain never takes the last free entry. The drain decides on its push a
+  // cycle ahead, so room promises an entry for port 1 after this cycle's pushes.
   logic [PushPorts-1:0] push;
   entry_mask_t [PushPorts-1:0] push_pick;
   logic [PushPorts-1:0][EntryWidth-1:0] push_index;
 
   assign push_ready_o[0] = free_count >= CountWidth'(1);
   assign push_ready_o[1] = free_count >= (CountWidth'(2) + CountWidth'(push_valid_i[0]));
+  assign push_room_o = free_count >=
+      (CountWidth'(2) + CountWidth'(push_valid_i[0]) + CountWidth'(push_valid_i[1]));
   assign push = push_valid_i & push_ready_o;
 
   always_comb begin
