@@ -18,7 +18,10 @@ module ewh_signature
     input logic       clear_i,
 
     input  line_addr_t [Queries-1:0] query_line_i,
-    output logic       [Queries-1:0] query_hit_o
+    output logic       [Queries-1:0] query_hit_o,
+
+    input  line_addr_t staged_line_i,
+    output logic       staged_hit_o
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -26,9 +29,28 @@ module ewh_signature
 
   localparam logic [63:0] SeedBase = 64'h5349_4746_0000_0000;
 
+  // an insert is held for one cycle and hashed from the register, because the line comes
+  // late from the victim choice. Queries compare it whole while it waits.
+  logic       pending_q;
+  line_addr_t pending_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      pending_line_q <= '0;
+    end else begin
+      pending_q <= insert_i && !clear_i;
+      if (insert_i) begin
+        pending_line_q <= insert_line_i;
+      end
+    end
+  end
+
+  // filters
   filter_t [Filters-1:0] filter_q;
-  index_t [Filters-1:0] insert_index;
+  index_t [Filters-1:0] pending_index;
   index_t [Queries-1:0][Filters-1:0] query_index;
+  index_t [Filters-1:0] staged_index;
 
   for (genvar filter = 0; filter < Filters; filter++) begin : g_filter
     ewh_h3_hash #(
@@ -36,9 +58,9 @@ module ewh_signature
         .InWidth (LineAddrWidth),
         .OutWidth(IndexWidth),
         .Seed    (SeedBase + 64'(filter))
-    ) u_insert_hash (
-        .data_i(insert_line_i),
-        .hash_o(insert_index[filter])
+    ) u_pending_hash (
+        .data_i(pending_line_q),
+        .hash_o(pending_index[filter])
     );
 
     for (genvar query = 0; query < Queries; query++) begin : g_query
@@ -53,50 +75,88 @@ module ewh_signature
       );
     end
 
+    ewh_h3_hash #(
+        .Cfg     (Cfg),
+        .InWidth (LineAddrWidth),
+        .OutWidth(IndexWidth),
+        .Seed    (SeedBase + 64'(filter))
+    ) u_staged_hash (
+        .data_i(staged_line_i),
+        .hash_o(staged_index[filter])
+    );
+
     // a clear in the cycle of an insert wins, the insert belongs to the ending read set
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         filter_q[filter] <= '0;
       end else if (clear_i) begin
         filter_q[filter] <= '0;
-      end else if (insert_i) begin
-        filter_q[filter][insert_index[filter]] <= 1'b1;
+      end else if (pending_q) begin
+        filter_q[filter][pending_index[filter]] <= 1'b1;
       end
     end
   end
 
   // member when every filter has its bit set
+  logic [Queries-1:0] pending_match;
+
   always_comb begin
     for (int query = 0; query < Queries; query++) begin
-      query_hit_o[query] = 1'b1;
+      pending_match[query] = pending_q && (pending_line_q == query_line_i[query]);
+      query_hit_o[query]   = 1'b1;
       for (int filter = 0; filter < Filters; filter++) begin
         query_hit_o[query] = query_hit_o[query] & filter_q[filter][query_index[query][filter]];
       end
+      query_hit_o[query] = query_hit_o[query] | pending_match[query];
     end
   end
+
+  // staged query, answered in the next cycle on the filters as they are then
+  logic staged_member;
+  logic staged_hit_q;
+
+  always_comb begin
+    staged_member = 1'b1;
+    for (int filter = 0; filter < Filters; filter++) begin
+      staged_member = staged_member & (filter_q[filter][staged_index[filter]] ||
+          (pending_q && (pending_index[filter] == staged_index[filter])));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_hit_q <= 1'b0;
+    end else begin
+      staged_hit_q <= (staged_member || (insert_i && (insert_line_i == staged_line_i))) && !clear_i;
+    end
+  end
+
+  assign staged_hit_o = staged_hit_q;
 
   if (FilterBits != 2 ** IndexWidth) begin : g_size_check
     $error("the filter size must be a power of two");
   end
 
 `ifndef SYNTHESIS
-  // an inserted line sets its bits, and bits fall only at a clear, so it stays a member until then
+  // an inserted line is written one cycle later, and bits fall only at a clear
   for (genvar filter = 0; filter < Filters; filter++) begin : g_filter_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     insert_i && !clear_i |=> filter_q[filter][$past(
-        insert_index[filter]
+                     pending_q && !clear_i |=> filter_q[filter][$past(
+        pending_index[filter]
     )]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |=> (($past(
         filter_q[filter]
     ) & ~filter_q[filter]) == '0));
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> filter_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> filter_q == '0 && !pending_q);
 
-  // the last inserted line is checked directly through its own hashes
+  // the last inserted line is checked directly through its own hashes, from the cycle after
+  // the insert
   logic                     tracked_q;
   line_addr_t               tracked_line_q;
   index_t     [Filters-1:0] tracked_index;
   logic                     tracked_member;
+  logic                     tracked_staged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,9 +187,19 @@ module ewh_signature
     for (int filter = 0; filter < Filters; filter++) begin
       tracked_member = tracked_member & filter_q[filter][tracked_index[filter]];
     end
+    tracked_member = tracked_member || (pending_q && (pending_line_q == tracked_line_q));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracked_q |-> tracked_member);
+
+  // a staged query of a member hits unless a clear meets it, and so does one of a new insert
+  assign tracked_staged = tracked_q && (staged_line_i == tracked_line_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tracked_staged && !clear_i |=> staged_hit_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   insert_i && (staged_line_i == insert_line_i) && !clear_i |=> staged_hit_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !staged_hit_o);
 `endif
 
 endmodule
