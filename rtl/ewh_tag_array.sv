@@ -23,17 +23,18 @@ module ewh_tag_array
     input  thread_t        [LoadPorts-1:0] load_thread_i,
     input  logic           [LoadPorts-1:0] load_touch_i,
 
-    input  logic                         ctrl_lookup_i,
-    input  set_t                         ctrl_set_i,
-    input  tag_t                         ctrl_tag_i,
-    output lookup_result_t               ctrl_result_o,
+    input  logic                            ctrl_lookup_i,
+    input  set_t                            ctrl_set_i,
+    input  tag_t                            ctrl_tag_i,
+    output lookup_result_t                  ctrl_result_o,
     // verilator lint_off UNUSEDSIGNAL
     // the fill path folds the thread into victim_mask_i
-    input  thread_t                      victim_thread_i,
+    input  thread_t                         victim_thread_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic           [NumWays-1:0] victim_mask_i,
-    output victim_t                      victim_o,
-    input  state_update_t                ctrl_update_i,
+    input  logic           [   NumWays-1:0] victim_mask_i,
+    output victim_t                         victim_o,
+    output logic           [NumThreads-1:0] candidate_write_o,
+    input  state_update_t                   ctrl_update_i,
 
     input logic [NumThreads-1:0] commit_i,
     input logic [NumThreads-1:0] abort_i,
@@ -94,16 +95,19 @@ module ewh_tag_array
 
   function automatic lookup_result_t make_result(ways_t hits, row_t row);
     lookup_result_t result;
+    logic [$bits(mesi_e)-1:0] state;
     result = '0;
+    state = '0;
     result.hit = (hits != '0);
     for (int way = 0; way < NumWays; way++) begin
       if (hits[way]) begin
         result.way   = result.way | way_t'(way);
-        result.state = mesi_e'(result.state | row[way].state);
+        state        = state | row[way].state;
         result.read  = result.read | row[way].read;
         result.write = result.write | row[way].write;
       end
     end
+    result.state = mesi_e'(state);
     return result;
   endfunction
 
@@ -341,15 +345,20 @@ module ewh_tag_array
   assign touch_way[CtrlPort] = ctrl_update_i.way;
 
   // victim among the allowed ways that hold no write-set line
-  ways_t allowed;
-  ways_t invalid;
-  way_t  victim_way;
-  logic  no_victim;
+  ways_t    allowed;
+  ways_t    invalid;
+  way_t     victim_way;
+  logic     no_victim;
+  threads_t candidate_write;
 
   always_comb begin
+    candidate_write = '0;
     for (int way = 0; way < NumWays; way++) begin
       allowed[way] = victim_mask_i[way] && (row_live[CtrlPort][way].write == '0);
       invalid[way] = (row_live[CtrlPort][way].state == MesiI);
+      if (victim_mask_i[way]) begin
+        candidate_write = candidate_write | row_live[CtrlPort][way].write;
+      end
     end
   end
 
@@ -382,6 +391,9 @@ module ewh_tag_array
       end
     end
   end
+
+  // threads whose W lines hold the candidate ways
+  assign candidate_write_o = c2_valid_q[CtrlPort] ? candidate_write : '0;
 
   if ((NumWays != Ways) || (NumSets != 2 ** SetWidth) || (NumThreads != Threads)) begin : g_cfg_check
     $error("the tag array geometry does not match the package widths");
@@ -443,6 +455,9 @@ module ewh_tag_array
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_o.valid |-> allowed[victim_o.way]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c2_valid_q[CtrlPort] && !victim_o.valid && (victim_mask_i != '0) |->
+                   candidate_write_o != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    victim_o.valid && (allowed & invalid) != '0 |-> victim_o.state == MesiI);
 `endif

@@ -41,53 +41,55 @@ module tb_tag_array;
   thread_t                        victim_thread;
   ways_t                          victim_mask;
   victim_t                        victim;
+  threads_t                       candidate_write;
   state_update_t                  ctrl_update;
   threads_t                       commit;
   threads_t                       abort;
   threads_t                       write_release;
 
   ewh_tag_array u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .load_lookup_i  (load_lookup),
-      .load_set_i     (load_set),
-      .load_tag_i     (load_tag),
-      .load_result_o  (load_result),
-      .load_read_set_i(load_read_set),
-      .load_thread_i  (load_thread),
-      .load_touch_i   (load_touch),
-      .ctrl_lookup_i  (ctrl_lookup),
-      .ctrl_set_i     (ctrl_set),
-      .ctrl_tag_i     (ctrl_tag),
-      .ctrl_result_o  (ctrl_result),
-      .victim_thread_i(victim_thread),
-      .victim_mask_i  (victim_mask),
-      .victim_o       (victim),
-      .ctrl_update_i  (ctrl_update),
-      .commit_i       (commit),
-      .abort_i        (abort),
-      .release_i      (write_release)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .load_lookup_i    (load_lookup),
+      .load_set_i       (load_set),
+      .load_tag_i       (load_tag),
+      .load_result_o    (load_result),
+      .load_read_set_i  (load_read_set),
+      .load_thread_i    (load_thread),
+      .load_touch_i     (load_touch),
+      .ctrl_lookup_i    (ctrl_lookup),
+      .ctrl_set_i       (ctrl_set),
+      .ctrl_tag_i       (ctrl_tag),
+      .ctrl_result_o    (ctrl_result),
+      .victim_thread_i  (victim_thread),
+      .victim_mask_i    (victim_mask),
+      .victim_o         (victim),
+      .candidate_write_o(candidate_write),
+      .ctrl_update_i    (ctrl_update),
+      .commit_i         (commit),
+      .abort_i          (abort),
+      .release_i        (write_release)
   );
 
   // reference state
-  model_line_t    model         [  NumSets] [NumWays];
-  model_line_t    model_next    [  NumSets] [NumWays];
-  int unsigned    mru_way       [  NumSets];
-  bit             mru_valid     [  NumSets];
-  tag_t           pool          [  TagPool];
-  set_t           hot           [  HotSets];
+  model_line_t    model                [  NumSets] [NumWays];
+  model_line_t    model_next           [  NumSets] [NumWays];
+  int unsigned    mru_way              [  NumSets];
+  bit             mru_valid            [  NumSets];
+  tag_t           pool                 [  TagPool];
+  set_t           hot                  [  HotSets];
 
   // lookups whose C1 was last cycle
-  bit             pending       [    Ports];
-  set_t           pending_set   [    Ports];
+  bit             pending              [    Ports];
+  set_t           pending_set          [    Ports];
 
   // stimulus of the next cycle
-  bit             plan_lookup   [    Ports];
-  set_t           plan_set      [    Ports];
-  tag_t           plan_tag      [    Ports];
-  bit             plan_read     [LoadPorts];
-  thread_t        plan_thread   [LoadPorts];
-  bit             plan_touch    [LoadPorts];
+  bit             plan_lookup          [    Ports];
+  set_t           plan_set             [    Ports];
+  tag_t           plan_tag             [    Ports];
+  bit             plan_read            [LoadPorts];
+  thread_t        plan_thread          [LoadPorts];
+  bit             plan_touch           [LoadPorts];
   state_update_t  plan_update;
   threads_t       plan_commit;
   threads_t       plan_abort;
@@ -95,8 +97,9 @@ module tb_tag_array;
   ways_t          plan_mask;
 
   // what the last cycle showed, for directed checks
-  lookup_result_t seen_result   [    Ports];
+  lookup_result_t seen_result          [    Ports];
   victim_t        seen_victim;
+  threads_t       seen_candidate_write;
 
   int unsigned    errors;
   int unsigned    cycles;
@@ -182,12 +185,21 @@ module tb_tag_array;
   task automatic check_victim(set_t set, ways_t mask);
     ways_t       allowed;
     ways_t       free;
+    threads_t    writers;
     int unsigned way;
     allowed = '0;
     free = '0;
+    writers = '0;
     for (int index = 0; index < NumWays; index++) begin
       allowed[index] = mask[index] && (model[set][index].write == '0);
       free[index] = allowed[index] && (model[set][index].state == MesiI);
+      if (mask[index]) begin
+        writers = writers | model[set][index].write;
+      end
+    end
+    if (candidate_write != writers) begin
+      fail($sformatf(
+           "candidate ways %b hold W of threads %b, reported %b", mask, writers, candidate_write));
     end
     if (victim.valid != (allowed != '0)) begin
       fail($sformatf("victim valid %0d, evictable ways %b", victim.valid, allowed));
@@ -303,10 +315,11 @@ module tb_tag_array;
       end
     end
     seen_victim = victim;
+    seen_candidate_write = candidate_write;
     if (pending[CtrlPort]) begin
       check_victim(pending_set[CtrlPort], plan_mask);
-    end else if (victim.valid) begin
-      fail("victim valid without a control lookup");
+    end else if (victim.valid || (candidate_write != '0)) begin
+      fail("victim or candidate writers without a control lookup");
     end
 
     // model next state: update, load read sets, then flash
@@ -789,6 +802,24 @@ module tb_tag_array;
     run_cycle();
     if (seen_victim.valid) begin
       fail("a victim was offered with every allowed way in the write set");
+    end
+    if (seen_candidate_write != 2'b11) begin
+      fail("both threads hold W in the candidate ways, but were not both reported");
+    end
+
+    // only the threads with W in the candidate ways are reported
+    plan_mask = 8'h15;
+    plan_lookup[CtrlPort] = 1'b1;
+    plan_set[CtrlPort] = set;
+    run_cycle();
+    plan_mask = 8'h15;
+    run_cycle();
+    if (seen_victim.valid || (seen_candidate_write != 2'b01)) begin
+      fail($sformatf(
+           "even ways of thread 0 gave victim %0d and writers %b",
+           seen_victim.valid,
+           seen_candidate_write
+           ));
     end
 
     // a free way wins over the PLRU order
