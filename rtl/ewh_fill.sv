@@ -62,7 +62,10 @@ module ewh_fill
 
     output abort_req_t [NumThreads-1:0] abort_o,
     output logic       [NumThreads-1:0] sig_insert_o,
-    output line_addr_t                  sig_insert_line_o
+    output line_addr_t                  sig_insert_line_o,
+    output line_addr_t                  sig_query_line_o,
+    input  logic       [NumThreads-1:0] sig_query_hit_i,
+    input  logic       [NumThreads-1:0] candidate_write_i
 );
 
   localparam int unsigned WbEntries = Cfg.WbEntries;
@@ -130,9 +133,30 @@ module ewh_fill
 
   assign install_ready_o = !arm_q.valid && (backoff_q == '0);
 
-  // C1 tag read
+  // C1 tag read and signature query
   assign ctrl_lookup_o = c1_q.valid;
   assign ctrl_set_o = c1_q.valid ? set_of(c1_q.line) : '0;
+  assign sig_query_line_o = c1_q.valid ? c1_q.line : '0;
+
+  // ages of the threads against each other, registered off the C2 path. A thread's age
+  // changes only at its outer BEGIN, and it holds no R, W or signature bit in the next cycle.
+  logic [NumThreads-1:0][NumThreads-1:0] older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int first = 0; first < NumThreads; first++) begin
+        for (int second = 0; second < NumThreads; second++) begin
+          if (first < second) begin
+            older_q[first][second] <= age_older(tx_age_i[first], tx_age_i[second]);
+          end else if (first > second) begin
+            older_q[first][second] <= !age_older(tx_age_i[second], tx_age_i[first]);
+          end
+        end
+      end
+    end
+  end
 
   // C2 decision on the live state
   set_t c2_set;
@@ -176,19 +200,20 @@ module ewh_fill
   assign c2_victim_line = {victim_i.tag, c2_set};
   assign c2_mask = (mode_i.capacity == CapacityWayMasks) ? mode_i.way_mask[c2_q.thread] : '1;
 
-  // the W bit of a ReadUnique install meets the other thread's bits on a line that is still
-  // present (an upgrade). The fill cannot be refused and retried, so a requester that would
-  // be refused aborts instead and the line is installed without W.
+  // the W bit of a ReadUnique install meets the other thread's R bit, signature and W bit,
+  // on a present line (an upgrade) or one installed into a new way. The fill cannot be refused
+  // and retried, so a requester that would be refused aborts instead and the line is installed
+  // without W.
   assign c2_wants_write = c2_q.tx && c2_live && c2_own[c2_q.thread];
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      c2_holder[thread] = c2_wants_write && c2_hit && (thread_t'(thread) != c2_q.thread) &&
-          tx_state_i[thread].active &&
-          (ctrl_result_i.read[thread] || ctrl_result_i.write[thread]);
+      c2_holder[thread] = c2_wants_write && (thread_t'(thread) != c2_q.thread) &&
+          (tx_state_i[thread].active || tx_state_i[thread].draining) &&
+          (sig_query_hit_i[thread] ||
+           (c2_hit && (ctrl_result_i.read[thread] || ctrl_result_i.write[thread])));
       c2_holder_wins[thread] = c2_holder[thread] && (tx_state_i[thread].draining ||
-          ((mode_i.policy == PolicyOlderWins) &&
-           !age_older(tx_age_i[c2_q.thread], tx_age_i[thread])));
+          ((mode_i.policy == PolicyOlderWins) && !older_q[c2_q.thread][thread]));
     end
   end
 
@@ -222,10 +247,10 @@ module ewh_fill
     end
 
     for (int thread = 0; thread < NumThreads; thread++) begin
-      c2_conflict[thread] = c2_holder[thread] && !c2_lost;
+      c2_conflict[thread] = c2_install && c2_holder[thread] && !c2_lost;
       c2_spilled[thread]  = c2_evict && victim_i.read[thread];
     end
-    if (c2_lost) begin
+    if (c2_install && c2_lost) begin
       c2_conflict[c2_q.thread] = 1'b1;
     end
 
@@ -240,7 +265,7 @@ module ewh_fill
       if (c2_q.tx) begin
         c2_capacity[c2_q.thread] = 1'b1;
       end else begin
-        c2_capacity = c2_abortable;
+        c2_capacity = c2_abortable & candidate_write_i;
       end
     end
   end
@@ -396,6 +421,23 @@ module ewh_fill
       c2_q.valid && (c2_own != '0) |-> (c2_q.grant == MesiE));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_q.valid && c2_wants_write |-> (c2_holder_wins & ~c2_holder) == '0);
+
+  // the registered age order matches the live ages wherever a decision reads it
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_age_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c2_q.valid && c2_holder[thread] |->
+        older_q[c2_q.thread][thread] == age_older(
+        tx_age_i[c2_q.thread], tx_age_i[thread]
+    ));
+  end
+
+  // a plain fill with no evictable way finds a W line in every candidate way
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_q.valid && !c2_way_found && !c2_q.tx |-> candidate_write_i != '0);
+
+  // a capacity abort of a plain fill only meets threads with W in the candidate ways
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_q.valid && !c2_way_found && !c2_q.tx |-> (c2_capacity & ~candidate_write_i) == '0);
 `endif
 
 endmodule

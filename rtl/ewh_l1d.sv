@@ -118,6 +118,7 @@ module ewh_l1d
   thread_t victim_thread;
   logic [Cfg.Ways-1:0] victim_mask;
   victim_t victim;
+  logic [NumThreads-1:0] candidate_write;
 
   // control-port agents drive zero outside their own granted stages
   ctrl_req_t [CtrlAgents-1:0] ctrl_req;
@@ -181,6 +182,8 @@ module ewh_l1d
   logic [NumThreads-1:0] sig_drain_hit;
   logic [NumThreads-1:0] sig_insert;
   line_addr_t sig_insert_line;
+  line_addr_t sig_fill_line;
+  logic [NumThreads-1:0] sig_fill_hit;
 
   // refusal tracker
   refuse_query_t [TrackerPorts-1:0] refuse_query;
@@ -319,6 +322,7 @@ module ewh_l1d
       .victim_thread_i(victim_thread),
       .victim_mask_i(victim_mask),
       .victim_o(victim),
+      .candidate_write_o(candidate_write),
       .ctrl_update_i(ctrl_update),
       .commit_i(tx_commit),
       .abort_i(tx_abort),
@@ -374,6 +378,7 @@ module ewh_l1d
       .victim_thread_o(victim_thread),
       .victim_mask_o(victim_mask),
       .victim_i(victim),
+      .candidate_write_i(candidate_write),
       .ctrl_update_o(agent_update[AgentFill]),
       .access_o(agent_access[AgentFill]),
       .macro_rdata_i(macro_rdata),
@@ -394,6 +399,8 @@ module ewh_l1d
       .abort_o(mshr_abort),
       .sig_insert_o(sig_insert),
       .sig_insert_line_o(sig_insert_line),
+      .sig_query_line_o(sig_fill_line),
+      .sig_query_hit_i(sig_fill_hit),
       .tx_loads_pending_o(tx_loads_pending),
       .probe_line_i(snoop_probe_line),
       .probe_o(mshr_probe)
@@ -503,7 +510,9 @@ module ewh_l1d
         .insert_line_i(sig_insert_line),
         .clear_i(tx_commit[thread] | tx_abort[thread]),
         .query_line_i({sig_drain_line, sig_snoop_line}),
-        .query_hit_o({sig_drain_hit[thread], sig_snoop_hit[thread]})
+        .query_hit_o({sig_drain_hit[thread], sig_snoop_hit[thread]}),
+        .staged_line_i(sig_fill_line),
+        .staged_hit_o(sig_fill_hit[thread])
     );
   end
 

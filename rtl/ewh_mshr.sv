@@ -69,6 +69,9 @@ module ewh_mshr
     output abort_req_t [NumThreads-1:0] abort_o,
     output logic       [NumThreads-1:0] sig_insert_o,
     output line_addr_t                  sig_insert_line_o,
+    output line_addr_t                  sig_query_line_o,
+    input  logic       [NumThreads-1:0] sig_query_hit_i,
+    input  logic       [NumThreads-1:0] candidate_write_i,
     output logic       [NumThreads-1:0] tx_loads_pending_o,
 
     input  line_addr_t  probe_line_i,
@@ -479,6 +482,7 @@ module ewh_mshr
       .victim_thread_o(victim_thread_o),
       .victim_mask_o(victim_mask_o),
       .victim_i(victim_i),
+      .candidate_write_i(candidate_write_i),
       .ctrl_update_o(ctrl_update_o),
       .access_o(access_o),
       .macro_rdata_i(macro_rdata_i),
@@ -493,7 +497,9 @@ module ewh_mshr
       .mode_i(mode_i),
       .abort_o(fill_abort),
       .sig_insert_o(sig_insert_o),
-      .sig_insert_line_o(sig_insert_line_o)
+      .sig_insert_line_o(sig_insert_line_o),
+      .sig_query_line_o(sig_query_line_o),
+      .sig_query_hit_i(sig_query_hit_i)
   );
 
   // target responses
