@@ -46,6 +46,9 @@ module tb_mshr;
   thread_t victim_thread;
   logic [WayCount-1:0] victim_mask;
   victim_t victim;
+  logic [NumThreads-1:0] candidate_write;
+  line_addr_t sig_query_line;
+  logic [NumThreads-1:0] sig_query_hit;
   state_update_t ctrl_update;
   line_access_t access;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
@@ -113,6 +116,7 @@ module tb_mshr;
       .victim_thread_o(victim_thread),
       .victim_mask_o(victim_mask),
       .victim_i(victim),
+      .candidate_write_i(candidate_write),
       .ctrl_update_o(ctrl_update),
       .access_o(access),
       .macro_rdata_i(macro_rdata),
@@ -133,6 +137,8 @@ module tb_mshr;
       .abort_o(abort_req),
       .sig_insert_o(sig_insert),
       .sig_insert_line_o(sig_insert_line),
+      .sig_query_line_o(sig_query_line),
+      .sig_query_hit_i(sig_query_hit),
       .tx_loads_pending_o(tx_loads_pending),
       .probe_line_i(probe_line),
       .probe_o(probe)
@@ -232,6 +238,9 @@ module tb_mshr;
 
   assign ctrl_gnt = ctrl_req.valid && grant_allow;
 
+  // the testbench keeps no signature, so no staged query hits
+  assign sig_query_hit = '0;
+
   always @(posedge clk) begin
     c2_valid <= ctrl_lookup;
     c2_set <= ctrl_set;
@@ -244,6 +253,7 @@ module tb_mshr;
     int pick;
     ctrl_result = '0;
     victim = '0;
+    candidate_write = '0;
     evictable = '0;
     empty = '0;
     pick = -1;
@@ -261,6 +271,9 @@ module tb_mshr;
             (!tag_mem[c2_set][way].valid || (tag_mem[c2_set][way].write == '0));
         empty[way] = evictable[way] &&
             (!tag_mem[c2_set][way].valid || (tag_mem[c2_set][way].state == MesiI));
+        if (victim_mask[way] && tag_mem[c2_set][way].valid) begin
+          candidate_write = candidate_write | tag_mem[c2_set][way].write;
+        end
       end
       for (int way = WayCount - 1; way >= 0; way--) begin
         if (empty[way]) begin
@@ -962,9 +975,16 @@ module tb_mshr;
         end else if (entry.tx) begin
           expect_abort(entry.thread, CauseCapacity, line);
         end else begin
-          // a plain entry aborts every active transaction of the core
+          // a plain entry aborts the active transactions with W in a candidate way
           for (int thread = 0; thread < NumThreads; thread++) begin
-            if (thread_active[thread] && !tx_abort[thread])
+            bit writer;
+            writer = 0;
+            for (int index = 0; index < WayCount; index++) begin
+              if (victim_mask[index] && tag_mem[c2_set][index].valid &&
+                  tag_mem[c2_set][index].write[thread])
+                writer = 1;
+            end
+            if (thread_active[thread] && !tx_abort[thread] && writer)
               expect_abort(thread, CauseCapacity, line);
           end
         end
