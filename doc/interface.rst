@@ -1119,11 +1119,14 @@ signature of the other never cover one line. The install of a
 transactional ReadUnique fill is therefore checked against the other
 thread's R bit, signature and W bit before it sets the requester's W bit,
 whether the line is still present (an upgrade) or is installed into a new
-way. The fill cannot be refused and retried, so where the requester would
-be refused, or the holder is draining, the requester's transaction aborts
-with cause conflict instead and the line is installed without the W bit.
-An upgrade fill is installed into the way that holds the line and keeps the
-R bits of both threads.
+way. A signature hit counts also when the line is not in the cache and when
+it is a false positive. The fill cannot be refused and retried, so where the
+requester would be refused, or the holder is draining, the requester's
+transaction aborts with cause conflict and the line, and the line is
+installed without the W bit. Otherwise the holder aborts with cause conflict
+and the line, and the requester's W bit is set. Either way the abort is
+raised by the install. An upgrade fill is installed into the way that holds
+the line and keeps the R bits of both threads.
 
 A conflict between the two threads of one core is a local conflict and
 follows the same rules as a snoop, with a replay of the load or a later
@@ -1194,22 +1197,31 @@ transaction in progress.
 Capacity and way masks
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The victim of a fill is chosen when the fill is installed. A way is
-evictable when it holds no write-set line of either thread and, in way-mask
-mode, is in the mask of the thread that allocated the MSHR entry. An S line
-with an upgrade in flight is evictable. An invalid evictable way is taken
-first, else the tree-PLRU choice among the evictable ways. Which valid way
-the PLRU picks is not part of this interface. Hits are allowed in every way
-in either mode.
+The victim of a fill is chosen when the fill is installed, on the live state
+of its set. The candidate ways of a fill are every way in shared mode and the
+ways in the mask of the thread that allocated the MSHR entry in way-mask mode.
+A candidate way is evictable when it holds no write-set line of either
+thread. An S line with an upgrade in flight is evictable. An invalid
+evictable way is taken first, else the tree-PLRU choice among the evictable
+ways. Which valid way the PLRU picks is not part of this interface. Hits are
+allowed in every way in either mode.
 
-When no way is evictable:
+The two masks may overlap. A way in both masks is a candidate for the fills
+of both threads, and a W line in it is never evicted, whichever thread holds
+it.
 
-* a live transactional entry aborts its own thread with cause capacity and
-  the line being filled;
-* a non-transactional entry aborts every active transaction of the core,
-  with cause capacity and the line being filled, and is installed afterwards.
-  Write-set lines of a draining thread are waited for;
-* an entry whose transaction has aborted is not installed. The line is
+When no candidate way is evictable, every candidate way holds a W line and
+the fill is handled as follows:
+
+* A live transactional entry aborts its own thread with cause capacity and
+  the line being filled. No other thread is aborted.
+* A non-transactional entry aborts, with cause capacity and the line being
+  filled, exactly those active transactions that hold a W line in a
+  candidate way. This includes the entry's own thread when it holds one. A
+  thread with no W line among the candidate ways is not aborted. W lines of
+  a draining thread are waited for, and the entry is installed once a way
+  is evictable.
+* An entry whose transaction has aborted is not installed. The line is
   dropped like a silent clean eviction and CompAck is sent.
 
 Read-set overflow
@@ -1219,9 +1231,12 @@ When a line with a thread's R bit is evicted, overflow mode abort aborts
 that thread with cause capacity and the evicted line. Overflow mode spill
 inserts the line into the thread's signature instead. The signature is two
 1,024-bit filters with H3 hashes of the line address, cleared at commit and
-abort. It has false positives, which can abort a transaction with cause
-conflict but never give wrong data. A testbench must accept a conflict abort
-of a thread that has spilled as long as its data checks pass.
+abort. The evicted line is a member for every decision made after the
+eviction, so a spilled line meets the same conflicts as a line with its R
+bit (section Conflicts). The signature has false positives, which can abort
+a transaction with cause conflict but never give wrong data. A testbench
+must accept a conflict abort of a thread that has spilled as long as its
+data checks pass.
 
 Registers
 ---------

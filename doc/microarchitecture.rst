@@ -111,11 +111,13 @@ release        clears every W bit of t after a committed drain
 
 Each set has 7 tree-PLRU bits. Load hits and fill installs touch the way
 they use. For a fill the tree bits of the set are read at the C1 lookup and
-the touches of that cycle are applied in C2. Ways that hold a W bit of
-either thread, and ways outside the mask that the fill path gives, are not
-candidates. Invalid candidates are preferred, and the tree walk then skips
-every subtree without a candidate. With no candidate the victim is reported
-invalid.
+the touches of that cycle are applied in C2. The fill path gives the mask of
+candidate ways, and a candidate that holds a W bit of either thread is not
+evictable. Invalid evictable ways are preferred, and the tree walk then skips
+every subtree without one. With no evictable way the victim is reported
+invalid. Beside the victim the array reports, per thread, whether the thread
+holds a W bit in a candidate way (``candidate_write_o``), which the fill
+path needs for the capacity rule.
 
 Load pipeline
 -------------
@@ -259,19 +261,42 @@ holds one control-port operation with the four line macros in both slots.
 Cycle       Work
 ==========  ==============================================================
 request     waits until the write-back buffer can take a dirty victim
-C1          tag lookup of the fill's set
-C2          hit way or victim, conflict check of a transactional upgrade,
-            state update, dirty victim read, signature insert in spill mode
+C1          tag lookup of the fill's set, staged signature query of the line
+C2          hit way or victim, conflict check of a transactional ReadUnique
+            install, state update, dirty victim read, signature insert in
+            spill mode
 C3          fill write, WriteBack push of a dirty victim, aborts raised
 ==========  ==============================================================
 
 The installed line takes the granted state, R for live transactional load
-targets and W for a live transactional ownership target. A fill with no
-evictable way raises the capacity aborts and is retried after
-``ReserveWait`` cycles. A dead transactional fill with no evictable way is
-dropped. Targets are then answered, up to two a cycle on the two load
-response ports, and CompAck is sent. Responses of dead transactional targets
-are dropped, also in the abort cycle.
+targets and W for a live transactional ownership target. Targets are then
+answered, up to two a cycle on the two load response ports, and CompAck is
+sent. Responses of dead transactional targets are dropped, also in the abort
+cycle.
+
+A live transactional ReadUnique install checks the other thread for an R or
+W bit on a hit way and for a signature hit, whether the line hits or goes to
+a new way. Where the other thread is draining, or is older under older-wins,
+the requester aborts and the line is installed without W. Otherwise the
+other thread aborts. Both aborts have cause conflict.
+
+When the tag array reports no evictable way, a live transactional fill aborts
+its own thread with cause capacity and a dead one is dropped. A plain fill
+aborts, with cause capacity, the active threads that ``candidate_write_o``
+names and leaves a draining thread alone. Both are retried after
+``ReserveWait`` cycles, by which time the aborted threads' W lines are
+invalid.
+
+The C2 decision is kept to one wide compare behind the tag read, the tag
+compare, which runs beside the PLRU pick on the live state row.
+
+* The age order of the two threads is registered. A thread's age changes
+  only at its outer BEGIN, and it holds no R, W or signature bit in the
+  cycle after.
+* The signature query is made in C1 and answered in C2 from a register that
+  already counts the inserts and clears of the C1 cycle.
+* The signature insert of an evicted line is hashed in the cycle after C2
+  (section Signatures), because the line comes from the victim choice.
 
 Write-back buffer
 -----------------
@@ -348,8 +373,20 @@ Each thread has two filters of 1,024 bits. Each filter is indexed by its own
 H3 hash of the line address, built from a constant matrix with a different
 seed per filter. A line is a member when its bit is set in both filters. An
 insert sets both bits, and a clear at commit or abort empties the filters. A
-clear wins over an insert in the same cycle. Two queries a cycle are served,
-for the snoop unit and the drain.
+clear wins over an insert in the same cycle.
+
+An inserted line is held in a register for one cycle and written into the
+filters from there, so the hash starts from a flop. While it is held, the
+queries compare it with their line, and it is a member from the cycle after
+the insert as before.
+
+========  =========  ========================================================
+Query     User       Answer
+========  =========  ========================================================
+0         snoop      same cycle
+1         drain      same cycle
+staged    fill path  next cycle, on the filters and held line of that cycle
+========  =========  ========================================================
 
 Fabric engine
 -------------
