@@ -1119,14 +1119,14 @@ signature of the other never cover one line. The install of a
 transactional ReadUnique fill is therefore checked against the other
 thread's R bit, signature and W bit before it sets the requester's W bit,
 whether the line is still present (an upgrade) or is installed into a new
-way. A signature hit counts also when the line is not in the cache and when
-it is a false positive. The fill cannot be refused and retried, so where the
-requester would be refused, or the holder is draining, the requester's
-transaction aborts with cause conflict and the line, and the line is
-installed without the W bit. Otherwise the holder aborts with cause conflict
-and the line, and the requester's W bit is set. Either way the abort is
-raised by the install. An upgrade fill is installed into the way that holds
-the line and keeps the R bits of both threads.
+way. A signature hit counts whether or not the line is in the cache, and
+also when it is a false positive. The fill cannot be refused and retried.
+Where the holder is draining, or is older than the requester under older
+wins (whatever the budget), the requester's transaction aborts with cause
+conflict and the line, and the fill is installed without the W bit.
+Otherwise the holder aborts with cause conflict and the line, and the W bit
+is set. An upgrade fill is installed into the way that holds the line and
+keeps the R bits of both threads.
 
 A conflict between the two threads of one core is a local conflict and
 follows the same rules as a snoop, with a replay of the load or a later

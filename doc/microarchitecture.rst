@@ -283,12 +283,13 @@ other thread aborts. Both aborts have cause conflict.
 When the tag array reports no evictable way, a live transactional fill aborts
 its own thread with cause capacity and a dead one is dropped. A plain fill
 aborts, with cause capacity, the active threads that ``candidate_write_o``
-names and leaves a draining thread alone. Both are retried after
+names and leaves a draining thread alone. The fill is then retried after
 ``ReserveWait`` cycles, by which time the aborted threads' W lines are
 invalid.
 
-The C2 decision is kept to one wide compare behind the tag read, the tag
-compare, which runs beside the PLRU pick on the live state row.
+Behind the tag read, C2 holds one wide compare (the tag compare), which runs
+beside the PLRU pick on the live state row. Three things are kept off that
+path:
 
 * The age order of the two threads is registered. A thread's age changes
   only at its outer BEGIN, and it holds no R, W or signature bit in the
@@ -377,8 +378,8 @@ clear wins over an insert in the same cycle.
 
 An inserted line is held in a register for one cycle and written into the
 filters from there, so the hash starts from a flop. While it is held, the
-queries compare it with their line, and it is a member from the cycle after
-the insert as before.
+queries compare it with their line, so a line is a member from the cycle
+after its insert.
 
 ========  =========  ========================================================
 Query     User       Answer
