@@ -238,8 +238,24 @@ module tb_mshr;
 
   assign ctrl_gnt = ctrl_req.valid && grant_allow;
 
-  // the testbench keeps no signature, so no staged query hits
-  assign sig_query_hit = '0;
+  // exact signatures (no false positives), answered a cycle after the staged query like the
+  // filters; a thread outside a transaction holds none
+  bit sig_lines[NumThreads][line_addr_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sig_query_hit <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (tx_abort[thread] || !thread_active[thread]) begin
+          sig_lines[thread].delete();
+        end else if (sig_insert[thread]) begin
+          sig_lines[thread][sig_insert_line] = 1;
+        end
+        sig_query_hit[thread] <= sig_lines[thread].exists(sig_query_line);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     c2_valid <= ctrl_lookup;
@@ -1009,10 +1025,12 @@ module tb_mshr;
       // the line is installed without W
       holder = -1;
       holder_wins = 0;
-      if ((way >= 0) && live && has_own[entry.thread]) begin
+      if (live && has_own[entry.thread]) begin
         int other;
+        bit bits;
         other = 1 - entry.thread;
-        if ((tag_mem[c2_set][way].read[other] || tag_mem[c2_set][way].write[other]) && thread_active[other]) begin
+        bits = (way >= 0) && (tag_mem[c2_set][way].read[other] || tag_mem[c2_set][way].write[other]);
+        if ((bits || sig_query_hit[other]) && thread_active[other]) begin
           holder = other;
           holder_wins = (mode.policy == PolicyOlderWins) && (thread_stamp[other] < thread_stamp[entry.thread]);
         end
@@ -1689,7 +1707,8 @@ module tb_mshr;
           fail("thread 1 was aborted for another thread's miss");
         if (drops != 1) fail("the dead fill was not dropped");
       end
-      // a plain miss of a thread that began a transaction after the miss: both transactions abort
+      // a plain miss of a thread that began a transaction after the miss: only the thread with
+      // W lines in the set aborts
       "no_way_bystander": begin
         thread_active[1] = 1;
         thread_stamp[1]  = 10;
@@ -1701,8 +1720,9 @@ module tb_mshr;
         thread_stamp[0]  = 30;
         repeat (200) @(posedge clk);
         if (aborts_seen[1][CauseCapacity] != 1) fail("thread 1 was not aborted for capacity once");
-        if (aborts_seen[0][CauseCapacity] != 1) fail("thread 0 was not aborted for capacity once");
-        if (installs != 1) fail("the line was not installed after the aborts");
+        if (aborts_seen[0][CauseCapacity] != 0)
+          fail("thread 0 was aborted without a W line in the set");
+        if (installs != 1) fail("the line was not installed after the abort");
       end
       // the same, but the write-set lines belong to the requester's own new transaction
       "no_way_own_writes": begin
@@ -1716,8 +1736,9 @@ module tb_mshr;
         fill_set_with_writes(0);
         repeat (200) @(posedge clk);
         if (aborts_seen[0][CauseCapacity] != 1) fail("thread 0 was not aborted for capacity once");
-        if (aborts_seen[1][CauseCapacity] != 1) fail("thread 1 was not aborted for capacity once");
-        if (installs != 1) fail("the line was not installed after the aborts");
+        if (aborts_seen[1][CauseCapacity] != 0)
+          fail("thread 1 was aborted without a W line in the set");
+        if (installs != 1) fail("the line was not installed after the abort");
       end
       // an upgrade of a line with the other thread's R bit: the reader aborts, the writer gets W
       "upgrade": begin
@@ -1764,6 +1785,101 @@ module tb_mshr;
         if (tag_mem[FullSet][2].write != 2'b00) fail("a refused upgrade set W");
         if (tag_mem[FullSet][2].state != MesiE)
           fail("the refused upgrade did not install the line");
+      end
+      // a ReadUnique fill into a new way meets the other thread's signature: the reader aborts
+      "install_signature": begin
+        thread_active[0] = 1;
+        thread_stamp[0]  = 20;
+        thread_active[1] = 1;
+        thread_stamp[1]  = 10;
+        repeat (3) @(posedge clk);
+        sig_lines[1][line] = 1;
+        begin
+          miss_req_t request;
+          request = directed_load(0, line, 1, 0);
+          request.kind = MissOwn;
+          inject[2].push_back(request);
+        end
+        repeat (200) @(posedge clk);
+        if (aborts_seen[1][CauseConflict] != 1) fail("the spilled reader was not aborted");
+        if (aborts_seen[0][CauseConflict] != 0) fail("the writer was aborted");
+        if (find_way(line) < 0) fail("the line was not installed");
+        else if (tag_mem[FullSet][find_way(line)].write != 2'b01)
+          fail("the writer did not get its W bit");
+      end
+      // the same in older-wins mode against an older reader: the writer aborts, no W
+      "install_signature_older": begin
+        thread_active[0] = 1;
+        thread_stamp[0]  = 20;
+        thread_active[1] = 1;
+        thread_stamp[1]  = 10;
+        repeat (3) @(posedge clk);
+        sig_lines[1][line] = 1;
+        begin
+          miss_req_t request;
+          request = directed_load(0, line, 1, 0);
+          request.kind = MissOwn;
+          inject[2].push_back(request);
+        end
+        repeat (200) @(posedge clk);
+        if (aborts_seen[0][CauseConflict] != 1) fail("the refused writer was not aborted");
+        if (aborts_seen[1][CauseConflict] != 0) fail("the older reader was aborted");
+        if (find_way(line) < 0) fail("the line was not installed");
+        else if (tag_mem[FullSet][find_way(line)].write != 2'b00)
+          fail("a refused install set W");
+      end
+      // overlapping masks: ways 2 and 3 are in both masks and hold thread 1's W lines, ways 0
+      // and 1 hold thread 0's, so a plain miss of thread 0 aborts both writers
+      "no_way_overlap": begin
+        thread_active[1] = 1;
+        thread_stamp[1]  = 10;
+        repeat (3) @(posedge clk);
+        inject[0].push_back(directed_load(0, line, 0, 6));
+        repeat (3) @(posedge clk);
+        thread_active[0] = 1;
+        thread_stamp[0]  = 30;
+        for (int way = 0; way < 4; way++) begin
+          tag_writes.push_back('{FullSet, way_t'(way),
+                               '{
+                                   valid: 1'b1,
+                                   tag: tag_t'(32'h300 + way),
+                                   state: MesiE,
+                                   read: '0,
+                                   write: (way < 2) ? 2'b01 : 2'b10
+                               }
+                               });
+        end
+        repeat (200) @(posedge clk);
+        if (aborts_seen[0][CauseCapacity] != 1) fail("thread 0 was not aborted for capacity once");
+        if (aborts_seen[1][CauseCapacity] != 1) fail("thread 1 was not aborted for capacity once");
+        if (find_way(line) < 0) fail("the line was not installed after the aborts");
+        else if (find_way(line) > 3) fail("the line was installed outside thread 0's mask");
+      end
+      // the same with thread 1's W lines only outside thread 0's mask: thread 1 is left alone
+      "no_way_overlap_bystander": begin
+        thread_active[1] = 1;
+        thread_stamp[1]  = 10;
+        repeat (3) @(posedge clk);
+        inject[0].push_back(directed_load(0, line, 0, 7));
+        repeat (3) @(posedge clk);
+        thread_active[0] = 1;
+        thread_stamp[0]  = 30;
+        for (int way = 0; way < WayCount; way++) begin
+          tag_writes.push_back('{FullSet, way_t'(way),
+                               '{
+                                   valid: 1'b1,
+                                   tag: tag_t'(32'h300 + way),
+                                   state: MesiE,
+                                   read: '0,
+                                   write: (way < 4) ? 2'b01 : 2'b10
+                               }
+                               });
+        end
+        repeat (200) @(posedge clk);
+        if (aborts_seen[0][CauseCapacity] != 1) fail("thread 0 was not aborted for capacity once");
+        if (aborts_seen[1][CauseCapacity] != 0)
+          fail("thread 1 was aborted for W lines outside thread 0's mask");
+        if (find_way(line) < 0) fail("the line was not installed after the abort");
       end
       default: fail("unknown scenario");
     endcase
@@ -2103,6 +2219,22 @@ module tb_mshr;
     tally(test);
     test.name = "upgrade_older";
     test.mode.policy = PolicyOlderWins;
+    tally(test);
+    test.name = "install_signature";
+    test.mode.policy = PolicyRequesterWins;
+    test.mode.overflow = OverflowSpill;
+    tally(test);
+    test.name = "install_signature_older";
+    test.mode.policy = PolicyOlderWins;
+    tally(test);
+    test.name = "no_way_overlap";
+    test.mode.policy = PolicyRequesterWins;
+    test.mode.overflow = OverflowAbort;
+    test.mode.capacity = CapacityWayMasks;
+    test.mode.way_mask[0] = 8'h0F;
+    test.mode.way_mask[1] = 8'hFC;
+    tally(test);
+    test.name = "no_way_overlap_bystander";
     tally(test);
 
     $display("%0d passed, %0d failed", passed_count, failed_count);
