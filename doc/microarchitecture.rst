@@ -294,8 +294,9 @@ path:
 * The age order of the two threads is registered. A thread's age changes
   only at its outer BEGIN, and it holds no R, W or signature bit in the
   cycle after.
-* The signature query is made in C1 and answered in C2 from a register that
-  already counts the inserts and clears of the C1 cycle.
+* The signature query is made in C1. Its answer in C2 comes from a register
+  of the filter bits and a compare of two flops (the held insert line and
+  the query line), so it counts the inserts and clears of the C1 cycle.
 * The signature insert of an evicted line is hashed in the cycle after C2
   (section Signatures), because the line comes from the victim choice.
 

@@ -111,9 +111,12 @@ module ewh_signature
     end
   end
 
-  // staged query, answered in the next cycle on the filters as they are then
-  logic staged_member;
-  logic staged_hit_q;
+  // staged query, answered in the next cycle on the filters and held line as they are then.
+  // The held line is compared in that cycle, from flops, because an insert of the query cycle
+  // comes late from the victim choice.
+  logic       staged_member;
+  logic       staged_member_q;
+  line_addr_t staged_line_q;
 
   always_comb begin
     staged_member = 1'b1;
@@ -125,13 +128,15 @@ module ewh_signature
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      staged_hit_q <= 1'b0;
+      staged_member_q <= 1'b0;
+      staged_line_q   <= '0;
     end else begin
-      staged_hit_q <= (staged_member || (insert_i && (insert_line_i == staged_line_i))) && !clear_i;
+      staged_member_q <= staged_member && !clear_i;
+      staged_line_q   <= staged_line_i;
     end
   end
 
-  assign staged_hit_o = staged_hit_q;
+  assign staged_hit_o = staged_member_q || (pending_q && (pending_line_q == staged_line_q));
 
   if (FilterBits != 2 ** IndexWidth) begin : g_size_check
     $error("the filter size must be a power of two");
