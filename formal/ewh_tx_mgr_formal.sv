@@ -28,11 +28,19 @@ module ewh_tx_mgr_formal
     thread_q  <= thread_i;
   end
 
+  // mode writes come from APB access phases, which are never back to back
+  logic mode_write_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    mode_write_q <= mode_write_i;
+  end
+
   always_comb begin
     assume (rst_ni == started_q);
     if (started_q) begin
       assume (thread_i == thread_q);
     end
+    assume (!(mode_write_i && mode_write_q));
   end
 
   logic         cmd_ready;

@@ -40,6 +40,8 @@ module ewh_tx_mgr_props
   } expect_t;
 
   logic    accepted;
+  logic    accepted_q;
+  tx_op_e  accepted_op_q;
   logic    expect_push;
   expect_t expect_new;
   logic    expect_pop;
@@ -50,8 +52,9 @@ module ewh_tx_mgr_props
 
   assign accepted = cmd_valid_i && cmd_ready_i;
 
-  // a command accepted in the abort cycle is answered with the abort, so no event follows
-  assign expect_push = accepted || abort_i;
+  // A command accepted in the abort cycle, or acting in it, is answered with the abort, so no
+  // event follows. A command acts in the cycle after acceptance whenever the thread is active.
+  assign expect_push = accepted || (abort_i && !accepted_q);
   assign expect_new = '{event_only: !accepted, op: cmd_i.op, age: age_t'(1)};
   assign expect_pop = rsp_valid_i && (expect_count_q != '0);
 
@@ -106,10 +109,14 @@ module ewh_tx_mgr_props
       past_valid_q <= 1'b0;
       abort_q <= 1'b0;
       epoch_q <= '0;
+      accepted_q <= 1'b0;
+      accepted_op_q <= TxBegin;
     end else begin
       past_valid_q <= 1'b1;
       abort_q <= abort_i;
       epoch_q <= state_i.epoch;
+      accepted_q <= accepted && !abort_i;
+      accepted_op_q <= cmd_i.op;
     end
   end
 
@@ -123,6 +130,10 @@ module ewh_tx_mgr_props
   // no commit point in the abort cycle or the aborted state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(commit_i && (abort_i || state_i.aborted)));
+
+  // the commit point is the cycle after the COMMIT was accepted, never the cycle of acceptance
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !commit_i || (accepted_q && (accepted_op_q == TxCommit) && !accepted));
 
   // every command and abort event is answered one to four cycles later, in order, once
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -52,13 +52,22 @@ module ewh_tx_mgr
   logic rsp_valid_q;
   tx_rsp_t rsp_q;
 
+  // accepted command, acted on in the next cycle
+  logic pending_q;
+  tx_op_e pending_op_q;
+  code_t pending_code_q;
+
   logic active;
   logic cmd_fire;
+  logic cmd_hold;
+  logic execute;
+  logic answer;
+  tx_op_e answer_op;
   logic is_begin;
   logic is_commit;
   logic is_abort;
   logic is_ack;
-  logic outer_commit;
+  logic outer_commit_presented;
   logic commit_ready;
   logic begin_ready;
 
@@ -74,13 +83,6 @@ module ewh_tx_mgr
   tx_rsp_t rsp_next;
 
   assign active = depth_q != '0;
-
-  // command decode
-  assign is_begin = cmd_i.op == TxBegin;
-  assign is_commit = cmd_i.op == TxCommit;
-  assign is_abort = cmd_i.op == TxAbort;
-  assign is_ack = cmd_i.op == TxAck;
-  assign outer_commit = is_commit && depth_q == depth_t'(1);
 
   // causes from the other units, lowest code first, first source on a tie
   always_comb begin
@@ -101,12 +103,14 @@ module ewh_tx_mgr
 
   assign event_valid = active && event_cause != CauseNone;
 
-  // acceptance
-  assign commit_ready = !outer_commit || (sb_tx_owned_i && !tx_loads_busy_i) || event_valid;
-  assign begin_ready = !is_begin || (sb_empty_i && !draining_q && !sb_committed_i && !mode_write_i);
+  // acceptance of the presented command
+  assign outer_commit_presented = cmd_i.op == TxCommit && depth_q == depth_t'(1);
+  assign commit_ready = !outer_commit_presented || (sb_tx_owned_i && !tx_loads_busy_i) ||
+      event_valid;
+  assign begin_ready = cmd_i.op != TxBegin || (sb_empty_i && !draining_q && !sb_committed_i);
 
   always_comb begin
-    if (!running_q) begin
+    if (!running_q || pending_q) begin
       cmd_ready_o = 1'b0;
     end else if (aborted_q) begin
       cmd_ready_o = 1'b1;
@@ -119,10 +123,21 @@ module ewh_tx_mgr
 
   assign cmd_fire = cmd_valid_i && cmd_ready_o;
 
-  // causes carried by the command itself
+  // decode of the accepted command
+  assign is_begin = pending_op_q == TxBegin;
+  assign is_commit = pending_op_q == TxCommit;
+  assign is_abort = pending_op_q == TxAbort;
+  assign is_ack = pending_op_q == TxAck;
+
+  // An outer BEGIN waits out a mode write so that the write never meets a transaction start.
+  // APB access phases are never back to back, so the wait is one cycle at most.
+  assign cmd_hold = is_begin && !active && !aborted_q && mode_write_i;
+  assign execute = pending_q && !cmd_hold;
+
+  // causes carried by the accepted command
   always_comb begin
     command_cause = CauseNone;
-    if (cmd_fire && active) begin
+    if (execute && active) begin
       if (is_abort) begin
         command_cause = CauseExplicit;
       end else if (is_begin && depth_q == MaxDepth) begin
@@ -146,7 +161,7 @@ module ewh_tx_mgr
       end else if (command_cause != CauseNone) begin
         cause = command_cause;
         if (command_cause == CauseExplicit) begin
-          cause_code = cmd_i.code;
+          cause_code = pending_code_q;
         end
       end
     end
@@ -154,16 +169,21 @@ module ewh_tx_mgr
 
   assign abort_o = cause != CauseNone;
   assign abort_cause_o = cause;
-  assign commit_o = cmd_fire && active && outer_commit && !abort_o;
-  assign begin_o = cmd_fire && !active && !aborted_q && is_begin;
+  assign commit_o = execute && active && is_commit && depth_q == depth_t'(1) && !abort_o;
+  assign begin_o = execute && !active && !aborted_q && is_begin;
   assign release_o = draining_q && !sb_committed_i;
+
+  // A command accepted in an abort cycle never reaches the register. It is answered with
+  // that abort at once, which also stands for the abort event.
+  assign answer = execute || (cmd_fire && abort_o);
+  assign answer_op = pending_q ? pending_op_q : cmd_i.op;
 
   // response of this cycle, driven in the next
   always_comb begin
     rsp_load = 1'b0;
     rsp_next = rsp_q;
     rsp_next.thread = thread_i;
-    rsp_next.op = tx_rsp_op_e'({1'b0, cmd_i.op});
+    rsp_next.op = tx_rsp_op_e'({1'b0, answer_op});
     rsp_next.result = TxOk;
     rsp_next.cause = CauseNone;
     rsp_next.code = '0;
@@ -172,9 +192,8 @@ module ewh_tx_mgr
     rsp_next.consecutive_aborts = '0;
 
     if (abort_o) begin
-      // a command in the abort cycle is answered with the abort instead of an event
       rsp_load = 1'b1;
-      if (!cmd_fire) begin
+      if (!answer) begin
         rsp_next.op = RspAbortEvent;
       end
       rsp_next.result = TxAborted;
@@ -182,7 +201,7 @@ module ewh_tx_mgr
       rsp_next.code   = cause_code;
       rsp_next.line   = cause_line;
       rsp_next.depth  = '0;
-    end else if (cmd_fire) begin
+    end else if (execute) begin
       rsp_load = 1'b1;
       if (aborted_q) begin
         rsp_next.depth = '0;
@@ -208,6 +227,23 @@ module ewh_tx_mgr
     end
   end
 
+  // command register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      pending_op_q <= TxBegin;
+      pending_code_q <= '0;
+    end else begin
+      if (cmd_fire && !abort_o) begin
+        pending_q <= 1'b1;
+        pending_op_q <= cmd_i.op;
+        pending_code_q <= cmd_i.code;
+      end else if (execute) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
   // thread state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,7 +265,7 @@ module ewh_tx_mgr
         cause_q <= cause;
         line_q <= cause_line;
         code_q <= cause_code;
-      end else if (cmd_fire) begin
+      end else if (execute) begin
         if (aborted_q) begin
           if (is_ack) begin
             aborted_q <= 1'b0;
@@ -286,8 +322,8 @@ module ewh_tx_mgr
   assign unused_thread = ^cmd_i.thread;
   // verilator lint_on UNUSEDSIGNAL
 
-  if (Cfg.MaxNesting >= 2 ** DepthWidth) begin : g_depth_check
-    $error("the nesting limit does not fit the depth field");
+  if ((Cfg.MaxNesting < 1) || (Cfg.MaxNesting >= 2 ** DepthWidth)) begin : g_depth_check
+    $error("MaxNesting must lie between 1 and 7");
   end
 
 `ifndef SYNTHESIS
@@ -313,7 +349,7 @@ module ewh_tx_mgr
       end else if (rsp_wait_q != '0 && rsp_wait_q != '1) begin
         rsp_wait_q <= rsp_wait_q + 3'd1;
       end
-      if (abort_o && !cmd_fire) begin
+      if (abort_o && !answer) begin
         event_wait_q <= 3'd1;
       end else if (rsp_valid_o && rsp_o.op == RspAbortEvent) begin
         event_wait_q <= '0;
@@ -340,6 +376,21 @@ module ewh_tx_mgr
   // a command is not accepted while another awaits its response
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(cmd_fire && rsp_wait_q != '0 && !(rsp_valid_o && rsp_o.op != RspAbortEvent)));
+
+  // an accepted command acts in the next cycle, an outer BEGIN at most one cycle later
+  logic hold_d_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_d_q <= 1'b0;
+    end else begin
+      hold_d_q <= pending_q && cmd_hold;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pending_q && cmd_hold && hold_d_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_o && mode_write_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_fire && pending_q));
 
   // state encoding
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(active && (aborted_q || draining_q)));

@@ -84,6 +84,16 @@ module tb_tx_mgr_props;
     end
   end
 
+  logic awaiting_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid && cmd_ready) begin
+      awaiting_q <= 1'b1;
+    end else if (rsp_valid && rsp.op != RspAbortEvent) begin
+      awaiting_q <= 1'b0;
+    end
+  end
+
   // commands lean towards BEGIN and COMMIT so that transactions nest and commit
   task automatic drive();
     int unsigned pick;
@@ -105,7 +115,14 @@ module tb_tx_mgr_props;
     sb_tx_owned = chance(70);
     sb_committed = chance(30);
     tx_loads_busy = chance(20);
-    mode_write = chance(5);
+    mode_write = !mode_write && chance(5);
+
+    // the core sends no load or store while its command awaits the response
+    if (awaiting_q) begin
+      sb_empty = 1'b1;
+      sb_tx_owned = 1'b1;
+      tx_loads_busy = 1'b0;
+    end
   endtask
 
   initial begin

@@ -77,6 +77,10 @@ module tb_tx_mgr;
   line_addr_t model_line;
   logic [CodeWidth-1:0] model_code;
   int unsigned model_count;
+  bit model_pending;
+  tx_op_e model_pending_op;
+  logic [CodeWidth-1:0] model_pending_code;
+  longint model_pending_cycle;
   int unsigned committed_left;
   int unsigned cycles_out_of_reset;
   longint cycle;
@@ -96,6 +100,7 @@ module tb_tx_mgr;
   int unsigned seen_event;
   int unsigned seen_rank;
   int unsigned seen_begin_held;
+  int unsigned seen_begin_waited;
 
   function automatic tx_rsp_op_e op_answer(tx_op_e op);
     case (op)
@@ -114,7 +119,8 @@ module tb_tx_mgr;
   endtask
 
   task automatic push_expect(tx_rsp_op_e op, tx_result_e result, abort_cause_e cause,
-                             logic [CodeWidth-1:0] code, line_addr_t line, int unsigned depth);
+                             logic [CodeWidth-1:0] code, line_addr_t line, int unsigned depth,
+                             longint accepted);
     expect_t item;
     item.op = op;
     item.result = result;
@@ -123,7 +129,7 @@ module tb_tx_mgr;
     item.line = line;
     item.depth = depth[DepthWidth-1:0];
     item.consecutive = model_count[AbortCountWidth-1:0];
-    item.due = cycle + 4;
+    item.due = accepted + 4;
     expected.push_back(item);
   endtask
 
@@ -142,6 +148,8 @@ module tb_tx_mgr;
       bit commit_expected;
       bit begin_expected;
       bit release_expected;
+      bit hold;
+      bit execute;
       int unsigned distinct;
 
       cycle++;
@@ -224,7 +232,7 @@ module tb_tx_mgr;
       end
 
       // readiness
-      if (cycles_out_of_reset == 0) begin
+      if (cycles_out_of_reset == 0 || model_pending) begin
         ready_expected = 0;
       end else if (model_aborted) begin
         ready_expected = 1;
@@ -232,7 +240,7 @@ module tb_tx_mgr;
         ready_expected = !(cmd.op == TxCommit && model_depth == 1) ||
             (sb_tx_owned && !loads_busy) || cause != CauseNone;
       end else if (cmd.op == TxBegin) begin
-        ready_expected = sb_empty && !model_draining && !sb_committed && !mode_write;
+        ready_expected = sb_empty && !model_draining && !sb_committed;
       end else begin
         ready_expected = 1;
       end
@@ -243,13 +251,19 @@ module tb_tx_mgr;
       if (cmd_valid && !cmd_ready && cmd.op == TxCommit && active) seen_commit_wait++;
       if (cmd_valid && !cmd_ready && cmd.op == TxBegin && !active) seen_begin_held++;
 
+      // the command accepted in the previous cycle acts now, an outer BEGIN not beside a mode write
+      hold = model_pending && model_pending_op == TxBegin && !active && !model_aborted &&
+          mode_write;
+      execute = model_pending && !hold;
+      if (hold) seen_begin_waited++;
+
       // causes carried by the command
-      if (fire && active) begin
-        if (cmd.op == TxAbort && (cause == CauseNone || CauseExplicit < cause)) begin
+      if (execute && active) begin
+        if (model_pending_op == TxAbort && (cause == CauseNone || CauseExplicit < cause)) begin
           cause = CauseExplicit;
           line  = '0;
-          code  = cmd.code;
-        end else if (cmd.op == TxBegin && model_depth == 7 &&
+          code  = model_pending_code;
+        end else if (model_pending_op == TxBegin && model_depth == 7 &&
                      (cause == CauseNone || CauseNesting < cause)) begin
           cause = CauseNesting;
           line  = '0;
@@ -259,8 +273,9 @@ module tb_tx_mgr;
       if (cause != CauseExplicit) code = '0;
 
       abort_expected = active && cause != CauseNone;
-      commit_expected = fire && active && cmd.op == TxCommit && model_depth == 1 && !abort_expected;
-      begin_expected = fire && !active && !model_aborted && cmd.op == TxBegin;
+      commit_expected = execute && active && model_pending_op == TxCommit && model_depth == 1 &&
+          !abort_expected;
+      begin_expected = execute && !active && !model_aborted && model_pending_op == TxBegin;
       release_expected = model_draining && !sb_committed;
 
       if (abort_pulse != abort_expected) fail($sformatf("abort %0b", abort_pulse));
@@ -275,12 +290,15 @@ module tb_tx_mgr;
       // effects and expected responses
       if (abort_expected) begin
         model_count++;
-        if (fire) begin
+        if (execute) begin
+          push_expect(op_answer(model_pending_op), TxAborted, cause, code, line, 0,
+                      model_pending_cycle);
+        end else if (fire) begin
           seen_abort_cycle_command++;
-          push_expect(op_answer(cmd.op), TxAborted, cause, code, line, 0);
+          push_expect(op_answer(cmd.op), TxAborted, cause, code, line, 0, cycle);
         end else begin
           seen_event++;
-          push_expect(RspAbortEvent, TxAborted, cause, code, line, 0);
+          push_expect(RspAbortEvent, TxAborted, cause, code, line, 0, cycle);
         end
         if (cause == CauseNesting) seen_nesting++;
         model_depth   = 0;
@@ -289,20 +307,22 @@ module tb_tx_mgr;
         model_cause = cause;
         model_line  = line;
         model_code  = code;
-      end else if (fire) begin
+      end else if (execute) begin
+        longint accepted = model_pending_cycle;
         if (model_aborted) begin
-          if (cmd.op == TxAck) begin
+          if (model_pending_op == TxAck) begin
             model_aborted = 0;
-            push_expect(RspAck, TxOk, CauseNone, '0, '0, 0);
+            push_expect(RspAck, TxOk, CauseNone, '0, '0, 0, accepted);
           end else begin
             seen_aborted_answer++;
-            push_expect(op_answer(cmd.op), TxAborted, model_cause, model_code, model_line, 0);
+            push_expect(op_answer(model_pending_op), TxAborted, model_cause, model_code, model_line,
+                        0, accepted);
           end
         end else if (active) begin
-          case (cmd.op)
+          case (model_pending_op)
             TxBegin: begin
               model_depth++;
-              push_expect(RspBegin, TxOk, CauseNone, '0, '0, model_depth);
+              push_expect(RspBegin, TxOk, CauseNone, '0, '0, model_depth, accepted);
             end
             TxCommit: begin
               model_depth--;
@@ -311,18 +331,30 @@ module tb_tx_mgr;
                 model_count = 0;
                 model_draining = 1;
               end
-              push_expect(RspCommit, TxOk, CauseNone, '0, '0, model_depth);
+              push_expect(RspCommit, TxOk, CauseNone, '0, '0, model_depth, accepted);
             end
-            default: push_expect(op_answer(cmd.op), TxError, CauseNone, '0, '0, model_depth);
+            default:
+            push_expect(op_answer(model_pending_op), TxError, CauseNone, '0, '0, model_depth,
+                        accepted);
           endcase
-        end else if (cmd.op == TxBegin) begin
+        end else if (model_pending_op == TxBegin) begin
           model_depth = 1;
-          push_expect(RspBegin, TxOk, CauseNone, '0, '0, 1);
+          push_expect(RspBegin, TxOk, CauseNone, '0, '0, 1, accepted);
         end else begin
-          push_expect(op_answer(cmd.op), TxError, CauseNone, '0, '0, 0);
+          push_expect(op_answer(model_pending_op), TxError, CauseNone, '0, '0, 0, accepted);
         end
       end
       if (release_expected) model_draining = 0;
+
+      // command register
+      if (fire && !abort_expected) begin
+        model_pending = 1;
+        model_pending_op = cmd.op;
+        model_pending_code = cmd.code;
+        model_pending_cycle = cycle;
+      end else if (execute) begin
+        model_pending = 0;
+      end
 
       // the counter of the age unit as the design sees it
       if (abort_pulse) begin
@@ -387,7 +419,14 @@ module tb_tx_mgr;
     sb_tx_owned = $urandom_range(0, 99) < p_owned;
     loads_busy = $urandom_range(0, 99) < 20;
     sb_empty = committed_left == 0 && $urandom_range(0, 99) < 70;
-    mode_write = $urandom_range(0, 99) < 5;
+    mode_write = !mode_write && $urandom_range(0, 99) < 5;
+
+    // no load or store of the thread while its command awaits the response
+    if (model_pending && model_pending_op == TxBegin) sb_empty = 1;
+    if (model_pending && model_pending_op == TxCommit) begin
+      sb_tx_owned = 1;
+      loads_busy  = 0;
+    end
   endtask
 
   always @(negedge clk) begin
@@ -443,6 +482,7 @@ module tb_tx_mgr;
     model_draining = 0;
     model_epoch = '0;
     model_count = 0;
+    model_pending = 0;
     committed_left = 0;
     consecutive_aborts = '0;
     expected.delete();
@@ -542,18 +582,21 @@ module tb_tx_mgr;
     command(TxAck);
     finish_scenario("cause ranking");
 
-    // BEGIN held by a committed drain, a mode write and a busy store buffer
+    // BEGIN held by a committed drain and a busy store buffer, then delayed by mode writes
     command(TxBegin);
     command(TxCommit);
     fork
       command(TxBegin);
       begin
-        mode_write = 1;
-        sb_empty   = 0;
+        sb_empty = 0;
         step(4);
         sb_empty = 1;
-        step(1);
-        mode_write = 0;
+        repeat (4) begin
+          mode_write = 1;
+          step(1);
+          mode_write = 0;
+          step(1);
+        end
       end
     join
     command(TxAbort, 8'h77);
@@ -587,17 +630,17 @@ module tb_tx_mgr;
 
     if (seen_nesting == 0 || seen_aborted_answer == 0 || seen_abort_cycle_command == 0 ||
         seen_commit_wait == 0 || seen_commit == 0 || seen_event == 0 || seen_rank == 0 ||
-        seen_begin_held == 0) begin
+        seen_begin_held == 0 || seen_begin_waited == 0) begin
       $display(
-          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d",
+          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
-          seen_commit, seen_event, seen_rank, seen_begin_held);
+          seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited);
       failed++;
     end else begin
       $display(
-          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d",
+          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
-          seen_commit, seen_event, seen_rank, seen_begin_held);
+          seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited);
       passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
