@@ -526,6 +526,15 @@ Every accepted command gets exactly one response on ``tx_rsp_o`` of its
 thread, one to four cycles after acceptance. A thread's responses come in the
 order of the commands and events that cause them, at most one a cycle.
 
+A command takes effect in the cycle after its acceptance, its effect cycle,
+and is answered in the cycle after that. An outer BEGIN whose effect cycle
+would meet a mode write (section Registers) takes effect one cycle later
+instead. The thread accepts no other command until the accepted one has taken
+effect, so ``tx_cmd_ready_o`` of the thread is low in the effect cycle. A
+command is therefore answered two cycles after its acceptance, three for an
+outer BEGIN delayed by a mode write, and one for a command accepted in an
+abort cycle.
+
 A thread is in one of four states. It is idle outside a transaction, active
 in a transaction, aborted from its abort cycle until its ACK is accepted, and
 draining from its commit point until the stores of the committed transaction
@@ -545,8 +554,8 @@ nesting depth before the command.
      - Effect and response
    * - BEGIN
      - idle, depth 0
-     - when the store buffer of the thread is empty, the thread is not
-       draining and no mode write takes effect in that cycle
+     - when the store buffer of the thread is empty and the thread is not
+       draining
      - starts a transaction (the outer BEGIN), depth 1, ``TxOk``
    * - BEGIN
      - active, depth 1 to 6
@@ -565,7 +574,7 @@ nesting depth before the command.
      - once every transactional store of the thread is owned and no
        transactional load of the thread awaits its response, or in an abort
        cycle of the thread
-     - commit point in the cycle of acceptance, depth 0, ``TxOk``
+     - commit point in the effect cycle, depth 0, ``TxOk``
    * - COMMIT
      - idle
      - at once
@@ -596,8 +605,8 @@ A transaction may nest to depth 7, and a BEGIN at depth 7 would be the
 eighth level, so it aborts the transaction. Only the outer BEGIN and the outer COMMIT act on the cache, and
 inner commits only count down.
 
-At the outer BEGIN the thread takes its age (section Age) and from the next
-cycle its loads and stores are transactional. Because the store buffer is
+In the effect cycle of the outer BEGIN the thread takes its age (section
+Age), and from the next cycle its loads and stores are transactional. Because the store buffer is
 empty at the outer BEGIN, every store-buffer entry of an active thread is
 transactional.
 
@@ -609,11 +618,12 @@ lines are protected until then (section Requests that meet). The commit
 counter of the thread counts the commit in that cycle.
 
 A command accepted in the abort cycle of its thread (section Aborts) does
-not take effect. A waiting outer COMMIT is accepted in that cycle for this
-reason. It is answered ``TxAborted`` with the abort's cause and
-reports that abort, so no ``RspAbortEvent`` is given for it. This covers a
-COMMIT accepted in a cycle in which an abort cause is raised, which aborts
-instead of committing.
+not take effect, and neither does a command whose effect cycle is an abort
+cycle. A waiting outer COMMIT is accepted in an abort cycle for this reason.
+Such a command is answered ``TxAborted`` with the abort's cause and reports
+that abort, so no ``RspAbortEvent`` is given for it. This covers an outer
+COMMIT whose effect cycle raises an abort cause, which aborts instead of
+committing.
 
 Aborts
 ~~~~~~
@@ -689,7 +699,7 @@ Interrupts
 ``interrupt_i[t]`` is a level. In every cycle in which it is high and thread
 t is active, an interrupt cause is raised for t. It has no effect on a thread
 that is idle, draining or aborted. A BEGIN is accepted while the interrupt is
-high, and the transaction aborts in the next cycle.
+high, and the transaction aborts in the cycle after the BEGIN takes effect.
 
 Device accesses
 ~~~~~~~~~~~~~~~
@@ -1327,9 +1337,9 @@ An access is answered with PSLVERR, and changes nothing, in these cases:
 
 A read answered with PSLVERR returns zero. Whether a thread is active is
 taken from its state at the start of the access cycle. A write to CONTROL,
-BUDGET or WAY_MASK that takes effect is a mode write, and no outer BEGIN is
-accepted in its access cycle. A mode write therefore always sees both
-threads outside transactions.
+BUDGET or WAY_MASK that takes effect is a mode write, and no outer BEGIN
+takes effect in its access cycle (section Transaction commands). A mode write
+therefore always sees both threads outside transactions.
 
 Reset
 -----
