@@ -533,7 +533,8 @@ instead. The thread accepts no other command until the accepted one has taken
 effect, so ``tx_cmd_ready_o`` of the thread is low in the effect cycle. A
 command is therefore answered two cycles after its acceptance, three for an
 outer BEGIN delayed by a mode write, and one for a command accepted in an
-abort cycle.
+abort cycle. An ABORT, and a BEGIN at depth 7, raise their abort cause in
+the effect cycle, or in the cycle of acceptance when that is an abort cycle.
 
 A thread is in one of four states. It is idle outside a transaction, active
 in a transaction, aborted from its abort cycle until its ACK is accepted, and

@@ -74,7 +74,9 @@ module ewh_tx_mgr
   abort_cause_e event_cause;
   line_addr_t event_line;
   logic event_valid;
+  logic command_abort;
   abort_cause_e command_cause;
+  code_t command_code;
   abort_cause_e cause;
   line_addr_t cause_line;
   code_t cause_code;
@@ -134,13 +136,25 @@ module ewh_tx_mgr
   assign cmd_hold = is_begin && !active && !aborted_q && mode_write_i;
   assign execute = pending_q && !cmd_hold;
 
-  // causes carried by the accepted command
+  // causes carried by the command in its effect cycle
+  assign command_abort = execute && active && (is_abort || (is_begin && depth_q == MaxDepth));
+
+  // A command accepted in an abort cycle is ranked with the causes of that cycle. Its cause
+  // selects the reported cause only and never reaches the abort pulse.
   always_comb begin
     command_cause = CauseNone;
+    command_code  = pending_code_q;
     if (execute && active) begin
       if (is_abort) begin
         command_cause = CauseExplicit;
       end else if (is_begin && depth_q == MaxDepth) begin
+        command_cause = CauseNesting;
+      end
+    end else if (cmd_fire && event_valid) begin
+      command_code = cmd_i.code;
+      if (cmd_i.op == TxAbort) begin
+        command_cause = CauseExplicit;
+      end else if (cmd_i.op == TxBegin && depth_q == MaxDepth) begin
         command_cause = CauseNesting;
       end
     end
@@ -161,13 +175,13 @@ module ewh_tx_mgr
       end else if (command_cause != CauseNone) begin
         cause = command_cause;
         if (command_cause == CauseExplicit) begin
-          cause_code = pending_code_q;
+          cause_code = command_code;
         end
       end
     end
   end
 
-  assign abort_o = cause != CauseNone;
+  assign abort_o = event_valid || command_abort;
   assign abort_cause_o = cause;
   assign commit_o = execute && active && is_commit && depth_q == depth_t'(1) && !abort_o;
   assign begin_o = execute && !active && !aborted_q && is_begin;

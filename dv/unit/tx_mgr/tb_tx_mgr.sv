@@ -268,6 +268,16 @@ module tb_tx_mgr;
           cause = CauseNesting;
           line  = '0;
         end
+      end else if (fire && active && cause != CauseNone) begin
+        // accepted in an abort cycle, ranked with the causes of that cycle
+        if (cmd.op == TxAbort && CauseExplicit < cause) begin
+          cause = CauseExplicit;
+          line  = '0;
+          code  = cmd.code;
+        end else if (cmd.op == TxBegin && model_depth == 7 && CauseNesting < cause) begin
+          cause = CauseNesting;
+          line  = '0;
+        end
       end
       if (!(cause inside {CauseConflict, CauseCapacity, CauseDisallowed})) line = '0;
       if (cause != CauseExplicit) code = '0;
