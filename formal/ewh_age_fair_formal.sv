@@ -1,7 +1,7 @@
 module ewh_age_fair_formal
   import ewh_pkg::*;
 #(
-    localparam int unsigned NumThreads = DefaultCfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     input logic rst_ni,

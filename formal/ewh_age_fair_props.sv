@@ -2,7 +2,7 @@ module ewh_age_fair_props
   import ewh_pkg::*;
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned NumThreads = Cfg.Threads,
+    localparam int unsigned NumThreads = Threads,
     localparam int unsigned Entries = Cfg.TrackerEntries,
     localparam int unsigned KeyWidth = CoreIdWidth + ThreadWidth + LineAddrWidth
 ) (

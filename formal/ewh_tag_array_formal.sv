@@ -2,8 +2,8 @@ module ewh_tag_array_formal
   import ewh_pkg::*;
 #(
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned NumThreads = DefaultCfg.Threads,
-    localparam int unsigned NumWays = DefaultCfg.Ways
+    localparam int unsigned NumThreads = Threads,
+    localparam int unsigned NumWays = Ways
 ) (
     input logic clk_i,
     input logic rst_ni,

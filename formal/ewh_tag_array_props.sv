@@ -3,7 +3,7 @@ module ewh_tag_array_props
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
     parameter type state_update_t = ewh_pkg::state_update_t,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     input logic rst_ni,

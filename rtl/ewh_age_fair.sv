@@ -2,7 +2,7 @@ module ewh_age_fair
   import ewh_pkg::*;
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET

@@ -2,7 +2,7 @@ module ewh_apb_regs
   import ewh_pkg::*;
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -60,8 +60,56 @@ module ewh_apb_regs
     $error("the register map is laid out for two threads");
   end
 
-  if (CounterWidth > 32) begin : g_width_check
-    $error("counters must fit a 32-bit register");
+  // configuration limits
+  if ((CounterWidth < 1) || (CounterWidth > 32)) begin : g_counter_check
+    $error("CounterWidth must lie between 1 and 32");
+  end
+
+  if ((Cfg.BudgetMin < 1) || (Cfg.BudgetMin > 32'(BudgetReset)) ||
+      (Cfg.BudgetMax < 32'(BudgetReset)) || (Cfg.BudgetMax >= 2 ** BudgetWidth) ||
+      (Cfg.BudgetMin > Cfg.BudgetMax)) begin : g_budget_check
+    $error("BudgetMin must lie between 1 and 256 and BudgetMax between 256 and 2047");
+  end
+
+  if ((Cfg.MshrEntries < 2) || (Cfg.MshrEntries > TxnWbBase - TxnMshrBase)) begin : g_mshr_check
+    $error("MshrEntries must lie between 2 and 16, the MSHR range of fabric IDs");
+  end
+
+  if ((Cfg.MshrTargets < 2) || (Cfg.MshrTargets > 16)) begin : g_target_check
+    $error("MshrTargets must lie between 2 and 16");
+  end
+
+  if (Cfg.MshrReserved >= Cfg.MshrEntries) begin : g_reserve_check
+    $error("MshrReserved must be below MshrEntries");
+  end
+
+  if ((Cfg.MshrActiveWindow < 1) || (Cfg.MshrActiveWindow > 1024)) begin : g_window_check
+    $error("MshrActiveWindow must lie between 1 and 1024");
+  end
+
+  if ((Cfg.FillBuffers < 1) || (Cfg.FillBuffers > Cfg.MshrEntries)) begin : g_fill_check
+    $error("FillBuffers must lie between 1 and MshrEntries");
+  end
+
+  if ((Cfg.WbEntries < 1) || (Cfg.WbEntries > TxnDeviceBase - TxnWbBase)) begin : g_wb_check
+    $error("WbEntries must lie between 1 and 8, the write-back range of fabric IDs");
+  end
+
+  if ((Cfg.TrackerEntries < 2) || (Cfg.TrackerEntries > 64)) begin : g_tracker_check
+    $error("TrackerEntries must lie between 2 and 64");
+  end
+
+  if ((Cfg.SigBits < 64) || (Cfg.SigBits > 65536) ||
+      ((Cfg.SigBits & (Cfg.SigBits - 1)) != 0)) begin : g_signature_check
+    $error("SigBits must be a power of two between 64 and 65536");
+  end
+
+  if ((Cfg.SigFilters < 1) || (Cfg.SigFilters > 8)) begin : g_filter_check
+    $error("SigFilters must lie between 1 and 8");
+  end
+
+  if ((Cfg.ReserveWait < 1) || (Cfg.ReserveWait > 255)) begin : g_wait_check
+    $error("ReserveWait must lie between 1 and 255");
   end
 
   logic ready_q;

@@ -2,21 +2,20 @@ module ewh_data_array
   import ewh_pkg::*;
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned NumMacros = Cfg.Banks * Cfg.MacrosPerBank,
-    localparam int unsigned MacroRows = (Cfg.Sets / Cfg.MacrosPerBank) * Cfg.Ways
+    localparam int unsigned MacroRows = (Sets / MacrosPerBank) * Ways
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic       [NumMacros-1:0]                 macro_req_i,
-    input  logic       [NumMacros-1:0]                 macro_write_i,
-    input  macro_row_t [NumMacros-1:0]                 macro_row_i,
-    input  logic       [NumMacros-1:0][ChunkWidth-1:0] macro_wdata_i,
-    output logic       [NumMacros-1:0][ChunkWidth-1:0] macro_rdata_o
+    input  logic       [Macros-1:0]                 macro_req_i,
+    input  logic       [Macros-1:0]                 macro_write_i,
+    input  macro_row_t [Macros-1:0]                 macro_row_i,
+    input  logic       [Macros-1:0][ChunkWidth-1:0] macro_wdata_i,
+    output logic       [Macros-1:0][ChunkWidth-1:0] macro_rdata_o
 );
 
-  // macro {bank, set[1:0]} holds row {set[6:2], way}
-  for (genvar macro = 0; macro < NumMacros; macro++) begin : g_macro
+  // macro {bank, set[1:0]} holds row {set[SetWidth-1:2], way}
+  for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
     ewh_sram_1rw #(
         .Cfg  (Cfg),
         .Rows (MacroRows),
@@ -32,7 +31,7 @@ module ewh_data_array
     );
   end
 
-  if ((NumMacros != Macros) || (MacroRows != 2 ** MacroRowWidth)) begin : g_geometry_check
+  if (MacroRows != 2 ** MacroRowWidth) begin : g_geometry_check
     $error("the data array geometry does not match the package widths");
   end
 

@@ -4,7 +4,7 @@ module ewh_drain
     parameter ewh_cfg_t Cfg = DefaultCfg,
     parameter type fab_req_t = ewh_pkg::fab_req_t,
     parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic     clk_i,
     // verilator lint_off SYNCASYNCNET

@@ -2,7 +2,7 @@ module ewh_fill
   import ewh_pkg::*;
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned NumThreads = Cfg.Threads,
+    localparam int unsigned NumThreads = Threads,
     localparam int unsigned Entries = Cfg.MshrEntries,
     localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned Slots = Cfg.FillBuffers,
@@ -39,7 +39,7 @@ module ewh_fill
     input  lookup_result_t                                ctrl_result_i,
     // verilator lint_on UNUSEDSIGNAL
     output thread_t                                       victim_thread_o,
-    output logic           [Cfg.Ways-1:0]                 victim_mask_o,
+    output logic           [Ways-1:0]                 victim_mask_o,
     input  victim_t                                       victim_i,
     output state_update_t                                 ctrl_update_o,
     output line_access_t                                  access_o,
@@ -159,7 +159,7 @@ module ewh_fill
   logic [NumThreads-1:0] c2_capacity;
   logic [NumThreads-1:0] c2_conflict;
   line_addr_t c2_capacity_line;
-  logic [Cfg.Ways-1:0] c2_mask;
+  logic [Ways-1:0] c2_mask;
 
   assign c2_set = set_of(c2_q.line);
   assign c2_entry = c2_q.entry;

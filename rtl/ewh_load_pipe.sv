@@ -5,7 +5,7 @@ module ewh_load_pipe
     parameter type load_req_t = ewh_pkg::load_req_t,
     parameter type load_rsp_t = ewh_pkg::load_rsp_t,
     parameter type miss_req_t = ewh_pkg::miss_req_t,
-    localparam int unsigned NumThreads = Cfg.Threads,
+    localparam int unsigned NumThreads = Threads,
     localparam int unsigned WaitWidth = $clog2(Cfg.ReserveWait + 1)
 ) (
     input logic clk_i,

@@ -9,7 +9,7 @@ module ewh_lsu
     parameter type miss_req_t = ewh_pkg::miss_req_t,
     parameter type refuse_query_t = ewh_pkg::refuse_query_t,
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET

@@ -7,7 +7,7 @@ module ewh_mshr
     parameter type fab_rsp_out_t = ewh_pkg::fab_rsp_out_t,
     parameter type fab_dat_in_t = ewh_pkg::fab_dat_in_t,
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,7 +42,7 @@ module ewh_mshr
     output tag_t                                          ctrl_tag_o,
     input  lookup_result_t                                ctrl_result_i,
     output thread_t                                       victim_thread_o,
-    output logic           [Cfg.Ways-1:0]                 victim_mask_o,
+    output logic           [Ways-1:0]                 victim_mask_o,
     input  victim_t                                       victim_i,
     output state_update_t                                 ctrl_update_o,
     output line_access_t                                  access_o,

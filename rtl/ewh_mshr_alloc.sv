@@ -3,7 +3,7 @@ module ewh_mshr_alloc
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
     localparam int unsigned Requests = 3,
-    localparam int unsigned NumThreads = Cfg.Threads,
+    localparam int unsigned NumThreads = Threads,
     localparam int unsigned Entries = Cfg.MshrEntries,
     localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1
 ) (

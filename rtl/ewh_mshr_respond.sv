@@ -4,7 +4,7 @@ module ewh_mshr_respond
     parameter ewh_cfg_t Cfg = DefaultCfg,
     parameter type load_rsp_t = ewh_pkg::load_rsp_t,
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned NumThreads = Cfg.Threads,
+    localparam int unsigned NumThreads = Threads,
     localparam int unsigned Entries = Cfg.MshrEntries,
     localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned Targets = Cfg.MshrTargets,

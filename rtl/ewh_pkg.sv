@@ -1,67 +1,18 @@
 package ewh_pkg;
 
-  // configuration
-  typedef struct packed {
-    int unsigned PaddrWidth;
-    int unsigned LineBytes;
-    int unsigned Sets;
-    int unsigned Ways;
-    int unsigned Banks;
-    int unsigned MacrosPerBank;
-    int unsigned Threads;
-    int unsigned MshrEntries;
-    int unsigned MshrTargets;
-    int unsigned MshrReserved;
-    int unsigned MshrActiveWindow;
-    int unsigned FillBuffers;
-    int unsigned SbEntries;
-    int unsigned WbEntries;
-    int unsigned TrackerEntries;
-    int unsigned MaxNesting;
-    int unsigned CoreIdWidth;
-    int unsigned LoadIdWidth;
-    int unsigned TimeWidth;
-    int unsigned SigBits;
-    int unsigned SigFilters;
-    int unsigned CounterWidth;
-    int unsigned ReserveWait;
-    int unsigned BudgetMin;
-    int unsigned BudgetMax;
-  } ewh_cfg_t;
-
-  localparam ewh_cfg_t DefaultCfg = '{
-      PaddrWidth: 40,
-      LineBytes: 64,
-      Sets: 128,
-      Ways: 8,
-      Banks: 4,
-      MacrosPerBank: 4,
-      Threads: 2,
-      MshrEntries: 16,
-      MshrTargets: 8,
-      MshrReserved: 4,
-      MshrActiveWindow: 64,
-      FillBuffers: 4,
-      SbEntries: 16,
-      WbEntries: 8,
-      TrackerEntries: 8,
-      MaxNesting: 7,
-      CoreIdWidth: 6,
-      LoadIdWidth: 6,
-      TimeWidth: 48,
-      SigBits: 1024,
-      SigFilters: 2,
-      CounterWidth: 32,
-      ReserveWait: 4,
-      BudgetMin: 16,
-      BudgetMax: 1024
-  };
-
-  // widths of the default configuration, used by the channel structs
+  // fixed geometry
   localparam int unsigned PaddrWidth = 40;
   localparam int unsigned OffsetWidth = 6;
   localparam int unsigned LineAddrWidth = PaddrWidth - OffsetWidth;
+
+  // The reduced build for layout keeps every width except the set index.
+`ifdef EWH_REDUCED
+  localparam int unsigned SetWidth = 5;
+`else
   localparam int unsigned SetWidth = 7;
+`endif
+
+  localparam int unsigned Sets = 2 ** SetWidth;
   localparam int unsigned TagWidth = LineAddrWidth - SetWidth;
   localparam int unsigned WayWidth = 3;
   localparam int unsigned Ways = 8;
@@ -81,12 +32,54 @@ package ewh_pkg;
   localparam int unsigned LineWidth = 512;
   localparam int unsigned BeatBytes = 32;
   localparam int unsigned BeatWidth = 8 * BeatBytes;
-  localparam int unsigned Macros = 16;
-  localparam int unsigned MacroRowWidth = 8;
+  localparam int unsigned Banks = ChunksPerLine;
+  localparam int unsigned MacrosPerBank = 4;
+  localparam int unsigned Macros = Banks * MacrosPerBank;
+  localparam int unsigned MacroRowWidth = SetWidth - 2 + WayWidth;
   localparam int unsigned SnoopIdWidth = 8;
   localparam int unsigned TxnIdWidth = 5;
   localparam int unsigned BudgetWidth = 11;
   localparam int unsigned SbIndexWidth = 4;
+  localparam int unsigned SbEntries = 2 ** SbIndexWidth;
+
+  // configuration, limits checked in ewh_apb_regs
+  typedef struct packed {
+    int unsigned MshrEntries;
+    int unsigned MshrTargets;
+    int unsigned MshrReserved;
+    int unsigned MshrActiveWindow;
+    int unsigned FillBuffers;
+    int unsigned WbEntries;
+    int unsigned TrackerEntries;
+    int unsigned MaxNesting;
+    int unsigned SigBits;
+    int unsigned SigFilters;
+    int unsigned CounterWidth;
+    int unsigned ReserveWait;
+    int unsigned BudgetMin;
+    int unsigned BudgetMax;
+  } ewh_cfg_t;
+
+  localparam ewh_cfg_t DefaultCfg = '{
+`ifdef EWH_REDUCED
+      MshrEntries: 8,
+`else
+      MshrEntries: 16,
+`endif
+      MshrTargets: 8,
+      MshrReserved: 4,
+      MshrActiveWindow: 64,
+      FillBuffers: 4,
+      WbEntries: 8,
+      TrackerEntries: 8,
+      MaxNesting: 7,
+      SigBits: 1024,
+      SigFilters: 2,
+      CounterWidth: 32,
+      ReserveWait: 4,
+      BudgetMin: 16,
+      BudgetMax: 1024
+  };
 
   // fabric transaction IDs: MSHR entries, write-back entries, device writes
   localparam int unsigned TxnMshrBase = 0;

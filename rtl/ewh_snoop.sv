@@ -5,7 +5,7 @@ module ewh_snoop
     parameter type fab_snp_t = ewh_pkg::fab_snp_t,
     parameter type fab_rsp_out_t = ewh_pkg::fab_rsp_out_t,
     parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET

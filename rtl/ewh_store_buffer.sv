@@ -4,7 +4,7 @@ module ewh_store_buffer
     parameter ewh_cfg_t Cfg = DefaultCfg,
     parameter type store_req_t = ewh_pkg::store_req_t,
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned Entries = Cfg.SbEntries
+    localparam int unsigned Entries = SbEntries
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET

@@ -6,8 +6,8 @@ module ewh_tag_array
     parameter type victim_t = ewh_pkg::victim_t,
     parameter type state_update_t = ewh_pkg::state_update_t,
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned NumThreads = Cfg.Threads,
-    localparam int unsigned NumWays = Cfg.Ways
+    localparam int unsigned NumThreads = Threads,
+    localparam int unsigned NumWays = Ways
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -40,7 +40,7 @@ module ewh_tag_array
     input logic [NumThreads-1:0] release_i
 );
 
-  localparam int unsigned NumSets = Cfg.Sets;
+  localparam int unsigned NumSets = Sets;
   localparam int unsigned Ports = LoadPorts + 1;
   localparam int unsigned CtrlPort = LoadPorts;
   localparam int unsigned RowWidth = 64;

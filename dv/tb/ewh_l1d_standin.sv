@@ -14,7 +14,7 @@ module ewh_l1d
     parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
     parameter type fab_dat_in_t = ewh_pkg::fab_dat_in_t,
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     input logic rst_ni,

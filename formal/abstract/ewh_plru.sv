@@ -4,8 +4,8 @@ module ewh_plru
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
     parameter int unsigned Touches = 3,
-    localparam int unsigned NumSets = Cfg.Sets,
-    localparam int unsigned NumWays = Cfg.Ways
+    localparam int unsigned NumSets = Sets,
+    localparam int unsigned NumWays = Ways
 ) (
     input logic clk_i,
     input logic rst_ni,
