@@ -5,23 +5,38 @@ YOSYS       ?= yosys
 RTL_LIST    := rtl/ewh_l1d.f
 TOP         := ewh_l1d
 UNIT_TESTS  := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
+REDUCED     ?= 0
+
+# REDUCED=1 builds 32 sets and 8 MSHR entries for layout, in build folders of its own
+ifeq ($(REDUCED),1)
+  DEFINES   := -DEWH_REDUCED
+  BUILD_SUB := /reduced
+else
+  DEFINES   :=
+  BUILD_SUB :=
+endif
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr unit dv clean
+.PHONY: all lint test elab cfg coverage formal mutants model synth pnr unit dv clean
 
 all: lint test elab
 
 lint:
-	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/ewh_lint.vlt -f $(RTL_LIST)
-	$(SLANG) --top $(TOP) -f $(RTL_LIST) --error-limit=50 -Wextra
+	@mkdir -p $(BUILD)$(BUILD_SUB)/lint
+	$(VERILATOR) --lint-only -Wall $(DEFINES) --top-module $(TOP) rtl/ewh_lint.vlt -f $(RTL_LIST)
+	$(SLANG) $(DEFINES) --top $(TOP) -f $(RTL_LIST) --error-limit=50 -Wextra
 	@echo "lint: pass"
 
 elab:
-	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@mkdir -p $(BUILD)$(BUILD_SUB)/elab
+	$(YOSYS) -q -l $(BUILD)$(BUILD_SUB)/elab/yosys.log \
+	  -p "read_slang $(DEFINES) -f $(RTL_LIST) --top $(TOP); script syn/elab.ys"
 	@echo "elab: pass"
+
+# lint of every configuration field at a second legal value and at an illegal one
+cfg:
+	syn/cfg_sweep.sh $(BUILD)/cfg
 
 test: unit dv
 
@@ -32,7 +47,7 @@ unit:
 	done
 
 dv:
-	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv test
+	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) test
 
 coverage:
 	$(MAKE) --no-print-directory -C dv/coverage BUILD=$(BUILD)/coverage all
@@ -47,10 +62,10 @@ model:
 	$(MAKE) --no-print-directory -C model BUILD=$(BUILD)/model all
 
 synth:
-	$(MAKE) --no-print-directory -C syn BUILD=$(BUILD)/syn synth
+	$(MAKE) --no-print-directory -C syn BUILD=$(BUILD)$(BUILD_SUB)/syn REDUCED=$(REDUCED) synth
 
 pnr:
-	$(MAKE) --no-print-directory -C syn BUILD=$(BUILD)/syn pnr
+	$(MAKE) --no-print-directory -C syn BUILD=$(BUILD)$(BUILD_SUB)/syn REDUCED=$(REDUCED) pnr
 
 clean:
 	rm -rf $(BUILD)

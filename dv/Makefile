@@ -3,7 +3,9 @@ DUT       ?= rtl
 VERILATOR ?= verilator
 BUILD_JOBS ?= 8
 ROOT      := $(abspath $(CURDIR)/..)
-OBJ       := $(BUILD)/$(DUT)
+REDUCED   ?= 0
+OBJ       := $(BUILD)/$(DUT)$(if $(filter 1,$(REDUCED)),_reduced)
+DEFINES   := $(if $(filter 1,$(REDUCED)),-DEWH_REDUCED)
 SIM       := $(OBJ)/ewh_tb_top
 TESTS     ?= $(CURDIR)/tests/tests.list
 KNOWN     ?= $(CURDIR)/tests/known_failures.txt
@@ -31,7 +33,7 @@ build: $(SIM)
 
 $(SIM): $(wildcard $(CURDIR)/tb/* $(CURDIR)/tests/*.sv $(CURDIR)/tests/*.svh $(ROOT)/rtl/*.sv)
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(DEFINES) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
 	  > $(OBJ)/build.log 2>&1 || (tail -40 $(OBJ)/build.log; exit 1)
 
 test: build

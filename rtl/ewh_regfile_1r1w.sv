@@ -23,7 +23,8 @@ module ewh_regfile_1r1w
 );
 
 `ifdef EWH_ASAP7_MACROS
-  localparam bit UseMacro = (Rows == 128) && (Width == 64);
+  // The smaller arrays of the reduced build use the same macro, with the upper rows unused.
+  localparam bit UseMacro = (Rows <= 128) && (Width == 64);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -32,11 +33,11 @@ module ewh_regfile_1r1w
     fakeregfile_128x64 u_macro (
         .rclk     (clk_i),
         .ren_in   (read_i),
-        .raddr_in (raddr_i),
+        .raddr_in (7'(raddr_i)),
         .rdata_out(rdata_o),
         .wclk     (clk_i),
         .wen_in   (write_i),
-        .waddr_in (waddr_i),
+        .waddr_in (7'(waddr_i)),
         .wdata_in (wdata_i),
         .wmask_in (wmask_i)
     );

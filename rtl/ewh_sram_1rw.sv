@@ -20,7 +20,8 @@ module ewh_sram_1rw
 );
 
 `ifdef EWH_ASAP7_MACROS
-  localparam bit UseMacro = (Rows == 256) && (Width == 128);
+  // The smaller arrays of the reduced build use the same macro, with the upper rows unused.
+  localparam bit UseMacro = (Rows <= 256) && (Width == 128);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -30,7 +31,7 @@ module ewh_sram_1rw
         .clk    (clk_i),
         .ce_in  (req_i),
         .we_in  (write_i),
-        .addr_in(addr_i),
+        .addr_in(8'(addr_i)),
         .wd_in  (wdata_i),
         .rd_out (rdata_o)
     );

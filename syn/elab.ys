@@ -1,4 +1,3 @@
-read_slang -f rtl/ewh_l1d.f --top ewh_l1d
 hierarchy -check -top ewh_l1d
 proc
 flatten
