@@ -1,6 +1,7 @@
 BUILD ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)/build/syn
 FLOW_HOME ?= /opt/orfs/flow
 STA ?= sta
+TIME ?= /usr/bin/time
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 CONFIG := $(SYN_DIR)/config.mk
@@ -20,8 +21,9 @@ REPORTS = $(BUILD)/reports/asap7/$(1)/base
 
 # synthesis of the full block, then timing of its netlist at the slow corner
 synth:
-	@mkdir -p $(BUILD)
-	$(ORFS) DESIGN_NAME=$(TOP) synth
+	@mkdir -p $(BUILD) $(call REPORTS,$(TOP))
+	$(TIME) -v -o $(call REPORTS,$(TOP))/synth_time.txt $(ORFS) DESIGN_NAME=$(TOP) synth
+	@grep -E 'Elapsed|Maximum resident' $(call REPORTS,$(TOP))/synth_time.txt
 	$(file >$(BUILD)/sta_synth.tcl,$(STA_SYNTH_TCL))
 	STA_LIBS="$$($(ORFS) DESIGN_NAME=$(TOP) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	STA_NETLIST=$(call RESULTS,$(TOP))/1_2_yosys.v \

@@ -13,6 +13,12 @@ export SDC_FILE = $(EWH_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -DEWH_ASAP7_MACROS -DSYNTHESIS
+ifeq ($(REDUCED),1)
+  export VERILOG_DEFINES += -DEWH_REDUCED
+endif
+
+# The flat ABC mapping of the whole block did not finish, so units are mapped one at a time.
+export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE :=
 
 # macros
