@@ -8,6 +8,7 @@ class ewh_env;
 
   longint            cycle;
   timestamp_t        current_time;
+  timestamp_t        previous_time;
   longint            last_progress;
   int                errors;
   bit                stopped;
@@ -57,6 +58,7 @@ class ewh_env;
     forever begin
       @(posedge sys.clk);
       cycle++;
+      previous_time = current_time;
       current_time = sys.time_base;
       if (reset_active || cycle <= release_edge + 2) begin
         check_reset_outputs();
