@@ -36,26 +36,32 @@ tag           [39:13]      27 bits
 line address  [39:6]       34 bits (``line_addr_t``)
 ============  ===========  ===============================================
 
-The default configuration ``ewh_pkg::DefaultCfg`` is the one specified here.
-The figures that a testbench needs are listed below. Other configuration
-fields are internal.
+Sizes that the widths of ``ewh_pkg`` fix, such as the sets, ways, threads and
+the 16 store-buffer entries per thread (``ewh_pkg::SbEntries``), are package
+constants. The sizes that may be changed are the fields of ``ewh_cfg_t``, and
+the default configuration ``ewh_pkg::DefaultCfg`` is the one specified here.
+A value outside the range given below stops elaboration with an error that
+names the field. The fields marked internal change no rule of this chapter.
 
-=====================  =======  =============================================
-Cfg field              Value    Meaning at the ports
-=====================  =======  =============================================
-``MshrEntries``        16       misses in flight, shared by both threads
-``MshrTargets``        8        loads or ownership requests waiting on one miss
-``MshrReserved``       4        entries kept for an active other thread
-``MshrActiveWindow``   64       cycles a thread stays active after a miss
-``FillBuffers``        4        fills gathered at one time
-``SbEntries``          16       store-buffer entries per thread
-``WbEntries``          8        write-back buffer entries
-``TrackerEntries``     8        refusal tracker entries
-``MaxNesting``         7        deepest transaction nesting
-``ReserveWait``        4        cycles before a waiting agent reserves a macro
-``BudgetMin``          16       smallest refusal budget
-``BudgetMax``          1024     largest refusal budget
-=====================  =======  =============================================
+=====================  =======  =================  ===============================================
+Cfg field              Value    Range              Meaning at the ports
+=====================  =======  =================  ===============================================
+``MshrEntries``        16       2 to 16            misses in flight, shared by both threads
+``MshrTargets``        8        2 to 16            loads or ownership requests waiting on one miss
+``MshrReserved``       4        below MshrEntries  entries kept for an active other thread
+``MshrActiveWindow``   64       1 to 1024          cycles a thread stays active after a miss
+``FillBuffers``        4        1 to MshrEntries   fills gathered at one time
+``WbEntries``          8        1 to 8             write-back buffer entries
+``TrackerEntries``     8        2 to 64            refusal tracker entries
+``MaxNesting``         7        1 to 7             deepest transaction nesting
+``ReserveWait``        4        1 to 255           cycles before a waiting agent reserves a macro
+``BudgetMin``          16       1 to 256           smallest refusal budget
+``BudgetMax``          1024     256 to 2047        largest refusal budget
+``SigBits``            1024     64 to 65536        bits of one signature filter, a power of two
+                                                   (internal)
+``SigFilters``         2        1 to 8             filters per signature (internal)
+``CounterWidth``       32       1 to 32            width of the event counters (internal)
+=====================  =======  =================  ===============================================
 
 Ports
 -----
