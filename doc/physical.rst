@@ -40,6 +40,11 @@ Both targets run the flow's own makefile with its work folders under
 A single unit is laid out with, for example,
 ``make pnr PNR_UNITS=ewh_store_buffer``.
 
+make synth runs the synthesis step under ``/usr/bin/time -v`` and keeps its
+output in ``synth_time.txt`` of the report folder
+(``reports/asap7/ewh_l1d/base`` under ``BUILD``). The wall-clock time and the
+peak resident memory of the run are read from that file.
+
 Flow configuration
 ------------------
 
@@ -55,8 +60,11 @@ Flow configuration
      - the files of ``rtl/ewh_l1d.f``
    * - ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``
      - slang, ``-noabc``
+   * - ``SYNTH_HIERARCHICAL``
+     - 1
    * - ``VERILOG_DEFINES``
-     - ``-DEWH_ASAP7_MACROS -DSYNTHESIS``
+     - ``-DEWH_ASAP7_MACROS -DSYNTHESIS``, and ``-DEWH_REDUCED`` with
+       ``REDUCED=1``
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - fakeram_256x128 and fakeregfile_128x64
    * - ``CORNER``, ``CORNERS``
@@ -68,6 +76,11 @@ Flow configuration
      - 2 µm by 2 µm
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 40 %, 0.55
+
+Synthesis is hierarchical by default because the flat mapping of the whole
+block did not finish. With ``SYNTH_HIERARCHICAL`` set, the units are kept
+apart while they are mapped and flattened afterwards, so each mapping step
+sees one unit. The setting may be overridden on the command line.
 
 Constraints
 -----------
@@ -96,28 +109,56 @@ Before placement the synchronized reset drives every flop with no buffer, so
 the synth report gives the clock path group (register and port paths) and
 leaves recovery and removal checks to the routed layouts.
 
-Reduced layouts
----------------
+Reduced build
+-------------
 
-The whole block is above the 40,000-cell limit for a layout, and it cannot
-be built at a reduced size. The tag array and the data array check their
-geometry against the package widths (``Sets``, ``Ways`` and ``Threads`` of the
-default configuration), so a smaller ``Cfg`` fails elaboration. Layout is
-therefore done unit by unit on the units that stand alone: ewh_store_buffer,
+The full-size block is the product and the default of every target. For a
+layout of the whole block on machines that cannot route the full size, the
+block can also be built with 32 sets and 8 MSHR entries. Defining
+``EWH_REDUCED`` sets ``ewh_pkg::SetWidth`` to 5 and ``MshrEntries`` of
+``DefaultCfg`` to 8, so the tag, set and macro row widths follow from the
+package. Every other size and every port width is unchanged, and the tag
+field grows to 29 bits.
+
+The reduced data RAMs have 64 rows and the reduced tag register files 32
+rows. With ``EWH_ASAP7_MACROS`` they still map to fakeram_256x128 and
+fakeregfile_128x64, with the upper rows unused, so the macro count is that of
+the full-size block.
+
+The make variable ``REDUCED=1`` selects the reduced build. It is passed on by
+the top-level makefile, and the results are placed in build folders of their
+own (``reduced`` below ``BUILD`` and ``rtl_reduced`` below the testbench
+build folder).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Command
+     - What it runs
+   * - ``make lint elab REDUCED=1``
+     - Verilator, slang and Yosys on the reduced build
+   * - ``make -C dv REDUCED=1 TESTS=<list> test``
+     - the top-level testbench on the reduced build
+   * - ``make synth REDUCED=1``, ``make pnr REDUCED=1``
+     - the flow on the reduced build
+
+Unit layouts
+------------
+
+ewh_tag_array and ewh_mshr are each above the 40,000-cell limit of a layout
+and have no layout of their own. The state flops of the tag array and the
+fill buffers and target lists of the MSHR make up most of their cells. The
+units that stand alone are laid out one at a time: ewh_store_buffer,
 ewh_wb_buffer, ewh_lsu, ewh_signature, ewh_snoop, ewh_age_fair, ewh_drain,
 ewh_fill, ewh_fabric, ewh_apb_regs and ewh_tx_mgr.
-
-ewh_tag_array and ewh_mshr are each above the 40,000-cell limit and have no
-layout. The state flops of the tag array and the fill buffers and target
-lists of the MSHR make up most of their cells. The data array holds only the
-macros. The top-level wiring of ewh_l1d and the macros' placement are covered
-only by synthesis.
 
 Results
 -------
 
 Figures are in picoseconds and square micrometres. Each row names the make
-target that measured it.
+target that measured it. The ewh_tx_mgr figures were measured before the
+command register was added and have not been measured again.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +196,8 @@ Not run
 -------
 
 The timing of the full-size netlist (make synth) has no figures here yet
-because its run has not completed. The layout of ewh_store_buffer has
+because its run has not completed. The reduced build has not been run
+through the flow. The layout of ewh_store_buffer has
 figures up to synthesis only. ewh_wb_buffer, ewh_lsu, ewh_signature,
 ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill, ewh_fabric and ewh_apb_regs
 have not been laid out. The synthesized netlist has not been simulated.
