@@ -71,6 +71,8 @@ module ewh_tx_mgr
   logic commit_ready;
   logic begin_ready;
 
+  logic [AbortCauses:1] raised;
+  line_addr_t [AbortCauses:1] raised_line;
   abort_cause_e event_cause;
   line_addr_t event_line;
   logic event_valid;
@@ -86,24 +88,36 @@ module ewh_tx_mgr
 
   assign active = depth_q != '0;
 
-  // causes from the other units, lowest code first, first source on a tie
+  // Causes from the other units are sorted by code in parallel, with the first source's line
+  // kept for each code. The abort pulse needs only their OR, which keeps the ranking off the
+  // path into the flash clear.
   always_comb begin
-    event_cause = CauseNone;
-    event_line  = '0;
-    for (int source = 0; source < AbortSources; source++) begin
-      if (abort_req_i[source].valid && abort_req_i[source].cause != CauseNone &&
-          (event_cause == CauseNone || abort_req_i[source].cause < event_cause)) begin
-        event_cause = abort_req_i[source].cause;
-        event_line  = abort_req_i[source].line;
+    raised = '0;
+    raised_line = '0;
+    for (int source = AbortSources - 1; source >= 0; source--) begin
+      if (abort_req_i[source].valid && abort_req_i[source].cause != CauseNone) begin
+        raised[abort_req_i[source].cause] = 1'b1;
+        raised_line[abort_req_i[source].cause] = abort_req_i[source].line;
       end
     end
-    if (interrupt_i && (event_cause == CauseNone || CauseInterrupt < event_cause)) begin
-      event_cause = CauseInterrupt;
-      event_line  = '0;
+    if (interrupt_i) begin
+      raised[CauseInterrupt] = 1'b1;
     end
   end
 
-  assign event_valid = active && event_cause != CauseNone;
+  // lowest code wins
+  always_comb begin
+    event_cause = CauseNone;
+    event_line  = '0;
+    for (int code = AbortCauses; code >= 1; code--) begin
+      if (raised[code]) begin
+        event_cause = abort_cause_e'(code);
+        event_line  = raised_line[code];
+      end
+    end
+  end
+
+  assign event_valid = active && (raised != '0);
 
   // acceptance of the presented command
   assign outer_commit_presented = cmd_i.op == TxCommit && depth_q == depth_t'(1);
