@@ -157,8 +157,9 @@ Results
 -------
 
 Figures are in picoseconds and square micrometres. Each row names the make
-target that measured it. The ewh_tx_mgr figures were measured before the
-command register was added and have not been measured again.
+target that measured it. The ewh_l1d and ewh_tx_mgr figures were measured
+before the command register of ewh_tx_mgr was added and have not been
+measured again.
 
 .. list-table::
    :header-rows: 1
@@ -167,6 +168,21 @@ command register was added and have not been measured again.
    * - Figure
      - Value
      - Measured by
+   * - ewh_l1d cells after synthesis
+     - 356,286
+     - make synth
+   * - ewh_l1d cell area after synthesis
+     - 69,182.5
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory
+     - 34 min 24 s and 1.32 GB
+     - make synth
+   * - ewh_l1d worst setup slack after synthesis, WC, register and port paths
+     - -22,413.0
+     - make synth
+   * - ewh_l1d worst recovery slack after synthesis, WC
+     - -104,564.5
+     - make synth
    * - ewh_tx_mgr cells after synthesis
      - 1,021
      - make pnr PNR_UNITS=ewh_tx_mgr
@@ -192,12 +208,15 @@ command register was added and have not been measured again.
      - 3,772.5
      - make pnr PNR_UNITS=ewh_store_buffer
 
+The synthesized netlist has no buffers on its high-fanout nets, so the two
+ewh_l1d slack figures measure fanout rather than logic depth. The worst
+register path ends in the tag array after two nets of 331 loads, and the
+worst recovery path is the synchronized reset with 17,809 loads.
+
 Not run
 -------
 
-The timing of the full-size netlist (make synth) has no figures here yet
-because its run has not completed. The reduced build has not been run
-through the flow. The layout of ewh_store_buffer has
+The reduced build has not been run through the flow. The layout of ewh_store_buffer has
 figures up to synthesis only. ewh_wb_buffer, ewh_lsu, ewh_signature,
 ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill, ewh_fabric and ewh_apb_regs
 have not been laid out. The synthesized netlist has not been simulated.
