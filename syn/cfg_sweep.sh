@@ -1,14 +1,13 @@
 #!/bin/bash
 # usage: cfg_sweep.sh BUILD
-# lints the block with one ewh_cfg_t field changed at a time, to a legal value that must pass
-# and to an illegal value that the elaboration checks must reject
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$1
 verilator=${VERILATOR:-verilator}
 slang=${SLANG:-slang}
 
-# field, legal value, illegal value
+# one field changed at a time: field, a legal value that must pass, an illegal value that the
+# elaboration checks must reject
 fields="
 MshrEntries 12 17
 MshrTargets 4 1
