@@ -5,7 +5,7 @@ module ewh_drain
     parameter type fab_req_t = ewh_pkg::fab_req_t,
     parameter type fab_dat_out_t = ewh_pkg::fab_dat_out_t,
     localparam int unsigned HoldLines = 3,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic       clk_i,
     // verilator lint_off SYNCASYNCNET
