@@ -4,6 +4,7 @@ rtl/ewh_sram_1rw.sv
 rtl/ewh_regfile_1r1w.sv
 rtl/ewh_fifo.sv
 rtl/ewh_rr_arb.sv
+rtl/ewh_find_first.sv
 rtl/ewh_h3_hash.sv
 rtl/ewh_plru.sv
 rtl/ewh_tag_array.sv

@@ -126,21 +126,6 @@ module ewh_mshr
   typedef logic [Targets-1:0] target_mask_t;
   typedef target_t [Targets-1:0] target_list_t;
 
-  function automatic target_mask_t lowest_target(target_mask_t value);
-    return value & (~value + 1'b1);
-  endfunction
-
-  function automatic logic [TargetWidth-1:0] target_index(target_mask_t onehot);
-    logic [TargetWidth-1:0] index;
-    index = '0;
-    for (int target = 0; target < Targets; target++) begin
-      if (onehot[target]) begin
-        index = index | TargetWidth'(target);
-      end
-    end
-    return index;
-  endfunction
-
   entry_t [Entries-1:0] entries_q;
   entry_t [Entries-1:0] entries_d;
   target_list_t [Entries-1:0] targets_q;
@@ -198,7 +183,6 @@ module ewh_mshr
       entry_full[entry] = &target_valid[entry];
       entry_busy_targets[entry] = |target_valid[entry];
       entry_load[entry] = |load_targets;
-      entry_free_target[entry] = target_index(lowest_target(~target_valid[entry]));
       entry_current[entry] = entry_valid[entry] && entries_q[entry].tx && !entries_q[entry].dead &&
           (entries_q[entry].epoch == tx_state_i[thread].epoch);
 
@@ -209,6 +193,22 @@ module ewh_mshr
         end
       end
     end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // only the index of the free target is needed
+  logic [Entries-1:0][Targets-1:0] free_target;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_free_target
+    ewh_find_first #(
+        .Cfg  (Cfg),
+        .Width(Targets)
+    ) u_free_target (
+        .bits_i (~target_valid[entry]),
+        .first_o(free_target[entry]),
+        .index_o(entry_free_target[entry])
+    );
   end
 
   always_comb begin

@@ -37,23 +37,9 @@ module ewh_mshr_alloc
   localparam int unsigned CountWidth = $clog2(Entries + 1);
   localparam int unsigned Window = Cfg.MshrActiveWindow;
   localparam int unsigned WindowWidth = $clog2(Window + 1);
+  localparam int unsigned RankWidth = $clog2(Requests);
 
   typedef logic [Entries-1:0] entry_mask_t;
-
-  function automatic entry_mask_t lowest_entry(entry_mask_t value);
-    return value & (~value + 1'b1);
-  endfunction
-
-  function automatic logic [EntryWidth-1:0] entry_index(entry_mask_t onehot);
-    logic [EntryWidth-1:0] index;
-    index = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      if (onehot[entry]) begin
-        index = index | EntryWidth'(entry);
-      end
-    end
-    return index;
-  endfunction
 
   // occupancy
   logic [CountWidth-1:0] free_count;
@@ -112,10 +98,27 @@ module ewh_mshr_alloc
 
       merge_o[index] = request_live[index] && !request_shadowed[index] &&
           ((request_match[index] & request_joinable[index]) != '0);
-      merge_index_o[index] = entry_index(request_match[index]);
       request_want[index] = request_live[index] && !request_shadowed[index] &&
           (request_match[index] == '0);
     end
+  end
+
+  // an entry holds a line no other entry holds, so a request matches at most one
+  // verilator lint_off UNUSEDSIGNAL
+  // only the index of the matching entry is needed
+  entry_mask_t [Requests-1:0] merge_pick;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar index = 0; index < Requests; index++) begin : g_merge_index
+    ewh_find_first #(
+        .Cfg   (Cfg),
+        .Width (Entries),
+        .OneHot(1'b1)
+    ) u_merge_index (
+        .bits_i (request_match[index]),
+        .first_o(merge_pick[index]),
+        .index_o(merge_index_o[index])
+    );
   end
 
   // a thread is active while it holds an entry or has missed within the window
@@ -150,19 +153,42 @@ module ewh_mshr_alloc
     end
   end
 
+  // the free entries in index order, one for each request that may allocate
+  entry_mask_t [Requests-1:0] free_left;
+  // verilator lint_off UNUSEDSIGNAL
+  // the last pick is needed for its index only
+  entry_mask_t [Requests-1:0] free_pick;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [Requests-1:0][EntryWidth-1:0] free_index;
+
+  assign free_left[0] = ~entry_valid_i;
+
+  for (genvar rank = 0; rank < Requests; rank++) begin : g_free_pick
+    ewh_find_first #(
+        .Cfg  (Cfg),
+        .Width(Entries)
+    ) u_free_pick (
+        .bits_i (free_left[rank]),
+        .first_o(free_pick[rank]),
+        .index_o(free_index[rank])
+    );
+
+    if (rank + 1 < Requests) begin : g_next
+      assign free_left[rank+1] = free_left[rank] & ~free_pick[rank];
+    end
+  end
+
   // allocation in request order, keeping the reserve of every other active thread
   logic [CountWidth-1:0] alloc_free;
   logic [NumThreads-1:0][CountWidth-1:0] alloc_held;
   logic [CountWidth-1:0] alloc_kept;
-  entry_mask_t alloc_taken;
-  entry_mask_t alloc_pick;
+  logic [RankWidth-1:0] alloc_rank;
 
   always_comb begin
     alloc_free = free_count;
     alloc_held = held_count;
-    alloc_taken = '0;
+    alloc_rank = '0;
     alloc_kept = '0;
-    alloc_pick = '0;
     alloc_o = '0;
     alloc_index_o = '0;
     for (int index = 0; index < Requests; index++) begin
@@ -175,10 +201,9 @@ module ewh_mshr_alloc
           end
         end
         if (alloc_free > alloc_kept) begin
-          alloc_pick = lowest_entry(~entry_valid_i & ~alloc_taken);
-          alloc_taken = alloc_taken | alloc_pick;
           alloc_o[index] = 1'b1;
-          alloc_index_o[index] = entry_index(alloc_pick);
+          alloc_index_o[index] = free_index[alloc_rank];
+          alloc_rank = alloc_rank + 1'b1;
           alloc_free = alloc_free - 1'b1;
           alloc_held[request_i[index].thread] = alloc_held[request_i[index].thread] + 1'b1;
         end

@@ -58,21 +58,6 @@ module ewh_wb_buffer
     entry_mask_t older;
   } wb_entry_t;
 
-  function automatic entry_mask_t lowest_entry(entry_mask_t value);
-    return value & (~value + 1'b1);
-  endfunction
-
-  function automatic logic [EntryWidth-1:0] entry_index(entry_mask_t onehot);
-    logic [EntryWidth-1:0] index;
-    index = '0;
-    for (int entry = 0; entry < Entries; entry++) begin
-      if (onehot[entry]) begin
-        index = index | EntryWidth'(entry);
-      end
-    end
-    return index;
-  endfunction
-
   wb_entry_t [Entries-1:0] entries_q;
   wb_entry_t [Entries-1:0] entries_d;
   logic [Entries-1:0][LineWidth-1:0] data_q;
@@ -106,12 +91,32 @@ module ewh_wb_buffer
   assign push_ready_o[1] = free_count >= (CountWidth'(2) + CountWidth'(push_valid_i[0]));
   assign push = push_valid_i & push_ready_o;
 
+  entry_mask_t [PushPorts-1:0] free_pick;
+  logic [PushPorts-1:0][EntryWidth-1:0] free_index;
+
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(Entries)
+  ) u_first_free (
+      .bits_i (~valid),
+      .first_o(free_pick[0]),
+      .index_o(free_index[0])
+  );
+
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(Entries)
+  ) u_second_free (
+      .bits_i (~valid & ~free_pick[0]),
+      .first_o(free_pick[1]),
+      .index_o(free_index[1])
+  );
+
   always_comb begin
-    push_pick[0] = lowest_entry(~valid);
-    push_pick[1] = push[0] ? lowest_entry(~valid & ~push_pick[0]) : push_pick[0];
-    for (int port = 0; port < PushPorts; port++) begin
-      push_index[port] = entry_index(push_pick[port]);
-    end
+    push_pick[0]  = free_pick[0];
+    push_index[0] = free_index[0];
+    push_pick[1]  = push[0] ? free_pick[1] : push_pick[0];
+    push_index[1] = push[0] ? free_index[1] : push_index[0];
   end
 
   // snoop lookup, youngest entry of the line first

@@ -5,6 +5,7 @@ SEED      ?= 1
 
 RTL := $(ROOT)/rtl/ewh_pkg.sv \
        $(ROOT)/rtl/ewh_rr_arb.sv \
+       $(ROOT)/rtl/ewh_find_first.sv \
        $(ROOT)/rtl/ewh_fill.sv \
        $(ROOT)/rtl/ewh_mshr_alloc.sv \
        $(ROOT)/rtl/ewh_mshr_respond.sv \
