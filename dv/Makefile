@@ -1,9 +1,8 @@
 BUILD     ?= $(abspath $(CURDIR)/..)/build/dv
-DUT       ?= rtl
 VERILATOR ?= verilator
 BUILD_JOBS ?= 8
 ROOT      := $(abspath $(CURDIR)/..)
-OBJ       := $(BUILD)/$(DUT)
+OBJ       := $(BUILD)/rtl
 SIM       := $(OBJ)/ewh_tb_top
 TESTS     ?= $(CURDIR)/tests/tests.list
 KNOWN     ?= $(CURDIR)/tests/known_failures.txt
@@ -11,11 +10,7 @@ KNOWN     ?= $(CURDIR)/tests/known_failures.txt
 # the C++ build is most of the build time, so a compiler cache is used when present
 export OBJCACHE ?= $(shell command -v ccache)
 
-ifeq ($(DUT),standin)
-  DUT_FILES := $(ROOT)/rtl/ewh_pkg.sv $(CURDIR)/tb/ewh_l1d_standin.sv
-else
-  DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
-endif
+DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
 
 TB_FILES := $(CURDIR)/tb/ewh_tb_if.sv $(CURDIR)/tb/ewh_tb_pkg.sv \
             $(CURDIR)/tests/ewh_tests_pkg.sv $(CURDIR)/tb/ewh_tb_top.sv
@@ -29,7 +24,7 @@ VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
 
 build: $(SIM)
 
-$(SIM): $(wildcard $(CURDIR)/tb/* $(CURDIR)/tests/*.sv $(CURDIR)/tests/*.svh $(ROOT)/rtl/*.sv)
+$(SIM): $(wildcard $(CURDIR)/tb/* $(CURDIR)/tests/*.sv $(CURDIR)/tests/*.svh $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f)
 	@mkdir -p $(OBJ)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
 	  > $(OBJ)/build.log 2>&1 || (tail -40 $(OBJ)/build.log; exit 1)

@@ -11,7 +11,7 @@ KNOWN     ?= $(DV)/tests/known_failures.txt
 PYTHON    ?= python3
 
 # sources and flags come from the top-level testbench's own makefile, so both builds stay alike
-dv_var = $(shell $(MAKE) -s --no-print-directory -C $(DV) DUT=rtl --eval 'coverage-print-%: ; @echo $$($$*)' coverage-print-$(1))
+dv_var = $(shell $(MAKE) -s --no-print-directory -C $(DV) --eval 'coverage-print-%: ; @echo $$($$*)' coverage-print-$(1))
 VERILATOR := $(call dv_var,VERILATOR)
 DV_FLAGS  := $(call dv_var,VFLAGS)
 DUT_FILES := $(call dv_var,DUT_FILES)

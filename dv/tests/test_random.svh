@@ -41,7 +41,7 @@ class test_tx_random extends ewh_test;
     traffic.nest_percent = 25;
     traffic.explicit_abort_percent = 8;
     traffic.interrupt_percent = 6;
-    traffic.overflow_percent = $test$plusargs("standin") ? 0 : 6;
+    traffic.overflow_percent = 6;
     traffic.nesting_overflow_percent = 3;
     traffic.tx_device_percent = 3;
     traffic.device_percent = 2;
