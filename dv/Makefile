@@ -13,7 +13,7 @@ export OBJCACHE ?= $(shell command -v ccache)
 DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
 
 TB_FILES := $(CURDIR)/tb/ewh_tb_if.sv $(CURDIR)/tb/ewh_tb_pkg.sv \
-            $(CURDIR)/tests/ewh_tests_pkg.sv $(CURDIR)/tb/ewh_tb_top.sv
+            $(CURDIR)/tests/ewh_tests_pkg.sv $(CURDIR)/tb/ewh_cover.sv $(CURDIR)/tb/ewh_tb_top.sv
 
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \

@@ -75,6 +75,57 @@ module ewh_tb_top;
     );
   end
 
+  bind ewh_l1d ewh_cover #(
+      .Cfg(Cfg)
+  ) u_cover (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .core_id_i           (core_id_i),
+      .mode_i              (mode),
+      .tx_state_i          (tx_state),
+      .tx_abort_i          (tx_abort),
+      .tx_abort_cause_i    (tx_abort_cause),
+      .tx_age_i            (tx_age),
+      .abort_req_i         (abort_req),
+      .snoop_in_valid_i    (snoop_in_valid),
+      .snoop_in_ready_i    (snoop_in_ready),
+      .snoop_in_i          (snoop_in),
+      .snoop_rsp_valid_i   (snoop_rsp_valid),
+      .snoop_rsp_ready_i   (snoop_rsp_ready),
+      .snoop_rsp_i         (snoop_rsp),
+      .refuse_query_i      (refuse_query),
+      .refuse_take_i       (refuse_take),
+      .load_miss_i         (load_miss),
+      .load_miss_ack_i     (load_miss_ack),
+      .drain_miss_i        (drain_miss),
+      .drain_miss_ack_i    (drain_miss_ack),
+      .mshr_fab_req_valid_i(mshr_fab_req_valid),
+      .mshr_fab_req_ready_i(mshr_fab_req_ready),
+      .mshr_fab_req_i      (mshr_fab_req),
+      .fill_dat_valid_i    (fill_dat_valid),
+      .fill_dat_ready_i    (fill_dat_ready),
+      .fill_dat_i          (fill_dat),
+      .cancel_valid_i      (cancel_valid),
+      .cancel_txn_i        (cancel_txn),
+      .comp_ack_valid_i    (comp_ack_valid),
+      .comp_ack_ready_i    (comp_ack_ready),
+      .comp_ack_i          (comp_ack),
+      .store_req_valid_i   (store_req_valid_i),
+      .store_req_i         (store_req_i),
+      .store_req_ready_i   (store_req_ready_o),
+      .wb_busy_i           (wb_busy),
+      .wb_push_valid_i     (wb_push_valid),
+      .wb_push_ready_i     (wb_push_ready),
+      .agent_lookup_i      (agent_lookup),
+      .ctrl_result_i       (ctrl_result),
+      .victim_i            (victim),
+      .victim_mask_i       (victim_mask),
+      .sig_insert_i        (sig_insert),
+      .sig_snoop_hit_i     (sig_snoop_hit),
+      .sig_drain_hit_i     (sig_drain_hit),
+      .wb_snoop_lookup_i   (wb_snoop_lookup)
+  );
+
   initial begin
     string   name;
     ewh_env  env;

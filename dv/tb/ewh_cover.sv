@@ -1,0 +1,549 @@
+module ewh_cover
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    localparam int unsigned LoadPorts = 2,
+    localparam int unsigned NumThreads = Cfg.Threads
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input core_id_t  core_id_i,
+    input mode_cfg_t mode_i,
+
+    input tx_state_t    [NumThreads-1:0]                  tx_state_i,
+    input logic         [NumThreads-1:0]                  tx_abort_i,
+    input abort_cause_e [NumThreads-1:0]                  tx_abort_cause_i,
+    input age_t         [NumThreads-1:0]                  tx_age_i,
+    input abort_req_t   [NumThreads-1:0][AbortSources-1:0] abort_req_i,
+
+    input logic     snoop_in_valid_i,
+    input logic     snoop_in_ready_i,
+    input fab_snp_t snoop_in_i,
+
+    input logic         snoop_rsp_valid_i,
+    input logic         snoop_rsp_ready_i,
+    input fab_rsp_out_t snoop_rsp_i,
+
+    input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
+    input logic          [TrackerPorts-1:0] refuse_take_i,
+
+    input miss_req_t [LoadPorts-1:0] load_miss_i,
+    input logic      [LoadPorts-1:0] load_miss_ack_i,
+    input miss_req_t                 drain_miss_i,
+    input logic                      drain_miss_ack_i,
+
+    input logic     mshr_fab_req_valid_i,
+    input logic     mshr_fab_req_ready_i,
+    input fab_req_t mshr_fab_req_i,
+
+    input logic        fill_dat_valid_i,
+    input logic        fill_dat_ready_i,
+    input fab_dat_in_t fill_dat_i,
+
+    input logic                  cancel_valid_i,
+    input logic [TxnIdWidth-1:0] cancel_txn_i,
+
+    input logic         comp_ack_valid_i,
+    input logic         comp_ack_ready_i,
+    input fab_rsp_out_t comp_ack_i,
+
+    input logic                         store_req_valid_i,
+    input store_req_t                   store_req_i,
+    input logic       [NumThreads-1:0] store_req_ready_i,
+
+    input logic [Cfg.WbEntries-1:0] wb_busy_i,
+    input logic [              1:0] wb_push_valid_i,
+    input logic [              1:0] wb_push_ready_i,
+
+    input logic           [CtrlAgents-1:0] agent_lookup_i,
+    input lookup_result_t                  ctrl_result_i,
+    input victim_t                         victim_i,
+    input logic           [  Cfg.Ways-1:0] victim_mask_i,
+
+    input logic [NumThreads-1:0] sig_insert_i,
+    input logic [NumThreads-1:0] sig_snoop_hit_i,
+    input logic [NumThreads-1:0] sig_drain_hit_i,
+    input logic                  wb_snoop_lookup_i
+);
+
+  localparam int unsigned SnoopIds = 2 ** SnoopIdWidth;
+  localparam int unsigned MshrEntries = Cfg.MshrEntries;
+  localparam int unsigned Requests = LoadPorts + 1;
+
+  // a refusal query stays recent for the cycles between it and the abort it can cause
+  localparam int unsigned QueryWindow = 3;
+
+  typedef enum logic [1:0] {
+    HolderAborts   = 2'd0,
+    Refused        = 2'd1,
+    RequesterLoses = 2'd2
+  } outcome_e;
+
+  typedef enum logic [1:0] {
+    MergeLoadShared = 2'd0,
+    MergeLoadUnique = 2'd1,
+    MergeOwnUnique  = 2'd2,
+    MergeRefused    = 2'd3
+  } merge_e;
+
+  typedef enum logic [1:0] {
+    VictimInvalid = 2'd0,
+    VictimPlru    = 2'd1,
+    VictimNone    = 2'd2
+  } victim_case_e;
+
+  typedef enum logic [1:0] {
+    SignatureInsert   = 2'd0,
+    SignatureSnoopHit  = 2'd1,
+    SignatureDrainHit  = 2'd2
+  } signature_event_e;
+
+  covergroup conflict_cover with function sample (logic [5:0] conflict_cell);
+    option.per_instance = 0;
+    // {older wins, remote, transactional requester, requester older, outcome}
+    table_cell: coverpoint conflict_cell {
+      bins requester_wins_local_plain_holder_older_holder_aborts = {6'b0_0_0_0_00};
+      bins requester_wins_local_tx_holder_older_holder_aborts = {6'b0_0_1_0_00};
+      bins requester_wins_local_tx_requester_older_holder_aborts = {6'b0_0_1_1_00};
+      bins requester_wins_remote_plain_holder_older_holder_aborts = {6'b0_1_0_0_00};
+      bins requester_wins_remote_plain_requester_older_holder_aborts = {6'b0_1_0_1_00};
+      bins requester_wins_remote_tx_holder_older_holder_aborts = {6'b0_1_1_0_00};
+      bins requester_wins_remote_tx_requester_older_holder_aborts = {6'b0_1_1_1_00};
+      bins older_wins_local_plain_holder_older_refused = {6'b1_0_0_0_01};
+      bins older_wins_local_tx_holder_older_refused = {6'b1_0_1_0_01};
+      bins older_wins_remote_plain_holder_older_refused = {6'b1_1_0_0_01};
+      bins older_wins_remote_tx_holder_older_refused = {6'b1_1_1_0_01};
+      bins older_wins_local_tx_requester_older_holder_aborts = {6'b1_0_1_1_00};
+      bins older_wins_remote_plain_requester_older_holder_aborts = {6'b1_1_0_1_00};
+      bins older_wins_remote_tx_requester_older_holder_aborts = {6'b1_1_1_1_00};
+      bins older_wins_local_plain_budget_spent_holder_aborts = {6'b1_0_0_0_00};
+      bins older_wins_remote_plain_budget_spent_holder_aborts = {6'b1_1_0_0_00};
+      bins older_wins_local_tx_budget_spent_requester_loses = {6'b1_0_1_0_10};
+      bins older_wins_remote_tx_budget_spent_requester_loses = {6'b1_1_1_0_10};
+    }
+  endgroup
+
+  covergroup drain_retry_cover with function sample (conflict_policy_e retry_policy);
+    option.per_instance = 0;
+    policy: coverpoint retry_policy {
+      bins requester_wins = {PolicyRequesterWins};
+      bins older_wins = {PolicyOlderWins};
+    }
+  endgroup
+
+  covergroup abort_cover with function sample (
+      abort_cause_e abort_cause,
+      conflict_policy_e abort_policy,
+      capacity_mode_e abort_capacity,
+      overflow_mode_e abort_overflow
+  );
+    option.per_instance = 0;
+    cause: coverpoint abort_cause {
+      bins conflict = {CauseConflict};
+      bins capacity = {CauseCapacity};
+      bins explicit_abort = {CauseExplicit};
+      bins interrupt_abort = {CauseInterrupt};
+      bins nesting = {CauseNesting};
+      bins disallowed = {CauseDisallowed};
+    }
+    policy: coverpoint abort_policy {
+      bins requester_wins = {PolicyRequesterWins};
+      bins older_wins = {PolicyOlderWins};
+    }
+    capacity: coverpoint abort_capacity {
+      bins shared = {CapacityShared};
+      bins way_masks = {CapacityWayMasks};
+    }
+    overflow: coverpoint abort_overflow {
+      bins abort = {OverflowAbort};
+      bins spill = {OverflowSpill};
+    }
+    cause_policy: cross cause, policy;
+    cause_capacity: cross cause, capacity;
+    cause_overflow: cross cause, overflow;
+  endgroup
+
+  covergroup merge_cover with function sample (merge_e merge_case);
+    option.per_instance = 0;
+    merge: coverpoint merge_case {
+      bins load_into_read_shared = {MergeLoadShared};
+      bins load_into_read_unique = {MergeLoadUnique};
+      bins own_into_read_unique = {MergeOwnUnique};
+      bins refused = {MergeRefused};
+    }
+  endgroup
+
+  covergroup merge_refused_cover with function sample (miss_kind_e refused_kind);
+    option.per_instance = 0;
+    kind: coverpoint refused_kind {
+      bins load = {MissLoad};
+      bins own = {MissOwn};
+    }
+  endgroup
+
+  covergroup mshr_full_cover with function sample (logic mshr_full_refused);
+    option.per_instance = 0;
+    full: coverpoint mshr_full_refused {
+      bins all_requests_outstanding = {1'b0};
+      bins miss_refused = {1'b1};
+    }
+  endgroup
+
+  covergroup store_full_cover with function sample (thread_t store_full_thread);
+    option.per_instance = 0;
+    thread: coverpoint store_full_thread {
+      bins thread_0 = {0};
+      bins thread_1 = {1};
+    }
+  endgroup
+
+  covergroup wb_full_cover with function sample (logic wb_drain_held);
+    option.per_instance = 0;
+    full: coverpoint wb_drain_held {
+      bins all_entries_busy = {1'b0};
+      bins drain_push_held = {1'b1};
+    }
+  endgroup
+
+  covergroup victim_cover with function sample (victim_case_e victim_case, logic victim_masked);
+    option.per_instance = 0;
+    victim: coverpoint victim_case {
+      bins invalid_way = {VictimInvalid};
+      bins plru_choice = {VictimPlru};
+      bins no_evictable_way = {VictimNone};
+    }
+    mask: coverpoint victim_masked {
+      bins all_ways = {1'b0};
+      bins masked_ways = {1'b1};
+    }
+    victim_mask: cross victim, mask;
+  endgroup
+
+  covergroup signature_cover with function sample (
+      thread_t signature_thread,
+      signature_event_e signature_event
+  );
+    option.per_instance = 0;
+    thread: coverpoint signature_thread {
+      bins thread_0 = {0};
+      bins thread_1 = {1};
+    }
+    event_kind: coverpoint signature_event {
+      bins spill_insert = {SignatureInsert};
+      bins snoop_hit = {SignatureSnoopHit};
+      bins drain_hit = {SignatureDrainHit};
+    }
+    thread_event: cross thread, event_kind;
+  endgroup
+
+  conflict_cover conflict_points = new();
+  drain_retry_cover drain_retry_points = new();
+  abort_cover abort_points = new();
+  merge_cover merge_points = new();
+  merge_refused_cover merge_refused_points = new();
+  mshr_full_cover mshr_full_points = new();
+  store_full_cover store_full_points = new();
+  wb_full_cover wb_full_points = new();
+  victim_cover victim_points = new();
+  signature_cover signature_points = new();
+
+  function automatic void sample_conflict(logic remote, logic tx, logic requester_older,
+                                         outcome_e outcome);
+    conflict_points.sample({
+        mode_i.policy == PolicyOlderWins, remote, tx, requester_older, outcome
+    });
+  endfunction
+
+  // snoops between the snoop unit's input and its answer, by snoop ID
+  logic [SnoopIds-1:0] snoop_open;
+  logic [SnoopIds-1:0] snoop_refused;
+  fab_snp_t snoop_seen[SnoopIds];
+
+  function automatic int find_snoop(line_addr_t line);
+    for (int id = 0; id < SnoopIds; id++) begin
+      if (snoop_open[id] && (snoop_seen[id].line == line)) return id;
+    end
+    return -1;
+  endfunction
+
+  // recent refusal queries per tracker port
+  refuse_query_t recent_query[TrackerPorts];
+  int recent_age[TrackerPorts];
+
+  function automatic logic port_of_source(int port, abort_source_e source);
+    case (source)
+      SourceSnoop: return port == TrackerSnoop;
+      SourceLoad: return (port == TrackerLoad0) || (port == TrackerLoad1);
+      SourceDrain: return port == TrackerDrain;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // a holder older than its requester loses under older wins only when the budget is spent,
+  // which the tracker answered to a query of this conflict
+  function automatic logic queried(abort_source_e source, line_addr_t line, thread_t holder);
+    for (int port = 0; port < TrackerPorts; port++) begin
+      if (port_of_source(port, source) && (recent_age[port] < QueryWindow) &&
+          (recent_query[port].line == line) && (recent_query[port].holder == holder)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic lost_by_requester(thread_t thread, abort_source_e source);
+    for (int port = 0; port < TrackerPorts; port++) begin
+      if (port_of_source(port, source) && (recent_age[port] < QueryWindow) &&
+          (recent_query[port].requester.core == core_id_i) &&
+          (recent_query[port].requester.thread == thread)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // a local requester outside a transaction is younger than every transaction
+  function automatic logic local_older(thread_t requester, thread_t holder);
+    return tx_state_i[requester].active && age_older(tx_age_i[requester], tx_age_i[holder]);
+  endfunction
+
+  // MSHR entries as seen from the miss ports and the fabric, by line
+  miss_kind_e entry_kind[line_addr_t];
+  line_addr_t txn_line[MshrEntries];
+  logic [MshrEntries-1:0] txn_known;
+  logic [MshrEntries-1:0] outstanding;
+
+  // pipeline stage C2 of the fill path and of the drain
+  logic fill_c2;
+  logic drain_c2;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_open <= '0;
+      snoop_refused <= '0;
+      txn_known <= '0;
+      outstanding <= '0;
+      fill_c2 <= 1'b0;
+      drain_c2 <= 1'b0;
+      entry_kind.delete();
+      for (int port = 0; port < TrackerPorts; port++) begin
+        recent_query[port] = '0;
+        recent_age[port] = QueryWindow;
+      end
+    end else begin
+      fill_c2 <= agent_lookup_i[AgentFill];
+      drain_c2 <= agent_lookup_i[AgentDrain];
+
+      // refusal queries
+      for (int port = 0; port < TrackerPorts; port++) begin
+        if (refuse_query_i[port].valid) begin
+          recent_query[port] = refuse_query_i[port];
+          recent_age[port] = 0;
+        end else if (recent_age[port] < QueryWindow) begin
+          recent_age[port]++;
+        end
+      end
+
+      // remote holders that abort
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        abort_req_t request;
+        int id;
+        logic older;
+        request = abort_req_i[thread][SourceSnoop];
+        if (request.valid && (request.cause == CauseConflict)) begin
+          id = find_snoop(request.line);
+          if (id >= 0) begin
+            older = age_older(snoop_seen[id].age, tx_age_i[thread]);
+            if ((mode_i.policy == PolicyRequesterWins) || older ||
+                queried(SourceSnoop, request.line, thread_t'(thread))) begin
+              sample_conflict(1'b1, snoop_seen[id].tx, older, HolderAborts);
+            end
+          end
+        end
+      end
+
+      // local aborts: the holder, or a requester that loses under older wins
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        for (int source = 0; source < AbortSources; source++) begin
+          abort_req_t request;
+          thread_t holder;
+          thread_t requester;
+          logic older;
+          request = abort_req_i[thread][source];
+          if (request.valid && (request.cause == CauseConflict) &&
+              ((source == SourceLoad) || (source == SourceDrain))) begin
+            if (lost_by_requester(thread_t'(thread), abort_source_e'(source))) begin
+              requester = thread_t'(thread);
+              holder = ~requester;
+              sample_conflict(1'b0, tx_state_i[requester].active, 1'b0, RequesterLoses);
+            end else begin
+              holder = thread_t'(thread);
+              requester = ~holder;
+              older = local_older(requester, holder);
+              if ((mode_i.policy == PolicyRequesterWins) || older ||
+                  queried(abort_source_e'(source), request.line, holder)) begin
+                sample_conflict(1'b0, tx_state_i[requester].active, older, HolderAborts);
+              end
+            end
+          end
+        end
+      end
+
+      // refusals that use budget
+      for (int port = 0; port < TrackerPorts; port++) begin
+        refuse_query_t query;
+        int id;
+        thread_t requester;
+        if (refuse_take_i[port]) begin
+          query = refuse_query_i[port].valid ? refuse_query_i[port] : recent_query[port];
+          requester = query.requester.thread;
+          if (port == TrackerSnoop) begin
+            id = find_snoop(query.line);
+            if (id >= 0) begin
+              snoop_refused[id] <= 1'b1;
+              sample_conflict(1'b1, snoop_seen[id].tx,
+                              age_older(query.requester, tx_age_i[query.holder]), Refused);
+            end
+          end else begin
+            sample_conflict(1'b0, tx_state_i[requester].active &&
+                                (tx_age_i[requester] == query.requester),
+                            local_older(requester, query.holder), Refused);
+          end
+        end
+      end
+
+      // snoop answers
+      if (snoop_rsp_valid_i && snoop_rsp_ready_i && snoop_open[snoop_rsp_i.id]) begin
+        if (snoop_rsp_i.op == RspSnpRefuse) begin
+          sample_conflict(1'b1, snoop_seen[snoop_rsp_i.id].tx, 1'b0, RequesterLoses);
+        end else if ((snoop_rsp_i.op == RspSnpRetry) && !snoop_refused[snoop_rsp_i.id]) begin
+          drain_retry_points.sample(mode_i.policy);
+        end
+        snoop_open[snoop_rsp_i.id] <= 1'b0;
+      end
+
+      if (snoop_in_valid_i && snoop_in_ready_i) begin
+        snoop_open[snoop_in_i.id] <= 1'b1;
+        snoop_refused[snoop_in_i.id] <= 1'b0;
+        snoop_seen[snoop_in_i.id] <= snoop_in_i;
+      end
+
+      // abort causes
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (tx_abort_i[thread]) begin
+          abort_points.sample(tx_abort_cause_i[thread], mode_i.policy, mode_i.capacity,
+                              mode_i.overflow);
+        end
+      end
+
+      // misses: merge, allocation or refusal
+      begin
+        miss_req_t request[Requests];
+        logic acknowledged[Requests];
+        miss_kind_e allocated[line_addr_t];
+
+        allocated.delete();
+        for (int port = 0; port < LoadPorts; port++) begin
+          request[port] = load_miss_i[port];
+          acknowledged[port] = load_miss_ack_i[port];
+        end
+        request[LoadPorts] = drain_miss_i;
+        acknowledged[LoadPorts] = drain_miss_ack_i;
+
+        for (int index = 0; index < Requests; index++) begin
+          line_addr_t line;
+          line = line_of(request[index].addr);
+          if (request[index].valid && (request[index].kind != MissDevice)) begin
+            if (entry_kind.exists(line)) begin
+              if (!acknowledged[index]) begin
+                merge_points.sample(MergeRefused);
+                merge_refused_points.sample(request[index].kind);
+              end else if (request[index].kind == MissOwn) begin
+                merge_points.sample(MergeOwnUnique);
+              end else if (entry_kind[line] == MissOwn) begin
+                merge_points.sample(MergeLoadUnique);
+              end else begin
+                merge_points.sample(MergeLoadShared);
+              end
+            end else if (acknowledged[index]) begin
+              allocated[line] = request[index].kind;
+            end
+          end
+          if (request[index].valid && !acknowledged[index] && (outstanding == '1)) begin
+            mshr_full_points.sample(1'b1);
+          end
+        end
+
+        foreach (allocated[line]) entry_kind[line] = allocated[line];
+      end
+
+      if (outstanding == '1) begin
+        mshr_full_points.sample(1'b0);
+      end
+
+      // MSHR requests on the fabric and the end of their entries
+      if (mshr_fab_req_valid_i && mshr_fab_req_ready_i &&
+          (int'(mshr_fab_req_i.txn) < TxnMshrBase + MshrEntries)) begin
+        txn_line[mshr_fab_req_i.txn-TxnMshrBase] = line_of(mshr_fab_req_i.addr);
+        txn_known[mshr_fab_req_i.txn-TxnMshrBase] <= 1'b1;
+        outstanding[mshr_fab_req_i.txn-TxnMshrBase] <= 1'b1;
+      end
+
+      if (fill_dat_valid_i && fill_dat_ready_i && (int'(fill_dat_i.txn) < MshrEntries)) begin
+        outstanding[fill_dat_i.txn] <= 1'b0;
+      end
+
+      if (cancel_valid_i && (int'(cancel_txn_i) < MshrEntries)) begin
+        outstanding[cancel_txn_i] <= 1'b0;
+        if (txn_known[cancel_txn_i]) entry_kind.delete(txn_line[cancel_txn_i]);
+      end
+
+      if (comp_ack_valid_i && comp_ack_ready_i && (int'(comp_ack_i.id) < MshrEntries)) begin
+        if (txn_known[comp_ack_i.id]) entry_kind.delete(txn_line[comp_ack_i.id]);
+      end
+
+      // store buffers and the write-back buffer
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (store_req_valid_i && (store_req_i.thread == thread_t'(thread)) &&
+            !store_req_ready_i[thread] && !tx_state_i[thread].aborted) begin
+          store_full_points.sample(thread_t'(thread));
+        end
+      end
+
+      if (wb_busy_i == '1) begin
+        wb_full_points.sample(1'b0);
+      end
+      if (wb_push_valid_i[1] && !wb_push_ready_i[1]) begin
+        wb_full_points.sample(1'b1);
+      end
+
+      // victim of a fill that misses in its set
+      if (fill_c2 && !ctrl_result_i.hit) begin
+        victim_case_e victim_case;
+        if (!victim_i.valid) begin
+          victim_case = VictimNone;
+        end else if (victim_i.state == MesiI) begin
+          victim_case = VictimInvalid;
+        end else begin
+          victim_case = VictimPlru;
+        end
+        victim_points.sample(victim_case, victim_mask_i != '1);
+      end
+
+      // signatures
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (sig_insert_i[thread]) begin
+          signature_points.sample(thread_t'(thread), SignatureInsert);
+        end
+        if (wb_snoop_lookup_i && sig_snoop_hit_i[thread]) begin
+          signature_points.sample(thread_t'(thread), SignatureSnoopHit);
+        end
+        if (drain_c2 && sig_drain_hit_i[thread]) begin
+          signature_points.sample(thread_t'(thread), SignatureDrainHit);
+        end
+      end
+    end
+  end
+
+endmodule
