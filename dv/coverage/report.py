@@ -210,17 +210,27 @@ def report(args):
     for fields, count in (read_points(merged) if data else []):
         kind = kind_of(fields)
         name = os.path.normpath(fields.get("f", ""))
+        # the testbench sources are named by absolute paths
+        if os.path.isabs(name) and not os.path.relpath(name, args.root).startswith(".."):
+            name = os.path.relpath(name, args.root)
         # cover points may sit in the testbench, lines and branches count in the RTL only
         if kind is None or (kind != "cover" and not name.startswith("rtl/")) or name.startswith("/"):
             continue
         line = int(fields.get("l", "0"))
-        key = (kind, name, line, fields.get("n", ""), fields.get("o", "") + fields.get("bin", ""))
+        # a covergroup bin is named group.point.bin, the same in every instance
+        comment = fields.get("o", "")
+        if kind == "cover":
+            comment = fields.get("h") or "%s:%d %s" % (name, line, comment)
+        key = (kind, name, line, fields.get("n", ""), comment)
         counts[key] = counts.get(key, 0) + count
 
     totals = collections.defaultdict(lambda: [0, 0])
     per_file = collections.defaultdict(lambda: [0, 0])
     missed = collections.defaultdict(list)
+    bins = {}
     for (kind, name, line, column, comment), count in sorted(counts.items()):
+        if kind == "cover":
+            bins[comment] = bins.get(comment, 0) + count
         exclusion = excluded_by(exclusions, name, line)
         if exclusion:
             exclusion["hits"] += 1
@@ -259,9 +269,42 @@ def report(args):
 
     passed = 0
     failed = 0
-    measures = [("line", "line coverage"), ("branch", "branch coverage"),
-                ("cover", "cover points")]
+    expected = 0
+    measures = [("line", "line coverage"), ("branch", "branch coverage")]
     known = known_measures(os.path.join(os.path.dirname(os.path.abspath(__file__)), "known.txt"))
+
+    # every bin of the test plan must be hit, each one counts as a check of its own
+    print("cover points by group (hits, bin):")
+    groups = collections.OrderedDict()
+    for name in sorted(bins):
+        groups.setdefault(name.split(".")[0], []).append(name)
+    for group, names in groups.items():
+        hit = sum(1 for name in names if bins[name] > 0)
+        print("  %s: %d of %d bins" % (group, hit, len(names)))
+        for name in names:
+            print("    %9d  %s" % (bins[name], name))
+    for name in sorted(bins):
+        if bins[name] > 0:
+            passed += 1
+            continue
+        failed += 1
+        if name in known:
+            expected += 1
+            print("uncovered bin %s (%s)  KNOWN" % (name, known[name]))
+        else:
+            print("uncovered bin %s  FAIL" % name)
+    for name in sorted(known):
+        if name in bins and bins[name] > 0:
+            print("note: known.txt lists %s, which is now covered" % name)
+        elif name not in bins and name not in dict(measures):
+            print("note: known.txt lists %s, which is no bin" % name)
+    if bins:
+        hit = sum(1 for count in bins.values() if count > 0)
+        print("cover points: %.1f%% (%d of %d bins)" % (100.0 * hit / len(bins), hit, len(bins)))
+    else:
+        failed += 1
+        print("cover points: cannot be computed, no bins found  FAIL")
+
     for kind, label in measures:
         hit, total = totals[kind]
         if total == 0:
@@ -278,8 +321,8 @@ def report(args):
         verdict = "PASS" if ok else ("KNOWN" if kind in known else "FAIL")
         print("%s: %.1f%% (%d of %d)  %s" % (label, percent, hit, total, verdict))
     print("%d passed, %d failed" % (passed, failed))
-    unexpected = failed - sum(1 for kind, _ in measures
-                              if kind in known and not measure_ok(totals[kind], args.target))
+    unexpected = failed - expected - sum(1 for kind, _ in measures
+                                         if kind in known and not measure_ok(totals[kind], args.target))
     return 0 if unexpected == 0 else 1
 
 
