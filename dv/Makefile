@@ -1,10 +1,9 @@
 BUILD     ?= $(abspath $(CURDIR)/..)/build/dv
-DUT       ?= rtl
 VERILATOR ?= verilator
 BUILD_JOBS ?= 8
 ROOT      := $(abspath $(CURDIR)/..)
 REDUCED   ?= 0
-OBJ       := $(BUILD)/$(DUT)$(if $(filter 1,$(REDUCED)),_reduced)
+OBJ       := $(BUILD)/rtl$(if $(filter 1,$(REDUCED)),_reduced)
 DEFINES   := $(if $(filter 1,$(REDUCED)),-DEWH_REDUCED)
 SIM       := $(OBJ)/ewh_tb_top
 TESTS     ?= $(CURDIR)/tests/tests.list
@@ -13,14 +12,10 @@ KNOWN     ?= $(CURDIR)/tests/known_failures.txt
 # the C++ build is most of the build time, so a compiler cache is used when present
 export OBJCACHE ?= $(shell command -v ccache)
 
-ifeq ($(DUT),standin)
-  DUT_FILES := $(ROOT)/rtl/ewh_pkg.sv $(CURDIR)/tb/ewh_l1d_standin.sv
-else
-  DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
-endif
+DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
 
 TB_FILES := $(CURDIR)/tb/ewh_tb_if.sv $(CURDIR)/tb/ewh_tb_pkg.sv \
-            $(CURDIR)/tests/ewh_tests_pkg.sv $(CURDIR)/tb/ewh_tb_top.sv
+            $(CURDIR)/tests/ewh_tests_pkg.sv $(CURDIR)/tb/ewh_cover.sv $(CURDIR)/tb/ewh_tb_top.sv
 
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
@@ -31,7 +26,7 @@ VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
 
 build: $(SIM)
 
-$(SIM): $(wildcard $(CURDIR)/tb/* $(CURDIR)/tests/*.sv $(CURDIR)/tests/*.svh $(ROOT)/rtl/*.sv)
+$(SIM): $(wildcard $(CURDIR)/tb/* $(CURDIR)/tests/*.sv $(CURDIR)/tests/*.svh $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f)
 	@mkdir -p $(OBJ)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(DEFINES) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
 	  > $(OBJ)/build.log 2>&1 || (tail -40 $(OBJ)/build.log; exit 1)
