@@ -3,7 +3,7 @@ module ewh_cover
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
     localparam int unsigned LoadPorts = 2,
-    localparam int unsigned NumThreads = Cfg.Threads
+    localparam int unsigned NumThreads = Threads
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -59,7 +59,7 @@ module ewh_cover
     input logic           [CtrlAgents-1:0] agent_lookup_i,
     input lookup_result_t                  ctrl_result_i,
     input victim_t                         victim_i,
-    input logic           [  Cfg.Ways-1:0] victim_mask_i,
+    input logic           [      Ways-1:0] victim_mask_i,
 
     input logic [NumThreads-1:0] sig_insert_i,
     input logic [NumThreads-1:0] sig_snoop_hit_i,
