@@ -84,6 +84,13 @@ class ewh_thread_state;
   endfunction
 endclass
 
+class ewh_abort_note;
+  int           thread;
+  abort_cause_e cause;
+  line_addr_t   line;
+  longint       cycle;
+endclass
+
 class ewh_core_driver;
   ewh_env             env;
   ewh_tb_cfg          cfg;
@@ -119,6 +126,8 @@ class ewh_core_driver;
   int unsigned        outside_conflicts;
   int                 conflict_run          [            2];
   int                 conflict_run_max;
+  ewh_abort_note      abort_log             [            $];
+  longint unsigned    thread_bytes          [            2];
 
   bit                 trace;
 
@@ -142,6 +151,7 @@ class ewh_core_driver;
     for (int p = 0; p < LoadPorts; p++) load_present[p] = null;
     store_thread = -1;
     cmd_thread   = -1;
+    abort_log.delete();
     for (int t = 0; t < 2; t++) begin
       thread_commits[t] = 0;
       foreach (thread_aborts[t][c]) thread_aborts[t][c] = 0;
@@ -210,6 +220,7 @@ class ewh_core_driver;
       flight.discarded = st.state == ThreadAborted;
     end
     flight.access = model.log_access(line, st.agent, 0, now);
+    if (!flight.dead) thread_bytes[flight.thread] += size_bytes(flight.op.size);
     if (flight.transactional) begin
       if (flight.op.kind == OpDeviceLoad) begin
         st.tx.device_lines.push_back(line);
@@ -228,6 +239,7 @@ class ewh_core_driver;
     st.last_store_accepted = now;
     st.store_kept = st.state == ThreadIdle && !st.ack_needed;
     if (st.ack_needed) return;
+    thread_bytes[thread] += $countones(op.mask);
     if (st.state == ThreadActive) begin
       if (op.kind == OpDeviceStore) begin
         st.tx.device_lines.push_back(line);
@@ -350,6 +362,7 @@ class ewh_core_driver;
                   ));
     end
     flight.access.done = now;
+    flight.op.latency = latency;
     st.loads.delete(flight.id);
     st.free_ids.push_back(flight.id);
     check_load_data(st, flight, rsp.data, now, port);
@@ -359,6 +372,17 @@ class ewh_core_driver;
                                 longint now, int port);
     int bytes = size_bytes(flight.op.size);
     string unit = $sformatf("core %0d load port %0d", core, port);
+    if (flight.op.expect_data && data !== flight.op.expected)
+      env.error(unit, $sformatf(
+                "load %h of %s accepted in cycle %0d returned %h, expected %h",
+                flight.op.addr,
+                where(
+                    flight.thread
+                ),
+                flight.accepted,
+                data,
+                flight.op.expected
+                ));
     if (bytes < 8 && (data >> (8 * bytes)) != 0)
       env.error(unit, $sformatf(
                 "load %h size %0d returned %h, nonzero above its size", flight.op.addr, bytes, data
@@ -695,6 +719,14 @@ class ewh_core_driver;
     if (rsp.cause == CauseInterrupt && st.interrupt_first != Never) begin
       int latency = int'(now - st.interrupt_first);
       if (latency > interrupt_latency_max) interrupt_latency_max = latency;
+    end
+    begin
+      ewh_abort_note abort_note = new();
+      abort_note.thread = st.thread;
+      abort_note.cause = rsp.cause;
+      abort_note.line = rsp.line;
+      abort_note.cycle = now;
+      abort_log.push_back(abort_note);
     end
     aborts++;
     thread_aborts[st.thread][rsp.cause]++;

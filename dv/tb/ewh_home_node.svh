@@ -96,6 +96,11 @@ class ewh_home_node;
   ewh_op                             device_stores        [       Cores]      [          2] [$];
   longint                            cancels              [       Cores]      [line_addr_t] [$];
 
+  // fills of held lines are parked until the test releases them
+  bit                                held_lines           [ line_addr_t];
+  ewh_timed #(fab_dat_in_t)          parked               [       Cores]      [          $];
+  line_addr_t                        parked_lines         [       Cores]      [          $];
+
   // protocol monitor state
   bit                                req_held             [       Cores];
   fab_req_t                          req_last             [       Cores];
@@ -657,7 +662,10 @@ class ewh_home_node;
         timed.item.grant = grant;
         timed.item.data = data[256*beat+:256];
         timed.due = delay(now) + cfg.fill_delay;
-        out_dat[c].push_back(timed);
+        if (held_lines.exists(request.line)) begin
+          parked[c].push_back(timed);
+          parked_lines[c].push_back(request.line);
+        end else out_dat[c].push_back(timed);
       end
       request.granted = 1;
       fills[c][int'(request.req.txn)] = request;
@@ -676,6 +684,30 @@ class ewh_home_node;
   function void finish(ewh_line_state state, longint now);
     state.active = null;
     start_next(state, now);
+  endfunction
+
+  function void hold_fills(line_addr_t line);
+    held_lines[line] = 1;
+  endfunction
+
+  function int parked_count(line_addr_t line);
+    int count = 0;
+    for (int c = 0; c < Cores; c++) foreach (parked_lines[c][i]) if (parked_lines[c][i] == line) count++;
+    return count;
+  endfunction
+
+  function void release_fills(line_addr_t line, longint now);
+    held_lines.delete(line);
+    for (int c = 0; c < Cores; c++) begin
+      for (int i = 0; i < parked[c].size(); i++) begin
+        if (parked_lines[c][i] != line) continue;
+        parked[c][i].due = now;
+        out_dat[c].push_back(parked[c][i]);
+        parked[c].delete(i);
+        parked_lines[c].delete(i);
+        i--;
+      end
+    end
   endfunction
 
   // write-backs and device accesses
@@ -887,6 +919,7 @@ class ewh_home_node;
     for (int c = 0; c < Cores; c++) begin
       if (in_req[c].size() > 0 || in_rsp[c].size() > 0 || in_dat[c].size() > 0) return 0;
       if (out_snp[c].size() > 0 || out_rsp[c].size() > 0 || out_dat[c].size() > 0) return 0;
+      if (parked[c].size() > 0) return 0;
       if (snoops[c].size() > 0 || fills[c].size() > 0 || write_requests[c].size() > 0) return 0;
     end
     foreach (lines[line])
@@ -913,6 +946,8 @@ class ewh_home_node;
       out_snp[c].delete();
       out_rsp[c].delete();
       out_dat[c].delete();
+      parked[c].delete();
+      parked_lines[c].delete();
       snoops[c].delete();
       fills[c].delete();
       write_requests[c].delete();
@@ -937,6 +972,7 @@ class ewh_home_node;
     retry_due.delete();
     retry_at.delete();
     lines.delete();
+    held_lines.delete();
     flush_waiting.delete();
     flushing = 0;
   endfunction

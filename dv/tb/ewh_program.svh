@@ -9,6 +9,9 @@ class ewh_op;
   int                   block_start = -1;
   int                   block_end   = -1;
   bit                   retry;
+  bit                   expect_data;
+  logic         [ 63:0] expected;
+  int                   latency     = -1;
 
   function string describe();
     case (kind)
@@ -246,6 +249,13 @@ class ewh_script extends ewh_program;
     op.addr = addr;
     op.size = size;
     ops.push_back(op);
+  endfunction
+
+  // a load whose value the test knows from its own stimulus
+  function void load_expect(paddr_t addr, access_size_e size, logic [63:0] value);
+    load(addr, size);
+    ops[$].expect_data = 1;
+    ops[$].expected = value;
   endfunction
 
   function void store(paddr_t addr, logic [127:0] data, logic [15:0] mask = '1);

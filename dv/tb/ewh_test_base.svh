@@ -55,6 +55,11 @@ virtual class ewh_test;
       env.error("figure", $sformatf("%s %0.3f misses its target %0.3f", name, value, target));
   endfunction
 
+  // a figure the requirements give no target for
+  function void measured(string name, real value, string unit = "");
+    $display("figure: %s = %0.3f%s (no target)", name, value, unit);
+  endfunction
+
   task apb_write(int core, logic [11:0] addr, logic [31:0] data, bit refused = 0);
     env.apb[core].write_expect(addr, data, refused);
   endtask
@@ -64,5 +69,13 @@ virtual class ewh_test;
     cfg.older_wins = older_wins;
     cfg.way_masks = way_masks;
     cfg.spill = spill;
+  endtask
+
+  task set_way_masks(int core, logic [7:0] thread0, logic [7:0] thread1);
+    apb_write(core, 12'h010, {16'b0, thread1, thread0});
+  endtask
+
+  task wait_flag(int flag);
+    while (!env.flags.exists(flag) && !env.stopped) env.wait_cycles(1);
   endtask
 endclass
