@@ -1341,6 +1341,12 @@ ready output is enabled by a register that is set one cycle later. The first
 cycle after reset is therefore the cycle that begins at the third rising edge
 at which ``rst_ni`` is sampled high.
 
+Counting from 1 the rising edges at which ``rst_ni`` is sampled high, the
+logic leaves reset at edge 2 and the ready registers are set at edge 3. The
+first cycle after reset runs from edge 3 to edge 4, so the first transfer on
+any port is taken at edge 4. A request offered in an earlier cycle is not
+taken and must be held or offered again.
+
 While ``rst_ni`` is low, and until the first cycle after reset, every ready
 output (``load_req_ready_o``, ``store_req_ready_o``, ``tx_cmd_ready_o``,
 ``apb_pready_o``, ``fab_snp_ready_o``, ``fab_rsp_in_ready_o``,

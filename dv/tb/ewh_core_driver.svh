@@ -220,7 +220,6 @@ class ewh_core_driver;
       flight.discarded = st.state == ThreadAborted;
     end
     flight.access = model.log_access(line, st.agent, 0, now);
-    if (!flight.dead) thread_bytes[flight.thread] += size_bytes(flight.op.size);
     if (flight.transactional) begin
       if (flight.op.kind == OpDeviceLoad) begin
         st.tx.device_lines.push_back(line);
@@ -322,6 +321,7 @@ class ewh_core_driver;
 
     if (rsp.status == LoadReplay) begin
       replays++;
+      flight.op.replays++;
       if (latency != HitLatency || port != flight.port)
         env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
                   "replay of load %h of %s accepted in cycle %0d on port %0d came after %0d cycles",
@@ -343,6 +343,7 @@ class ewh_core_driver;
     end
 
     loads_ok++;
+    if (!flight.dead) thread_bytes[flight.thread] += size_bytes(flight.op.size);
     if (latency == HitLatency) begin
       hits++;
       if (port != flight.port)

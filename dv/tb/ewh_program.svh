@@ -12,6 +12,7 @@ class ewh_op;
   bit                   expect_data;
   logic         [ 63:0] expected;
   int                   latency     = -1;
+  int                   replays;
 
   function string describe();
     case (kind)

@@ -9,6 +9,8 @@ package ewh_tests_pkg;
   `include "test_perf.svh"
   `include "test_reset.svh"
   `include "test_older_wins.svh"
+  `include "test_isolation.svh"
+  `include "test_device.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     case (name)
@@ -166,6 +168,38 @@ package ewh_tests_pkg;
       end
       "dr8_cross_thread_merge": begin
         test_dr8_cross_thread_merge test = new(env);
+        return test;
+      end
+      "isolation_way_masks": begin
+        test_isolation test = new(env, 1);
+        return test;
+      end
+      "isolation_shared_ways": begin
+        test_isolation test = new(env, 0);
+        return test;
+      end
+      "capacity_plain_fill_shared": begin
+        test_capacity_plain_fill test = new(env, 0);
+        return test;
+      end
+      "capacity_plain_fill_masked": begin
+        test_capacity_plain_fill test = new(env, 1);
+        return test;
+      end
+      "masks_overlap": begin
+        test_masks_overlap test = new(env);
+        return test;
+      end
+      "signature_fill_install": begin
+        test_signature_fill test = new(env);
+        return test;
+      end
+      "device_accesses": begin
+        test_device test = new(env);
+        return test;
+      end
+      "write_clean_commit": begin
+        test_write_clean_commit test = new(env);
         return test;
       end
       default: return null;

@@ -194,3 +194,62 @@ class test_corner_signature extends ewh_test;
              ));
   endtask
 endclass
+
+// sixteen transactional stores to lines dirty before BEGIN, each taking a WriteClean,
+// and the wait from the last store to the COMMIT
+class test_write_clean_commit extends ewh_test;
+  function new(ewh_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    ewh_script writer = script(0);
+    ewh_script reader = script(2);
+    int rounds = 8;
+    int latency_max = 0;
+    int latency_sum = 0;
+    int counted = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      for (int i = 0; i < 16; i++) writer.store_random(line_address(i * 8 + round, 3900 + round));
+      writer.fence();
+      writer.tx_begin();
+      for (int i = 0; i < 16; i++)
+      writer.store_random(line_address(i * 8 + round, 3900 + round) + 16 * (i % 4), 16'h0FF0);
+      writer.tx_commit();
+      writer.fence();
+      writer.signal(round);
+      reader.wait_for(round);
+      for (int i = 0; i < 16; i++)
+      reader.load(line_address(i * 8 + round, 3900 + round) + 16 * (i % 4) + 4, SizeWord);
+    end
+    submit(writer);
+    submit(reader);
+    run_programs(100000);
+    finish();
+
+    foreach (env.model.committed[i]) begin
+      ewh_tx_record tx = env.model.committed[i];
+      longint last = -1;
+      if (tx.agent != 0) continue;
+      foreach (tx.writes[w]) if (tx.writes[w].order > last) last = tx.writes[w].order;
+      if (int'(tx.commit_accepted - last) > latency_max) latency_max = int'(tx.commit_accepted - last);
+      latency_sum += int'(tx.commit_accepted - last);
+      counted++;
+    end
+    if (counted != rounds)
+      env.error("test", $sformatf("%0d of %0d transactions committed", counted, rounds));
+    if (env.home.write_cleans != 16 * rounds)
+      env.error("test", $sformatf(
+                "%0d WriteClean requests, expected one for each of the %0d dirty lines written",
+                env.home.write_cleans,
+                16 * rounds
+                ));
+    if (counted > 0) begin
+      measured("cycles from the last of 16 stores to COMMIT acceptance, mean",
+               real'(latency_sum) / real'(counted), " cycles");
+      measured("cycles from the last of 16 stores to COMMIT acceptance, max", real'(latency_max),
+               " cycles");
+    end
+  endtask
+endclass

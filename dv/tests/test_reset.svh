@@ -28,7 +28,8 @@ class test_reset_mid_traffic extends ewh_test;
   endtask
 endclass
 
-// an access on every port in the first cycle after the logic leaves reset
+// every input offered from the release on, nothing taken before the first cycle
+// after reset and everything taken in it
 class test_reset_first_cycle extends ewh_test;
   function new(ewh_env env);
     super.new(env);
@@ -41,12 +42,30 @@ class test_reset_first_cycle extends ewh_test;
     cfg.store_idle_percent = 0;
   endfunction
 
+  function void check_counts(string when, int loads, int stores, bit command, int snoops);
+    if (env.cores[0].loads_accepted != loads || env.cores[0].stores_accepted != stores ||
+        env.cores[0].threads[1].cmd_waiting != command || env.home.snoops_accepted != snoops)
+      env.error("core 0 reset", $sformatf(
+                "%s: %0d loads, %0d stores, command %0d and %0d snoops accepted, expected %0d, %0d, %0d and %0d",
+                when,
+                env.cores[0].loads_accepted,
+                env.cores[0].stores_accepted,
+                env.cores[0].threads[1].cmd_waiting,
+                env.home.snoops_accepted,
+                loads,
+                stores,
+                command,
+                snoops
+                ));
+  endfunction
+
   virtual task body();
     for (int round = 0; round < 4; round++) begin
       ewh_script first = script(0);
       ewh_script second = script(1);
       ewh_apb_driver apb = env.apb[0];
       virtual ewh_apb_if apb_vif = apb.vif;
+      virtual ewh_fabric_if fabric_vif = env.home.vif[0];
       longint released;
       first.load(line_address(7, 2300 + round));
       first.load(line_address(7, 2300 + round) + 16);
@@ -58,36 +77,47 @@ class test_reset_first_cycle extends ewh_test;
 
       env.poke_during_reset = 1;
       env.reset_assert();
-      env.wait_cycles(4);
+      env.wait_cycles(4 + round);
       submit(first);
       submit(second);
       env.home.probe(0, line_of(line_address(9, 2300 + round)), env.cycle);
       env.reset_release();
       env.poke_during_reset = 0;
       released = env.cycle;
-      // the setup phase of the APB access falls in the first cycle out of reset
-      env.wait_cycles(2);
+
+      // rst_ni is sampled high first at the edge that ends cycle released + 1, so the
+      // first cycle after reset is released + 4, and the APB access phase starts a cycle before it
+      env.poke();
+      env.wait_cycles(1);
+      env.poke();
       apb_vif.psel <= 1'b1;
       apb_vif.penable <= 1'b0;
       apb_vif.pwrite <= 1'b0;
       apb_vif.paddr <= 12'h000;
       env.wait_cycles(1);
-      if (env.cycle != released + 3) env.error("test", "first cycle missed");
-
-      if (env.cores[0].loads_accepted != 2 || env.cores[0].stores_accepted != 1 ||
-          !env.cores[0].threads[1].cmd_waiting || env.home.snoops_accepted == 0)
-        env.error("core 0 reset", $sformatf(
-                  "first cycle after reset accepted %0d loads, %0d stores, command %0d, snoops %0d",
-                  env.cores[0].loads_accepted,
-                  env.cores[0].stores_accepted,
-                  env.cores[0].threads[1].cmd_waiting,
-                  env.home.snoops_accepted
-                  ));
       apb_vif.penable <= 1'b1;
+
+      // the cycle before the first: everything offered, nothing taken
       env.wait_cycles(1);
-      if (!apb_vif.pready || apb_vif.prdata !== 32'h4557_4801 || apb_vif.pslverr)
+      if (env.cycle != released + 3) env.error("test", "cycle count lost");
+      env.check_reset_outputs();
+      check_counts("cycle before the first cycle after reset", 0, 0, 0, 0);
+      if (env.cores[0].vif.load_req_valid !== 2'b11 || env.cores[0].vif.store_req_valid !== 1'b1 ||
+          env.cores[0].vif.tx_cmd_valid !== 1'b1 || fabric_vif.snp_valid !== 1'b1)
+        env.error("test", "not every core and snoop input was offered before the first cycle");
+
+      // the first cycle after reset
+      env.wait_cycles(1);
+      check_counts("first cycle after reset", 2, 1, 1, 1);
+      if (fabric_vif.rsp_in_ready !== 1'b1 || fabric_vif.dat_in_ready !== 1'b1)
+        env.error("core 0 reset", $sformatf(
+                  "first cycle after reset: response ready %b, data ready %b",
+                  fabric_vif.rsp_in_ready,
+                  fabric_vif.dat_in_ready
+                  ));
+      if (apb_vif.pready !== 1'b1 || apb_vif.prdata !== 32'h4557_4801 || apb_vif.pslverr !== 1'b0)
         env.error("core 0 apb", $sformatf(
-                  "first access after reset: ready %b data %h error %b",
+                  "first cycle after reset: ready %b data %h error %b",
                   apb_vif.pready,
                   apb_vif.prdata,
                   apb_vif.pslverr

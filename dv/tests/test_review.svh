@@ -189,54 +189,134 @@ class test_dr5_commands_after_abort extends ewh_test;
   endtask
 endclass
 
-// a full store buffer of partial stores to lines dirty before BEGIN commits in 4
-// cycles, and snoops meet the committed drain
+// a full store buffer of partial stores drains after its commit point while
+// another core's read of one of its lines arrives
 class test_dr11_commit_full_buffer extends ewh_test;
+  bit          round_lines[line_addr_t];
+  longint      commit_cycle = -1;
+  bit          draining;
+  line_addr_t  snooped[int];
+  int unsigned retries_in_drain;
+  longint      retried_commits[$];
+  int          drains[$];
+  int unsigned full_rounds;
+  bit          monitoring;
+
   function new(ewh_env env);
     super.new(env);
   endfunction
 
   virtual function void configure();
     cfg.fabric_random = 0;
-    cfg.latency_min   = 1;
+    cfg.latency_min   = 2;
   endfunction
+
+  // a SnpRetry of core 0 for a line of thread 0's committed transaction while its
+  // store buffer still drains
+  task monitor();
+    virtual ewh_core_if core_vif = env.cores[0].vif;
+    virtual ewh_fabric_if fabric_vif = env.home.vif[0];
+    while (monitoring) begin
+      @(env.cycle_done);
+      if (draining && core_vif.store_buffer_empty[0]) begin
+        draining = 0;
+        drains.push_back(int'(env.cycle - commit_cycle));
+      end
+      if (fabric_vif.snp_valid && fabric_vif.snp_ready)
+        snooped[int'(fabric_vif.snp.id)] = fabric_vif.snp.line;
+      if (fabric_vif.rsp_out_valid && fabric_vif.rsp_out_ready &&
+          fabric_vif.rsp_out.op == RspSnpRetry && draining &&
+          snooped.exists(int'(fabric_vif.rsp_out.id)) &&
+          round_lines.exists(snooped[int'(fabric_vif.rsp_out.id)])) begin
+        retries_in_drain++;
+        retried_commits.push_back(commit_cycle);
+      end
+      if (core_vif.tx_cmd_valid && core_vif.tx_cmd_ready[0] && core_vif.tx_cmd.thread == 0 &&
+          core_vif.tx_cmd.op == TxCommit) begin
+        commit_cycle = env.cycle;
+        draining = 1;
+      end
+    end
+  endtask
 
   virtual task body();
     ewh_script writer = script(0);
     ewh_script reader = script(2);
-    // lines dirty before BEGIN first, then clean lines with a reader that starts
-    // a little later every round, counted from the last transactional store, so
-    // that some of its snoops meet the committed drain
-    for (int round = 0; round < 30; round++) begin
-      bit dirty = round < 6;
-      for (int i = 0; i < 16; i++) begin
-        paddr_t line = line_address(i * 8 + round % 8, 1300 + round);
-        if (dirty) writer.store_random(line, 16'hFFFF);
-        else writer.load(line);
+    int rounds = 12;
+    for (int round = 0; round < rounds; round++) begin
+      paddr_t head = line_address(3 + round, 4000 + round);
+      env.home.hold_fills(line_of(head));
+
+      // fifteen owned lines, dirty before BEGIN in every other round, then a store
+      // to a missing line ahead of fifteen partial stores to them, so that all
+      // sixteen wait for its fill
+      for (int i = 0; i < 15; i++) begin
+        if (round % 2) writer.load(line_address(16 + 7 * i, 4000 + round));
+        else writer.store_random(line_address(16 + 7 * i, 4000 + round));
       end
       writer.fence();
       writer.tx_begin();
-      for (int i = 0; i < 16; i++)
-      writer.store_random(line_address(i * 8 + round % 8, 1300 + round) + 16 * (i % 4), 16'h0FF0);
-      writer.signal(round);
+      writer.store_random(head, 16'h00F0);
+      for (int i = 0; i < 15; i++)
+      writer.store_random(line_address(16 + 7 * i, 4000 + round) + 16 * (i % 4), 16'h0FF0);
+      writer.signal(10 * round + 1);
       writer.tx_commit();
       writer.fence();
-      if (dirty) continue;
-      writer.wait_for(100 + round);
-      reader.wait_for(round);
-      reader.delay(8 * (round - 6));
-      for (int i = 15; i >= 0; i--)
-      reader.load(line_address(i * 8 + round % 8, 1300 + round) + 16 * (i % 4) + 8);
-      reader.signal(100 + round);
+      writer.wait_for(10 * round + 3);
+
+      reader.wait_for(10 * round + 2);
+      for (int i = 14; i >= 10; i--)
+      reader.load(line_address(16 + 7 * i, 4000 + round) + 16 * (i % 4) + 4, SizeWord);
+      reader.fence();
+      reader.signal(10 * round + 3);
     end
     submit(writer);
     submit(reader);
+    monitoring = 1;
+    fork
+      monitor();
+    join_none
+
+    for (int round = 0; round < rounds; round++) begin
+      paddr_t head = line_address(3 + round, 4000 + round);
+      longint released;
+      round_lines.delete();
+      for (int i = 0; i < 15; i++) round_lines[line_of(line_address(16 + 7 * i, 4000 + round))] = 1;
+      wait_flag(10 * round + 1);
+      env.wait_cycles(8);
+      if (env.cores[0].vif.store_req_ready[0] === 1'b0) full_rounds++;
+      released = env.cycle;
+      env.home.release_fills(line_of(head), env.cycle);
+      while (commit_cycle <= released && !env.stopped) env.wait_cycles(1);
+      env.wait_cycles(round % 3);
+      env.flags[10*round+2] = 1;
+      wait_flag(10 * round + 3);
+    end
     run_programs(100000);
     finish();
+    monitoring = 0;
+
+    // count only retries behind a COMMIT that did commit
+    retries_in_drain = 0;
+    foreach (retried_commits[i])
+    foreach (env.model.committed[j])
+    if (env.model.committed[j].agent == 0 && env.model.committed[j].commit_accepted == retried_commits[i])
+      retries_in_drain++;
     figure("commit latency with 16 partial stores", real'(env.cores[0].commit_latency_max), 4.0, 0,
            " cycles");
-    env.note($sformatf("snoop retries during committed drains: %0d", env.home.snoop_retries));
-    if (env.home.snoop_retries == 0) env.error("test", "no snoop met a committed drain");
+    env.note($sformatf(
+             "rounds with a full store buffer %0d of %0d, snoop retries during committed drains %0d",
+             full_rounds,
+             rounds,
+             retries_in_drain
+             ));
+    begin
+      string text = "";
+      foreach (drains[i]) text = {text, $sformatf(" %0d", drains[i])};
+      env.note({"cycles from COMMIT acceptance to an empty store buffer:", text});
+    end
+    if (full_rounds == 0) env.error("test", "the store buffer of thread 0 was never full");
+    if (retries_in_drain == 0) env.error("test", "no snoop met a committed drain");
   endtask
 endclass
 

@@ -1,0 +1,401 @@
+// thread 0 of core 0 runs transactions with a 24 KiB write set that it also
+// reads, while thread 1 streams plain loads and stores through 1 MiB
+class test_isolation extends ewh_test;
+  bit masked;
+  int transactions = 20;
+  int stream_lines = 16384;
+
+  function new(ewh_env env, bit masked);
+    super.new(env);
+    this.masked = masked;
+  endfunction
+
+  virtual function void configure();
+    cfg.latency_max = 6;
+    cfg.hang_cycles = 40000;
+    void'($value$plusargs("transactions=%d", transactions));
+    void'($value$plusargs("stream_lines=%d", stream_lines));
+  endfunction
+
+  // three lines in every set, all inside thread 0's four ways
+  function paddr_t tx_line(int round, int index);
+    return line_address(index % 128, 3000 + 4 * round + index / 128);
+  endfunction
+
+  virtual task body();
+    ewh_script writer = script(0);
+    ewh_script streamer = script(1);
+    longint first_begin, last_end;
+    longint unsigned stream_bytes;
+    int capacity_aborts;
+    int commits;
+
+    set_modes(0, masked, 0);
+    if (masked) set_way_masks(0, 8'h0F, 8'hF0);
+
+    for (int round = 0; round < transactions; round++) begin
+      writer.tx_begin();
+      for (int i = 0; i < 384; i++) writer.load(tx_line(round, i) + 8 * (i % 8));
+      writer.delay(200);
+      for (int i = 0; i < 384; i++)
+      writer.store_random(tx_line(round, i) + 16 * (i % 4), 16'($urandom()) | 16'h0001);
+      writer.tx_commit(1, 0);
+    end
+    writer.signal(1);
+
+    for (int i = 0; i < stream_lines; i++) begin
+      paddr_t line = 40'h00_4000_0000 + 64 * paddr_t'(i);
+      streamer.load(line + 8 * (i % 4));
+      if (i % 2 == 0) streamer.store_random(line + 32);
+    end
+
+    submit(writer);
+    submit(streamer);
+    wait_flag(1);
+    first_begin = env.cores[0].begin_cycles[0].size() > 0 ? env.cores[0].begin_cycles[0][0] : 0;
+    last_end = env.cycle;
+    stream_bytes = env.cores[0].thread_bytes[1];
+    run_programs(2000000);
+    finish();
+
+    capacity_aborts = int'(env.cores[0].thread_aborts[0][CauseCapacity]);
+    commits = int'(env.cores[0].thread_commits[0]);
+    env.note($sformatf(
+             "%s: thread 0 %0d commits and %0d capacity aborts of %0d transactions in cycles %0d to %0d",
+             masked ? "way masks" : "shared ways",
+             commits,
+             capacity_aborts,
+             transactions,
+             first_begin,
+             last_end
+             ));
+    env.note($sformatf(
+             "thread 1 streamed %0d lines (%0d KiB of address space) with %0d stores",
+             stream_lines,
+             stream_lines / 16,
+             stream_lines / 2
+             ));
+    measured("bytes thread 1 loaded and stored while thread 0 ran its transactions",
+             real'(stream_bytes));
+    measured("bytes thread 1 loaded and stored in all", real'(env.cores[0].thread_bytes[1]));
+    if (masked) begin
+      figure("thread 0 capacity aborts with way masks", real'(capacity_aborts), 0.0, 0);
+      if (commits != transactions)
+        env.error("test", $sformatf("%0d of %0d transactions committed", commits, transactions));
+    end else measured("thread 0 capacity aborts with shared ways", real'(capacity_aborts));
+  endtask
+endclass
+
+// a plain fill that finds no evictable way aborts exactly the transactions whose
+// write-set lines fill the candidate ways, and is installed afterwards
+class test_capacity_plain_fill extends ewh_test;
+  bit masked;
+
+  function new(ewh_env env, bit masked);
+    super.new(env);
+    this.masked = masked;
+  endfunction
+
+  virtual function void configure();
+    cfg.fabric_random = 0;
+    cfg.latency_min = 2;
+  endfunction
+
+  virtual task body();
+    ewh_script filler = script(0);
+    ewh_script bystander = script(1);
+    int set = 90;
+    int own_ways = masked ? 4 : 8;
+    paddr_t fill = line_address(set, 3520);
+    paddr_t late_load;
+    ewh_abort_note notes[$];
+
+    set_modes(0, masked, 0);
+    if (masked) set_way_masks(0, 8'h0F, 8'hF0);
+    env.home.hold_fills(line_of(fill));
+
+    // thread 0 fills its candidate ways, thread 1 keeps its lines apart
+    for (int way = 0; way < own_ways; way++) filler.load(line_address(set, 3500 + way));
+    filler.fence();
+    filler.signal(1);
+    filler.wait_for(2);
+    for (int way = 0; way < 4; way++)
+    bystander.load(line_address(masked ? set : set + 1, 3510 + way));
+    bystander.fence();
+    bystander.signal(2);
+
+    // thread 1 writes its own lines transactionally
+    bystander.wait_for(1);
+    bystander.tx_begin();
+    for (int way = 0; way < 4; way++)
+    bystander.store_random(line_address(masked ? set : set + 1, 3510 + way), 16'h00FF);
+    bystander.fence();
+    bystander.signal(3);
+    bystander.wait_for(5);
+    bystander.delay(40);
+    bystander.tx_commit(1, 0);
+    bystander.fence();
+    late_load = fill + 16;
+    bystander.load(late_load);
+
+    // thread 0 misses outside a transaction, then writes every line of its ways
+    // (no fence here, the held load would never let it pass)
+    filler.wait_for(3);
+    filler.load(fill);
+    filler.tx_begin();
+    for (int way = 0; way < own_ways; way++)
+    filler.store_random(line_address(set, 3500 + way) + 16, 16'hFF00);
+    filler.delay(40);
+    filler.signal(4);
+    filler.wait_for(5);
+    filler.delay(40);
+    filler.tx_commit(1, 0);
+
+    submit(filler);
+    submit(bystander);
+    wait_flag(4);
+    env.wait_cycles(20);
+    if (env.home.parked_count(line_of(fill)) != 2 || env.cores[0].threads[0].state != ThreadActive ||
+        env.cores[0].threads[1].state != ThreadActive)
+      env.error("test", $sformatf(
+                "case not reached: %0d fill beats held, thread states %s and %s",
+                env.home.parked_count(line_of(fill)),
+                env.cores[0].threads[0].state.name(),
+                env.cores[0].threads[1].state.name()
+                ));
+    env.home.release_fills(line_of(fill), env.cycle);
+    env.note($sformatf("fill of line %h released", line_of(fill)));
+    env.wait_cycles(20);
+    env.flags[5] = 1;
+    run_programs(50000);
+    finish();
+
+    notes = env.cores[0].abort_log;
+    if (notes.size() != 1 || notes[0].thread != 0 || notes[0].cause != CauseCapacity ||
+        notes[0].line != line_of(fill)) begin
+      env.error("test", $sformatf(
+                "%0d aborts, expected exactly one of thread 0 with cause capacity and line %h",
+                notes.size(),
+                line_of(
+                    fill
+                )
+                ));
+      foreach (notes[i])
+      env.note($sformatf(
+               "abort of thread %0d cause %s line %h in cycle %0d",
+               notes[i].thread,
+               notes[i].cause.name(),
+               notes[i].line,
+               notes[i].cycle
+               ));
+    end
+    if (env.cores[0].thread_commits[1] != 1)
+      env.error("test", $sformatf(
+                "thread 1, with no write-set line among the candidate ways, committed %0d times",
+                env.cores[0].thread_commits[1]
+                ));
+    if (bystander.ops[$].latency != HitLatency)
+      env.error("test", $sformatf(
+                "load of the filled line after the abort answered after %0d cycles, expected a hit",
+                bystander.ops[$].latency
+                ));
+  endtask
+endclass
+
+// a way in both masks is a fill candidate for both threads, and write-set lines
+// are never evicted by either thread's fills
+class test_masks_overlap extends ewh_test;
+  function new(ewh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.latency_max = 8;
+  endfunction
+
+  task write_set_survives(ewh_script holder, ewh_script streamer, int set, int flag);
+    for (int i = 0; i < 3; i++) holder.store_random(line_address(set, 3620 + i), 16'h00FF);
+    holder.fence();
+    holder.signal(flag);
+    holder.wait_for(flag + 1);
+    for (int i = 0; i < 3; i++) holder.load(line_address(set, 3620 + i) + 8);
+    holder.tx_commit(1, 0);
+    holder.fence();
+    streamer.wait_for(flag);
+    for (int i = 0; i < 24; i++) streamer.load(line_address(set, 3640 + i));
+    streamer.fence();
+    streamer.signal(flag + 1);
+  endtask
+
+  virtual task body();
+    ewh_script first = script(0);
+    ewh_script second = script(1);
+    ewh_abort_note notes[$];
+    int reloads[$];
+
+    set_modes(0, 1, 0);
+    set_way_masks(0, 8'h0F, 8'h3C);
+
+    // four write-set lines fit each thread, using both shared ways
+    first.tx_begin();
+    for (int i = 0; i < 4; i++) first.store_random(line_address(100, 3600 + i));
+    first.tx_commit(1, 0);
+    first.fence();
+    first.signal(1);
+    second.wait_for(1);
+    second.tx_begin();
+    for (int i = 0; i < 4; i++) second.store_random(line_address(101, 3600 + i));
+    second.tx_commit(1, 0);
+    second.fence();
+    second.signal(2);
+
+    // a fifth does not
+    first.wait_for(2);
+    first.tx_begin();
+    for (int i = 0; i < 5; i++) first.store_random(line_address(102, 3600 + i));
+    first.delay(100);
+    first.tx_commit(1, 0);
+    first.fence();
+    first.signal(3);
+
+    // plain fills of one thread pass over the other thread's write set
+    first.wait_for(3);
+    second.wait_for(3);
+    first.tx_begin();
+    write_set_survives(first, second, 103, 10);
+    second.wait_for(11);
+    second.tx_begin();
+    write_set_survives(second, first, 104, 20);
+
+    submit(first);
+    submit(second);
+    run_programs(100000);
+    finish();
+
+    notes = env.cores[0].abort_log;
+    if (notes.size() != 1 || notes[0].thread != 0 || notes[0].cause != CauseCapacity ||
+        set_of(notes[0].line) != set_t'(102))
+      foreach (notes[i])
+      env.error("test", $sformatf(
+                "abort of thread %0d cause %s line %h, expected only the capacity abort of the fifth line in set 102",
+                notes[i].thread,
+                notes[i].cause.name(),
+                notes[i].line
+                ));
+    if (notes.size() == 0) env.error("test", "five write-set lines fitted into four ways");
+    if (env.cores[0].thread_commits[0] != 2 || env.cores[0].thread_commits[1] != 2)
+      env.error("test", $sformatf(
+                "commits %0d and %0d, expected 2 of each thread",
+                env.cores[0].thread_commits[0],
+                env.cores[0].thread_commits[1]
+                ));
+    foreach (first.ops[i]) if (first.ops[i].kind == OpLoad && set_of(line_of(first.ops[i].addr)) == 103)
+      reloads.push_back(first.ops[i].latency);
+    foreach (second.ops[i]) if (second.ops[i].kind == OpLoad && set_of(line_of(second.ops[i].addr)) == 104)
+      reloads.push_back(second.ops[i].latency);
+    foreach (reloads[i])
+    if (reloads[i] != HitLatency)
+      env.error("test", $sformatf(
+                "write-set line reloaded after the other thread's fills answered after %0d cycles",
+                reloads[i]
+                ));
+  endtask
+endclass
+
+// thread 0 reads line L, L leaves the cache and spills into its signature while
+// thread 1's transactional ReadUnique of L is in flight, and the fill installs
+// L into a new way
+class test_signature_fill extends ewh_test;
+  function new(ewh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    cfg.fabric_random = 0;
+    cfg.latency_min = 2;
+  endfunction
+
+  virtual task body();
+    ewh_script reader = script(0);
+    ewh_script writer = script(1);
+    ewh_script sharer = script(2);
+    int set = 110;
+    paddr_t target = line_address(set, 3700);
+    ewh_abort_note notes[$];
+    ewh_op probe;
+
+    set_modes(0, 0, 1);
+
+    // L is shared by core 1 and core 0
+    sharer.load(target);
+    sharer.fence();
+    sharer.signal(1);
+    writer.wait_for(1);
+    writer.load(target + 8);
+    writer.fence();
+    writer.signal(2);
+
+    // the upgrade's lookup finds no reader, its fill is held
+    writer.wait_for(3);
+    writer.tx_begin();
+    writer.store_random(target, 16'hFFFF);
+    writer.signal(4);
+    writer.tx_commit(1, 0);
+    writer.fence();
+    writer.signal(6);
+
+    // the reader then reads L and pushes it out with sixteen other lines of its set
+    reader.wait_for(4);
+    reader.delay(30);
+    reader.tx_begin();
+    reader.load(target);
+    for (int i = 0; i < 16; i++) reader.load(line_address(set, 3710 + i) + 8 * (i % 8));
+    reader.fence();
+    reader.load(target + 16);
+    probe = reader.ops[$];
+    reader.signal(5);
+    reader.wait_for(6);
+    reader.tx_commit(1, 0);
+
+    submit(reader);
+    submit(writer);
+    submit(sharer);
+    wait_flag(2);
+    env.home.hold_fills(line_of(target));
+    env.flags[3] = 1;
+    wait_flag(5);
+    env.wait_cycles(20);
+    // a load of L that keeps replaying shows that L has left the cache, because
+    // the reader may not join the writer's miss
+    if (env.home.parked_count(line_of(target)) != 2 ||
+        env.cores[0].threads[0].state != ThreadActive || probe.replays < 2)
+      env.error("test", $sformatf(
+                "case not reached: %0d fill beats of L held, reader %s, reload of L replayed %0d times",
+                env.home.parked_count(line_of(target)),
+                env.cores[0].threads[0].state.name(),
+                probe.replays
+                ));
+    env.home.release_fills(line_of(target), env.cycle);
+    run_programs(50000);
+    finish();
+
+    notes = env.cores[0].abort_log;
+    if (env.cores[0].thread_commits[0] != 0)
+      env.error("test", $sformatf(
+                "thread 0 committed after thread 1 took line %h that thread 0 had read and spilled",
+                line_of(
+                    target
+                )
+                ));
+    foreach (notes[i])
+    if (notes[i].thread != 0 || notes[i].cause != CauseConflict)
+      env.error("test", $sformatf(
+                "abort of thread %0d cause %s line %h, expected only a conflict abort of thread 0",
+                notes[i].thread,
+                notes[i].cause.name(),
+                notes[i].line
+                ));
+    if (env.cores[0].thread_commits[1] != 1)
+      env.error("test", $sformatf("thread 1 committed %0d times", env.cores[0].thread_commits[1]));
+  endtask
+endclass
