@@ -138,8 +138,8 @@ class test_capacity_plain_fill extends ewh_test;
     late_load = fill + 16;
     bystander.load(late_load);
 
-    // thread 0 misses outside a transaction, then writes every line of its ways
-    // (no fence here, the held load would never let it pass)
+    // thread 0 misses outside a transaction, then writes every line of its ways.
+    // No fence follows the stores, because the held load would never let it pass.
     filler.wait_for(3);
     filler.load(fill);
     filler.tx_begin();

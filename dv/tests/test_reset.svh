@@ -97,7 +97,7 @@ class test_reset_first_cycle extends ewh_test;
       env.wait_cycles(1);
       apb_vif.penable <= 1'b1;
 
-      // the cycle before the first: everything offered, nothing taken
+      // nothing taken in the cycle before
       env.wait_cycles(1);
       if (env.cycle != released + 3) env.error("test", "cycle count lost");
       env.check_reset_outputs();
