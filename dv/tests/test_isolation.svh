@@ -323,6 +323,7 @@ class test_signature_fill extends ewh_test;
     paddr_t target = line_address(set, 3700);
     ewh_abort_note notes[$];
     ewh_op probe;
+    longint released;
 
     set_modes(0, 0, 1);
 
@@ -375,6 +376,7 @@ class test_signature_fill extends ewh_test;
                 env.cores[0].threads[0].state.name(),
                 probe.replays
                 ));
+    released = env.cycle;
     env.home.release_fills(line_of(target), env.cycle);
     run_programs(50000);
     finish();
@@ -388,12 +390,14 @@ class test_signature_fill extends ewh_test;
                 )
                 ));
     foreach (notes[i])
-    if (notes[i].thread != 0 || notes[i].cause != CauseConflict)
+    if (notes[i].thread != 0 || notes[i].cause != CauseConflict || notes[i].cycle <= released)
       env.error("test", $sformatf(
-                "abort of thread %0d cause %s line %h, expected only a conflict abort of thread 0",
+                "abort of thread %0d cause %s line %h in cycle %0d, expected only a conflict abort of thread 0 after the fill was released in cycle %0d",
                 notes[i].thread,
                 notes[i].cause.name(),
-                notes[i].line
+                notes[i].line,
+                notes[i].cycle,
+                released
                 ));
     if (env.cores[0].thread_commits[1] != 1)
       env.error("test", $sformatf("thread 1 committed %0d times", env.cores[0].thread_commits[1]));
