@@ -389,7 +389,7 @@ module ewh_drain
   assign refuse_take_o = conflict && !tx_state_i[other2].draining && refuse;
 
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
-  assign sig_query_line_o = c2_q.valid ? line2 : '0;
+  assign sig_query_line_o = c1_q.valid ? op_line(c1_q) : '0;
 
   always_comb begin
     abort_o = '0;

@@ -511,17 +511,15 @@ module ewh_l1d
 
     ewh_signature #(
         .Cfg(Cfg),
-        .Queries(2)
+        .Queries(3)
     ) u_signature (
         .clk_i(clk_i),
         .rst_ni(rst_n),
         .insert_i(sig_insert[thread]),
         .insert_line_i(sig_insert_line),
         .clear_i(tx_commit[thread] | tx_abort[thread]),
-        .query_line_i({sig_drain_line, sig_snoop_line}),
-        .query_hit_o({sig_drain_hit[thread], sig_snoop_hit[thread]}),
-        .staged_line_i(sig_fill_line),
-        .staged_hit_o(sig_fill_hit[thread])
+        .query_line_i({sig_fill_line, sig_drain_line, sig_snoop_line}),
+        .query_hit_o({sig_fill_hit[thread], sig_drain_hit[thread], sig_snoop_hit[thread]})
     );
   end
 

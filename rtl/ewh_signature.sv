@@ -17,11 +17,9 @@ module ewh_signature
     input line_addr_t insert_line_i,
     input logic       clear_i,
 
+    // a query line is presented one cycle before its answer is used
     input  line_addr_t [Queries-1:0] query_line_i,
-    output logic       [Queries-1:0] query_hit_o,
-
-    input  line_addr_t staged_line_i,
-    output logic       staged_hit_o
+    output logic       [Queries-1:0] query_hit_o
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -50,7 +48,6 @@ module ewh_signature
   filter_t [Filters-1:0] filter_q;
   index_t [Filters-1:0] pending_index;
   index_t [Queries-1:0][Filters-1:0] query_index;
-  index_t [Filters-1:0] staged_index;
 
   for (genvar filter = 0; filter < Filters; filter++) begin : g_filter
     ewh_h3_hash #(
@@ -75,16 +72,6 @@ module ewh_signature
       );
     end
 
-    ewh_h3_hash #(
-        .Cfg     (Cfg),
-        .InWidth (LineAddrWidth),
-        .OutWidth(IndexWidth),
-        .Seed    (SeedBase + 64'(filter))
-    ) u_staged_hash (
-        .data_i(staged_line_i),
-        .hash_o(staged_index[filter])
-    );
-
     // a clear in the cycle of an insert wins, the insert belongs to the ending read set
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -97,46 +84,39 @@ module ewh_signature
     end
   end
 
-  // member when every filter has its bit set
-  logic [Queries-1:0] pending_match;
+  // Queries are hashed and looked up in the cycle before the answer, so the hash never sits in
+  // a decision cycle. The held line is compared in the answer cycle from flops, because an
+  // insert of the query cycle comes late from the victim choice.
+  logic       [Queries-1:0] member;
+  logic       [Queries-1:0] member_q;
+  line_addr_t [Queries-1:0] query_line_q;
 
   always_comb begin
     for (int query = 0; query < Queries; query++) begin
-      pending_match[query] = pending_q && (pending_line_q == query_line_i[query]);
-      query_hit_o[query]   = 1'b1;
+      member[query] = 1'b1;
       for (int filter = 0; filter < Filters; filter++) begin
-        query_hit_o[query] = query_hit_o[query] & filter_q[filter][query_index[query][filter]];
+        member[query] = member[query] & (filter_q[filter][query_index[query][filter]] ||
+            (pending_q && (pending_index[filter] == query_index[query][filter])));
       end
-      query_hit_o[query] = query_hit_o[query] | pending_match[query];
-    end
-  end
-
-  // staged query, answered in the next cycle on the filters and held line as they are then.
-  // The held line is compared in that cycle, from flops, because an insert of the query cycle
-  // comes late from the victim choice.
-  logic       staged_member;
-  logic       staged_member_q;
-  line_addr_t staged_line_q;
-
-  always_comb begin
-    staged_member = 1'b1;
-    for (int filter = 0; filter < Filters; filter++) begin
-      staged_member = staged_member & (filter_q[filter][staged_index[filter]] ||
-          (pending_q && (pending_index[filter] == staged_index[filter])));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      staged_member_q <= 1'b0;
-      staged_line_q   <= '0;
+      member_q     <= '0;
+      query_line_q <= '0;
     end else begin
-      staged_member_q <= staged_member && !clear_i;
-      staged_line_q   <= staged_line_i;
+      member_q     <= clear_i ? '0 : member;
+      query_line_q <= query_line_i;
     end
   end
 
-  assign staged_hit_o = staged_member_q || (pending_q && (pending_line_q == staged_line_q));
+  always_comb begin
+    for (int query = 0; query < Queries; query++) begin
+      query_hit_o[query] = member_q[query] ||
+          (pending_q && (pending_line_q == query_line_q[query]));
+    end
+  end
 
   if (FilterBits != 2 ** IndexWidth) begin : g_size_check
     $error("the filter size must be a power of two");
@@ -161,7 +141,7 @@ module ewh_signature
   line_addr_t               tracked_line_q;
   index_t     [Filters-1:0] tracked_index;
   logic                     tracked_member;
-  logic                     tracked_staged;
+  logic       [Queries-1:0] tracked_staged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,14 +177,17 @@ module ewh_signature
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracked_q |-> tracked_member);
 
-  // a staged query of a member hits unless a clear meets it, and so does one of a new insert
-  assign tracked_staged = tracked_q && (staged_line_i == tracked_line_q);
+  // a query of a member hits unless a clear meets it, and so does one of a new insert
+  for (genvar query = 0; query < Queries; query++) begin : g_query_check
+    assign tracked_staged[query] = tracked_q && (query_line_i[query] == tracked_line_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tracked_staged && !clear_i |=> staged_hit_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   insert_i && (staged_line_i == insert_line_i) && !clear_i |=> staged_hit_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !staged_hit_o);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tracked_staged[query] && !clear_i |=> query_hit_o[query]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     insert_i && (query_line_i[query] == insert_line_i) && !clear_i
+                     |=> query_hit_o[query]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !query_hit_o[query]);
+  end
 `endif
 
 endmodule

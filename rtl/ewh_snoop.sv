@@ -314,7 +314,7 @@ module ewh_snoop
   assign wb_lookup_o = c2_valid_q;
   assign wb_cached_o = c2_valid_q && line_valid && !retry && !refused;
   assign wb_line_o = c2_valid_q ? c2_line : '0;
-  assign sig_query_line_o = c2_valid_q ? c2_line : '0;
+  assign sig_query_line_o = c1_valid_q ? line_q[c1_entry_q] : '0;
   assign probe_line_o = c2_valid_q ? c2_line : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
