@@ -1,6 +1,6 @@
 BUILD ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)/build/syn
 FLOW_HOME ?= /opt/orfs/flow
-STA ?= sta
+OPENROAD ?= openroad
 TIME ?= /usr/bin/time
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
@@ -11,6 +11,8 @@ PNR_UNITS ?= ewh_store_buffer ewh_wb_buffer ewh_lsu ewh_signature ewh_snoop ewh_
              ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr
 
 export TMPDIR := /tmp
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
 $(shell mkdir -p $(BUILD))
 
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(BUILD)
@@ -24,12 +26,13 @@ synth:
 	@mkdir -p $(BUILD) $(call REPORTS,$(TOP))
 	$(TIME) -v -o $(call REPORTS,$(TOP))/synth_time.txt $(ORFS) DESIGN_NAME=$(TOP) synth
 	@grep -E 'Elapsed|Maximum resident' $(call REPORTS,$(TOP))/synth_time.txt
-	$(file >$(BUILD)/sta_synth.tcl,$(STA_SYNTH_TCL))
+	STA_LEFS="$$($(ORFS) DESIGN_NAME=$(TOP) print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | sed -n 's/^[A-Z_]*LEFS*: //p')" \
 	STA_LIBS="$$($(ORFS) DESIGN_NAME=$(TOP) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	STA_NETLIST=$(call RESULTS,$(TOP))/1_2_yosys.v \
 	STA_TOP=$(TOP) \
 	STA_SDC=$(SYN_DIR)/constraints.sdc \
-	  $(STA) -no_init -no_splash -exit $(BUILD)/sta_synth.tcl 2>&1 | tee $(BUILD)/$(TOP)_synth_wc.rpt
+	  $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/synth_timing.tcl 2>&1 | \
+	  grep -v -E 'STA-1212|^Warning' | tee $(BUILD)/$(TOP)_synth_wc.rpt
 	@grep -E 'cells$$|Chip area' $(call REPORTS,$(TOP))/synth_stat.txt | head -2
 
 # layout of each unit in turn, then timing of the routed unit at both corners
@@ -42,36 +45,6 @@ pnr:
 	  $(ORFS) DESIGN_NAME=$$unit RUN_SCRIPT=$(BUILD)/pnr_signoff.tcl RUN_LOG_NAME_STEM=7_signoff run; \
 	done
 
-define STA_SYNTH_TCL
-foreach lib $$env(STA_LIBS) {
-  read_liberty $$lib
-}
-read_verilog $$env(STA_NETLIST)
-link_design $$env(STA_TOP)
-read_sdc $$env(STA_SDC)
-
-# register and port paths only, the asynchronous group is timed after reset buffering
-report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
-report_wns -digits 1
-report_tns -digits 1
-
-# failing endpoints by unit
-set worst [dict create]
-set count [dict create]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 200000 -endpoint_path_count 1 -slack_max 0] {
-  set endpoint [get_full_name [get_property $$path_end endpoint]]
-  set unit [lindex [split $$endpoint ./] 0]
-  set slack [get_property $$path_end slack]
-  dict incr count $$unit
-  if {![dict exists $$worst $$unit] || $$slack < [dict get $$worst $$unit]} {
-    dict set worst $$unit $$slack
-  }
-}
-puts "unit failing_endpoints worst_slack_ps"
-foreach unit [lsort -command {apply {{a b} {upvar worst w; expr {[dict get $$w $$a] < [dict get $$w $$b] ? -1 : 1}}}} [dict keys $$worst]] {
-  puts [format "%-28s %8d %10.1f" $$unit [dict get $$count $$unit] [dict get $$worst $$unit]]
-}
-endef
 
 define PNR_SIGNOFF_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
