@@ -337,8 +337,8 @@ a register in C3. Answers and data beats leave in snoop order, and the two
 beats of one snoop are not separated.
 
 A thread's age register changes only at an outer BEGIN, and the new age is
-seen from the next cycle. A thread that begins in the C1 cycle is therefore
-compared with its old age, or is not a candidate at all. It is active in C2
+seen from the next cycle, together with the active state. A thread that
+begins in the C1 cycle is therefore no candidate in C1. It is active in C2
 but can hold no R, W or signature bit there. Its first load sets R in its
 own C2, three cycles after the BEGIN at the earliest, its store buffer was
 empty and its signature was cleared when its last transaction ended. Such a

@@ -184,8 +184,8 @@ module ewh_snoop
     end
   end
 
-  // A thread that makes an outer BEGIN in C1 is compared with its old age, which is harmless
-  // because it holds no R, W or signature bit in C2 and so cannot meet the snoop there.
+  // A thread that makes an outer BEGIN in C1 is no candidate there. It is active in C2 but
+  // holds no R, W or signature bit yet, so it cannot meet the snoop and needs no age compare.
   always_comb begin
     refuse_query_o = '0;
     refuse_query_o.valid = c1_older != '0;
