@@ -342,9 +342,9 @@ begins in the C1 cycle is therefore no candidate in C1. It is active in C2
 but can hold no R, W or signature bit there. Its first load sets R in its
 own C2, three cycles after the BEGIN at the earliest, its store buffer was
 empty and its signature was cleared when its last transaction ended. Such a
-thread cannot meet the snoop, so the stale compare
-never reaches a decision. A thread that is active in both C1 and C2 runs the
-same transaction in both. The snoop unit asserts both facts.
+thread cannot meet the snoop and needs no age compare. A thread that is
+active in both C1 and C2 runs the same transaction in both, with the age
+compared in C1. The snoop unit asserts both facts.
 
 Transaction manager
 -------------------
