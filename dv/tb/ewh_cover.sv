@@ -95,10 +95,12 @@ module ewh_cover
 
   typedef enum logic [1:0] {
     SignatureInsert   = 2'd0,
-    SignatureSnoopHit  = 2'd1,
-    SignatureDrainHit  = 2'd2
+    SignatureSnoopHit = 2'd1,
+    SignatureDrainHit = 2'd2
   } signature_event_e;
 
+  // Values go in as sample() arguments, because Verilator 5.052 counts every sample taken
+  // in one time step with the last value of a coverpoint's variable.
   covergroup conflict_cover with function sample (logic [5:0] conflict_cell);
     option.per_instance = 0;
     // {older wins, remote, transactional requester, requester older, outcome}
@@ -460,7 +462,7 @@ module ewh_cover
                 merge_points.sample(MergeRefused);
                 merge_refused_points.sample(request[index].kind);
               end else if (request[index].kind == MissOwn) begin
-                merge_points.sample(MergeOwnUnique);
+                if (entry_kind[line] == MissOwn) merge_points.sample(MergeOwnUnique);
               end else if (entry_kind[line] == MissOwn) begin
                 merge_points.sample(MergeLoadUnique);
               end else begin
