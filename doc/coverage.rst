@@ -1,9 +1,10 @@
-Code coverage
-=============
+Coverage
+========
 
-Code coverage is measured on the top-level testbench with Verilator's line
-and branch coverage. The testbench is built a second time, from the same
-sources and with the same flags as the top-level test, with
+Coverage is measured on the top-level testbench. Verilator's line and branch
+points measure the RTL, and covergroups bound to ewh_l1d measure the cover
+points of the test plan. The testbench is built a second time for this, from
+the same sources and with the same flags as the top-level test, with
 ``--coverage-line`` and ``--coverage-user`` added. Toggle coverage is not
 used. The sources and flags are read from ``dv/Makefile`` when the build
 starts, so the two builds cannot drift apart.
@@ -13,37 +14,32 @@ list runs with its own seed and plusargs, as in ``make test``, and writes
 its own coverage data file. Tests on the known-failures list run as well,
 and a failing test still contributes the points it reached before it
 stopped. The data files are merged with ``verilator_coverage``, which also
-writes the annotated sources. The figures are then computed over the files
-under ``rtl/`` only, after the exclusions below.
+writes the annotated sources. Line and branch figures are then computed over
+the files under ``rtl/`` only, after the exclusions below.
 
-=========  ========================  =========================================
-Variable   Default                   Meaning
-=========  ========================  =========================================
-``BUILD``  ``/work/build/coverage``  build folder for the model, logs and data
-``JOBS``   8                         tests run in parallel
-``TESTS``  ``dv/tests/tests.list``   test list (name, seed, plusargs)
-=========  ========================  =========================================
+==============  ========================  ==========================================
+Variable        Default                   Meaning
+==============  ========================  ==========================================
+``BUILD``       ``build/coverage``        build folder for the model, logs and data
+``BUILD_JOBS``  8                         C++ compile jobs of the model
+``JOBS``        8                         tests run in parallel
+``TESTS``       ``dv/tests/tests.list``   test list (name, seed, plusargs)
+==============  ========================  ==========================================
 
 The build folder holds ``merged.dat`` (all tests), ``merged.info`` (the same
 data for lcov), ``annotated/`` (each source with its counts, a point never
-reached marked ``%000000``), ``missed.txt`` (every point never reached, by
-file and line) and ``logs/``.
+reached marked ``%000000``), ``missed.txt`` (every point and bin never
+reached, by file and line) and ``logs/``.
 
-Measures
---------
+Line and branch points
+----------------------
 
 Verilator places a line point on each statement block (a process body, an
 ``if`` or ``else`` arm, a ``case`` arm) and a branch point on each arm of an
 ``if``, including the implicit ``else``, and of a conditional operator. A
 point counts as covered when any instance of its module reaches it once, so
-the figures are per source line, not per instance. Cover points are the
-covergroup bins and ``cover property`` statements of the testbench and the
-RTL.
-
-Each measure passes at 90% or more. A measure without points cannot be
-computed and fails. The report prints one line per measure and ends with
-the count of measures passed and failed, and ``make coverage`` fails unless
-every measure passes.
+the figures are per source line, not per instance. Each of the two measures
+passes at 90% or more, and a measure without points fails.
 
 Counts inside ``always_comb`` blocks count evaluations, not clock cycles. A
 transient input value during evaluation can mark an arm of a combinational
@@ -58,86 +54,199 @@ Verilator 5.052 never counts a ``case`` arm whose body is a bare ``return``
 eight line points in all. They are left in the figures as missed, because
 they are not unreachable.
 
+Cover points
+------------
+
+The cover points are the covergroups of ``ewh_cover`` (``dv/tb/ewh_cover.sv``),
+which the testbench binds into every ewh_l1d instance. The module reads the
+ports of ewh_l1d and the nets that connect its units, and never a signal
+inside a unit. It samples on the rising clock edge while the internal reset
+is released. A bin is named group, coverpoint and bin (for example
+``merge_cover.merge.refused``) and counts as hit when any instance has hit
+it. Crosses are plain crosses of all bins of their coverpoints, because
+Verilator 5.052 ignores ``binsof``. Every covergroup takes its values as
+arguments of ``sample()``, because Verilator 5.052 counts all samples of one
+time step with the last value of a variable that a coverpoint reads.
+
+===================  ====  ==========================================================
+Group                Bins  Sampled at
+===================  ====  ==========================================================
+conflict_cover       18    a conflict abort from the snoop unit, a load pipe or the
+                           drain, a refusal take, and an SnpRefuse answer
+drain_retry_cover    2     an SnpRetry answer that took no refusal budget, by policy
+abort_cover          48    every abort pulse: cause, policy, capacity mode and
+                           overflow mode, and the cause crossed with each mode
+merge_cover          4     a miss to a line that has an MSHR entry
+merge_refused_cover  2     such a miss that is refused, by kind (load or ownership)
+mshr_full_cover      2     a cycle with every MSHR request outstanding, and a miss
+                           refused in such a cycle
+store_full_cover     2     a store held because its thread's buffer is full
+wb_full_cover        2     a cycle with all write-back entries busy, and a WriteClean
+                           push of the drain that is held
+victim_cover         11    C2 of a fill that misses in its set: invalid way, PLRU
+                           choice or no evictable way, with and without masked ways
+signature_cover      11    a spill insert, a snoop query hit and a drain query hit,
+                           per thread
+===================  ====  ==========================================================
+
+The conflict table (Interface, section Conflict policy) is covered cell by
+cell. A cell is the policy, the locality of the requester, its kind
+(transactional or not), which of requester and holder is older, and the
+outcome. The requester and its age are found as follows.
+
+* A remote requester is a snoop. Its kind and age are those the snoop
+  carries, taken from the snoop unit's input channel and held by snoop ID
+  until its answer.
+* A local requester is the other thread of the core. It counts as
+  transactional when its thread is active, with the thread's transaction
+  age. Otherwise it is younger than every transaction.
+
+The outcome is taken from these nets:
+
+* holder aborts: a conflict abort request of the snoop unit (remote), or of
+  the load pipes or the drain (local), for the holder's thread;
+* refused: ``refuse_take`` of a tracker port;
+* requester loses: an SnpRefuse answer (remote), or a conflict abort of the
+  requesting thread itself within three cycles of a refusal query in which
+  it is the requester (local).
+
+Under older wins, a holder that aborts although it is older than the
+requester is counted only when the tracker was queried for the conflict in
+the last three cycles, because with budget left it must refuse. Cells that
+the policy rules out carry no bin: a refusal or a losing requester under
+requester wins, a non-transactional requester that loses, and a local
+non-transactional requester that is older than the holder. A snoop answered
+SnpRetry without a refusal take is the retry of a draining holder's W line
+and is counted in drain_retry_cover.
+
+The MSHR entries are followed from the miss ports and the fabric. An entry
+starts when a miss to a line without an entry is acknowledged, takes the
+kind of that miss (a load gives ReadShared, an ownership request
+ReadUnique) and ends at its CompAck or Cancel. A miss of a line with an entry
+is a merge when it is acknowledged and a refused merge when it is not.
+Device loads take no part. The MSHR counts as full when each of the 16
+MSHR transaction IDs has a request on the fabric that has received neither
+a data beat nor a Cancel.
+
+The victim case is read from the tag array's victim output in the cycle
+after the fill path's control-port lookup, when that lookup missed. Ways are
+masked when the victim mask of the fill is not all ones. A signature hit of
+the snoop unit is counted in the cycle of its write-back lookup, which is
+its decision cycle, and one of the drain in the cycle after the drain's
+control-port lookup.
+
+Verdicts
+--------
+
+Each of the two RTL measures is one check. Every bin of the cover points
+must be hit, and each bin is a check of its own. The report lists every
+bin with its hit count by group, then every bin never hit on a line of its
+own. An uncovered bin fails unless ``dv/coverage/known.txt`` names it with
+a reason, in which case it is reported as KNOWN. The same file can name the
+``line`` and ``branch`` measures. The report notes a name in the file that
+is no bin or whose bin is now hit. The report ends with the count of checks
+passed and failed, and ``make coverage`` fails when a check fails that is
+not known.
+
 Exclusions
 ----------
 
-``dv/coverage/exclusions.txt`` lists every exclusion on a line of its own:
-a file pattern, the lines and the reason. The lines are a range (``N`` or
-``N-M``) or a preprocessor condition (``ifndef:SYNTHESIS``). A range carries
-a word after a slash that its first line must contain, so a range left
-behind by an edit of the file is reported as stale and not applied. Code is
-excluded only when it cannot be reached by design or belongs to a feature
-that is later work, never to reach the target.
+``dv/coverage/exclusions.txt`` lists every exclusion of line and branch
+points on a line of its own: a file pattern, the lines and the reason. The
+lines are a range (``N`` or ``N-M``) or a preprocessor condition
+(``ifndef:SYNTHESIS``). A range carries a word after a slash that its first
+line must contain, so a range left behind by an edit of the file is reported
+as stale and not applied. Code is excluded only when it cannot be reached by
+design, never to reach the target. Cover-point bins are never excluded.
 
-==========================  ==============================  ======  ==========================================
-File                        Lines                           Points  Reason
-==========================  ==============================  ======  ==========================================
-``rtl/*.sv``                ```ifndef SYNTHESIS`` regions   74      assertion-only code, whose failure arms
-                                                                    are reached only by a design fault
-``ewh_age_fair.sv``         refusal tracker                 64      older-wins refusal is later work, and
-                                                                    every agent ties its query and release
-                                                                    ports to zero
-``ewh_fifo.sv``             flush arm                       2       every instance ties ``flush_i`` low
-``ewh_h3_hash.sv``          ``make_matrix``                 3       constant function evaluated by the
-                                                                    elaborator for ``Matrix``
-==========================  ==============================  ======  ==========================================
+==========================  ==============================  ==========================================
+File                        Lines                           Reason
+==========================  ==============================  ==========================================
+``rtl/*.sv``                ```ifndef SYNTHESIS`` regions   assertion-only code, whose failure arms
+                                                            are reached only by a design fault
+``ewh_fifo.sv``             flush arm                       every instance ties ``flush_i`` low
+``ewh_h3_hash.sv``          ``make_matrix``                 constant function evaluated by the
+                                                            elaborator for ``Matrix``
+==========================  ==============================  ==========================================
 
 Code that is never elaborated carries no points and needs no exclusion.
 This is the case for the macro branch under ``EWH_ASAP7_MACROS`` in
 ``ewh_sram_1rw`` and ``ewh_regfile_1r1w``. No ``default`` arm of a full
-``case`` statement is excluded at present.
+``case`` statement is excluded at present. The refusal tracker of
+``ewh_age_fair`` is measured like the rest, although no unit queries it
+while the older-wins decisions are not built.
 
 Results
 -------
 
-The figures below were measured with ``make coverage`` on a test list of 39
-tests, 36 of which passed (the other three are known failures). The whole run (build, tests on 8 jobs and report)
-took about four minutes on 8 cores.
+The figures below were measured with ``make coverage`` on the test list of
+39 tests, 36 of which passed. The other three (reset_first_cycle,
+dr7_tracker_full and older_wins_same_core) are known failures and still
+contribute their points.
 
-================  =======  =====  =======  =======
+================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
-================  =======  =====  =======  =======
-Line              444      455    97.6     pass
-Branch            567      578    98.1     pass
-Cover points      0        0      none     fail
-================  =======  =====  =======  =======
+================  =======  =====  =======  ==================
+Line              468      483    96.9     pass
+Branch            578      604    95.7     pass
+Cover-point bins  70       102    68.6     32 bins known
+================  =======  =====  =======  ==================
 
-The testbench has no covergroup or ``cover property`` yet, so the cover
-points cannot be computed and that measure fails.
+===================  ====  =====
+Group                Hit   Total
+===================  ====  =====
+conflict_cover       10    18
+drain_retry_cover    2     2
+abort_cover          36    48
+merge_cover          4     4
+merge_refused_cover  2     2
+mshr_full_cover      2     2
+store_full_cover     2     2
+wb_full_cover        0     2
+victim_cover         7     11
+signature_cover      5     11
+===================  ====  =====
+
+Every bin that was not hit is named in ``dv/coverage/known.txt``, so the
+coverage check passes with 32 known bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Bins not hit
+     - Reason
+   * - the 8 older-wins cells of conflict_cover with a refusal, a spent
+       budget or a losing requester
+     - The older-wins decisions are not built, so no unit queries the
+       refusal tracker.
+   * - abort_cover ``capacity.way_masks`` and its 6 crosses, victim_cover
+       ``mask.masked_ways`` and its 3 crosses
+     - No top-level test runs in way-mask mode.
+   * - abort_cover capacity, disallowed, explicit, interrupt and nesting
+       crossed with older wins
+     - The tests that select older wins raise conflict aborts only.
+   * - signature_cover ``snoop_hit``, ``drain_hit`` and their 4 crosses
+     - No test snoops a line that a transaction has spilled to its
+       signature, and none has the other thread store to one.
+   * - wb_full_cover, both bins
+     - No test keeps all eight write-back entries busy at once.
 
 The least covered files, lines and branches together:
 
 =========================  =======  =====  =======
 File                       Covered  Total  Percent
 =========================  =======  =====  =======
+``ewh_age_fair.sv``        60       79     75.9
 ``ewh_mshr_respond.sv``    30       35     85.7
-``ewh_wb_buffer.sv``       63       68     92.6
+``ewh_wb_buffer.sv``       59       64     92.2
 ``ewh_load_pipe.sv``       55       59     93.2
 ``ewh_tx_mgr.sv``          63       66     95.5
-``ewh_mshr.sv``            126      129    97.7
+``ewh_mshr.sv``            121      124    97.6
 ``ewh_fill.sv``            73       74     98.6
 ``ewh_drain.sv``           123      124    99.2
-``ewh_age_fair.sv``        15       15     100.0
-``ewh_apb_regs.sv``        46       46     100.0
-``ewh_fabric.sv``          55       55     100.0
 =========================  =======  =====  =======
 
-The points never reached, apart from the ``return`` arms above:
-
-====================  ===================================================
-File                  Case not reached
-====================  ===================================================
-``ewh_wb_buffer``     a snoop that matches a push of the same cycle, a
-                      snoop that marks older entries stale, two pushes of
-                      one line in one cycle
-``ewh_mshr``          a send held by a same-cycle write-back push of its
-                      line, a cancel of a request whose thread is in a
-                      transaction
-``ewh_mshr_respond``  a fill response with neither load response slot free
-``ewh_tx_mgr``        an acknowledge while a transaction runs without a
-                      pending abort, a COMMIT, ABORT or acknowledge to an
-                      idle thread
-``ewh_fill``          a fill that loses to a holder (draining, or older
-                      under older-wins)
-``ewh_drain``         a commit copy with the write-back buffer full
-====================  ===================================================
+Every other file under ``rtl/`` is covered in full. The points missed in
+``ewh_age_fair`` are those of the refusal tracker, which no unit queries
+yet.
