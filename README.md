@@ -56,6 +56,7 @@ The core and the L2 home node are outside the block and are modelled in the test
 | most conflict aborts of one transaction | 16 | 9 | make test (fairness_older_wins), see known issues |
 | isolation with way masks | no capacity abort | not measured | none |
 | RTL line and branch coverage (Verilator points) | 90% | see doc/coverage.rst | make coverage |
+| test plan cover points (covergroup bins) | every bin | see doc/coverage.rst | make coverage |
 
 ## Documents
 
@@ -94,7 +95,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | W beside another thread's signature entry after a fill | A transactional ReadUnique fill that installs into a new way checks the other thread's R and W bits but not its signature, so in spill mode a line whose read-set entry was spilled can get the other thread's W bit. A serializability failure is possible; no test shows it yet. |
 | A plain fill with no evictable way aborts every active transaction of the core | Including a thread that holds no line in that set (seen with tx_capacity_abort at seed 402, not in the list). The specification states this rule; it weakens isolation. |
 | Way masks and device accesses have no dedicated top-level test | The isolation target (24 KiB write set while the other thread streams 1 MiB) is not measured. |
-| Test plan cover points are not measured | The testbench has no covergroups or cover properties, so make coverage reports that measure as KNOWN. |
+| 32 of the 102 cover-point bins are not hit | Eight conflict-table cells need the older-wins decisions. The others need stimulus that no test gives: way-mask mode, aborts other than conflicts under older wins, signature hits and a full write-back buffer. dv/coverage/known.txt names each bin, and make coverage reports them as KNOWN. |
 | Mutants M22 and M23 are waived | M23 is equivalent by inspection and M22 is an out-of-range select that Verilator does not model as X; neither is proved with eqy. |
 | Full-size synthesis timing is not reported | make synth runs the flow, but its ABC step did not finish within this work; no slack figure exists. ewh_tag_array (about 69,000 cells) and ewh_mshr (about 81,000 generic cells) are too large for the unit-by-unit layout, and only ewh_tx_mgr has been laid out. The gate-level Icarus check has not been run. |
 | Reduced-size configurations do not elaborate | The package fixes the set, way and thread widths, so pnr cannot run the whole block at a smaller Cfg. |
