@@ -65,10 +65,14 @@ module ewh_apb_regs
     $error("CounterWidth must lie between 1 and 32");
   end
 
-  if ((Cfg.BudgetMin < 1) || (Cfg.BudgetMin > 32'(BudgetReset)) ||
-      (Cfg.BudgetMax < 32'(BudgetReset)) || (Cfg.BudgetMax >= 2 ** BudgetWidth) ||
-      (Cfg.BudgetMin > Cfg.BudgetMax)) begin : g_budget_check
-    $error("BudgetMin must lie between 1 and 256 and BudgetMax between 256 and 2047");
+  // both limits must admit the reset budget of 256
+  if ((Cfg.BudgetMin < 1) || (Cfg.BudgetMin > 32'(BudgetReset))) begin : g_budget_min_check
+    $error("BudgetMin must lie between 1 and 256");
+  end
+
+  if ((Cfg.BudgetMax < 32'(BudgetReset)) ||
+      (Cfg.BudgetMax >= 2 ** BudgetWidth)) begin : g_budget_max_check
+    $error("BudgetMax must lie between 256 and 2047");
   end
 
   if ((Cfg.MshrEntries < 2) || (Cfg.MshrEntries > TxnWbBase - TxnMshrBase)) begin : g_mshr_check
