@@ -3,22 +3,40 @@ RUMUR ?= rumur
 CC ?= cc
 CFLAGS ?= -O2 -mcx16
 LIMIT ?= 300
+THREADS ?= 0
 
-RUMURFLAGS := --colour off --deadlock-detection stuck
+RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
 
-.PHONY: all msg pipe clean
+.PHONY: all msg msg-requester msg-older pipe clean
 .SECONDARY:
 
 all: msg pipe
 
-msg: $(BUILD)/ewh_msg
-	@$(call check,ewh_msg)
+msg: msg-requester msg-older
+
+msg-requester: $(BUILD)/ewh_msg_requester
+	@$(call check,ewh_msg_requester)
+
+msg-older: $(BUILD)/ewh_msg_older
+	@$(call check,ewh_msg_older)
 
 pipe: $(BUILD)/ewh_pipe
 	@$(call check,ewh_pipe)
 
-$(BUILD)/%.c: %.m
+# one policy a run, chosen by the constant Runs of the message model
+$(BUILD)/ewh_msg_requester.m: ewh_msg.m
 	@mkdir -p $(BUILD)
+	sed 's/^  Runs: [0-9];$$/  Runs: 0;/' $< > $@
+
+$(BUILD)/ewh_msg_older.m: ewh_msg.m
+	@mkdir -p $(BUILD)
+	sed 's/^  Runs: [0-9];$$/  Runs: 1;/' $< > $@
+
+$(BUILD)/ewh_pipe.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	cp $< $@
+
+$(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
@@ -46,5 +64,5 @@ echo "$(1): passed"
 endef
 
 clean:
-	rm -f $(BUILD)/ewh_msg $(BUILD)/ewh_msg.c $(BUILD)/ewh_msg.log
-	rm -f $(BUILD)/ewh_pipe $(BUILD)/ewh_pipe.c $(BUILD)/ewh_pipe.log
+	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe,\
+	  $(BUILD)/$(model) $(BUILD)/$(model).m $(BUILD)/$(model).c $(BUILD)/$(model).log)

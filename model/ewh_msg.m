@@ -1,8 +1,10 @@
 const
   WbDepth: 2;
   Budget: 2;
+  TrackerSize: 1;
   AgeMax: 11;
-  Steps: 6;
+  Steps: 5;
+  Runs: 2;
 
 type
   Cache: scalarset(3);
@@ -11,6 +13,7 @@ type
   WbIndex: 0..WbDepth - 1;
   WbCount: 0..WbDepth;
   Refusals: 0..Budget;
+  TrackerCount: 0..TrackerSize;
   StepCount: 0..Steps;
 
   CState: enum {I, S, E, M};
@@ -39,11 +42,6 @@ type
     stale: boolean;
   end;
 
-  Tracker: record
-    requester: Cache;
-    count: Refusals;
-  end;
-
   StoreEntry: record
     valid: boolean;
     line: Line;
@@ -61,7 +59,7 @@ type
     wb: array[WbIndex] of WbEntry;
     wbCount: WbCount;
     store: StoreEntry;
-    tracker: array[Line] of Tracker;
+    refusals: array[Cache] of array[Line] of Refusals;
   end;
 
   Home: record
@@ -111,6 +109,11 @@ var
   fill: array[Cache] of array[Line] of Fill;
   wbAck: array[Cache] of array[Line] of boolean;
   cancel: array[Cache] of array[Line] of boolean;
+
+  -- ghosts of the oldest-transaction check
+  refusedBy: array[Cache] of array[Line] of array[Cache] of boolean;
+  refuserGone: array[Cache] of array[Line] of boolean;
+  cancelledOldest: array[Cache] of boolean;
 
 -- ages
 
@@ -421,7 +424,32 @@ begin
   if !conflict then
     undefine cache[c].stamp;
     Compact();
+    cancelledOldest[c] := false;
+    for r: Cache do
+      for l: Line do
+        if refusedBy[r][l][c] then
+          refuserGone[r][l] := true;
+          refusedBy[r][l][c] := false;
+        end;
+      end;
+    end;
   end;
+end;
+
+function TrackerUsed(c: Cache): TrackerCount;
+var
+  used: TrackerCount;
+begin
+  used := 0;
+  for r: Cache do
+    for l: Line do
+      if cache[c].refusals[r][l] > 0 then
+        assert used < TrackerSize "tracker overflow";
+        used := used + 1;
+      end;
+    end;
+  end;
+  return used;
 end;
 
 -- snoop answer from the cache or the write-back buffer
@@ -564,10 +592,11 @@ ruleset p: Policy do
 startstate "reset"
 begin
   policy := p;
-  if p = OlderWins then
-    steps := Steps - 1;
-  else
-    steps := Steps;
+  steps := Steps;
+
+  -- a run of one policy leaves the other start state without steps
+  if (Runs = 0 & p = OlderWins) | (Runs = 1 & p = RequesterWins) then
+    steps := 0;
   end;
   for l: Line do
     undefine home[l];
@@ -600,7 +629,13 @@ begin
       fill[c][l].valid := false;
       wbAck[c][l] := false;
       cancel[c][l] := false;
+      for r: Cache do
+        cache[c].refusals[r][l] := 0;
+        refusedBy[c][l][r] := false;
+      end;
+      refuserGone[c][l] := false;
     end;
+    cancelledOldest[c] := false;
   end;
 end;
 end;
@@ -775,8 +810,18 @@ ruleset c: Cache; l: Line do
       error "Cancel for a non-transactional request";
     end;
     if cache[c].mshr[l].live then
+      if policy = OlderWins & Oldest(c) then
+        if cancelledOldest[c] then
+          error "oldest transaction cancelled twice";
+        end;
+        cancelledOldest[c] := true;
+      end;
       Abort(c, true);
     end;
+    for d: Cache do
+      refusedBy[c][l][d] := false;
+    end;
+    refuserGone[c][l] := false;
     FreeMshr(c, l);
   end;
 
@@ -806,6 +851,7 @@ ruleset c: Cache; l: Line do
     requester: Cache;
     older: boolean;
     left: boolean;
+    eldest: boolean;
   begin
     snoop[c][l] := false;
     if home[l].phase != Snooping | !home[l].snoop[c] then
@@ -819,32 +865,29 @@ ruleset c: Cache; l: Line do
       if policy = OlderWins then
         older := home[l].age < cache[c].stamp;
         if !older then
-          alias t: cache[c].tracker[l] do
-            if isundefined(t.requester) then
-              left := true;
-            elsif t.requester = requester then
-              left := t.count < Budget;
+          alias n: cache[c].refusals[requester][l] do
+
+            -- a requester without an entry and no entry free has spent its budget
+            if n > 0 then
+              left := n < Budget;
             else
-              left := false;
+              left := TrackerUsed(c) < TrackerSize;
             end;
+            eldest := home[l].tx & cache[requester].mshr[l].live & Oldest(requester);
             if left then
-              if isundefined(t.requester) then
-                t.requester := requester;
-                t.count := 1;
-              else
-                t.count := t.count + 1;
-              end;
-              if home[l].tx & Oldest(requester) then
+              if eldest then
                 error "oldest transaction refused";
               end;
+              n := n + 1;
               Respond(c, l, SnpRetry);
               return;
             end;
             if home[l].tx then
-              if Oldest(requester) then
+              if eldest then
                 error "oldest transaction refused";
               end;
-              undefine t;
+              n := 0;
+              refusedBy[requester][l][c] := true;
               Respond(c, l, SnpRefuse);
               return;
             end;
@@ -857,11 +900,7 @@ ruleset c: Cache; l: Line do
       Abort(c, true);
     end;
 
-    if !isundefined(cache[c].tracker[l].requester) then
-      if cache[c].tracker[l].requester = requester then
-        undefine cache[c].tracker[l];
-      end;
-    end;
+    cache[c].refusals[requester][l] := 0;
     Answer(c, l, unique);
   end;
 
@@ -904,10 +943,14 @@ ruleset c: Cache do
         cache[c].data[l] := Cur;
       end;
       cache[c].r[l] := false;
-      undefine cache[c].tracker[l];
+      for r: Cache do
+        cache[c].refusals[r][l] := 0;
+        refusedBy[r][l][c] := false;
+      end;
     end;
     undefine cache[c].stamp;
     Compact();
+    cancelledOldest[c] := false;
     if exists l: Line do cache[c].w[l] end then
       cache[c].tx := Draining;
     else
@@ -1168,3 +1211,21 @@ cover "cancel of an ended transaction"
   exists c: Cache do exists l: Line do
     cancel[c][l] & !cache[c].mshr[l].live
   end end;
+
+cover "oldest transaction cancelled"
+  exists c: Cache do exists l: Line do
+    cancel[c][l] & cache[c].mshr[l].live & Oldest(c)
+  end end;
+
+cover "oldest transaction cancelled after its refuser aborted"
+  exists c: Cache do exists l: Line do
+    cancel[c][l] & cache[c].mshr[l].live & Oldest(c) & refuserGone[c][l]
+  end end;
+
+cover "no free tracker entry"
+  exists c: Cache do exists r: Cache do exists l: Line do
+    policy = OlderWins & cache[c].tx = Active & home[l].phase = Snooping &
+    home[l].requester = r & snoop[c][l] & cache[c].stamp < home[l].age &
+    cache[c].refusals[r][l] = 0 & TrackerUsed(c) = TrackerSize &
+    (cache[c].w[l] | (home[l].unique & cache[c].r[l]))
+  end end end;
