@@ -1157,7 +1157,12 @@ invariant "no speculative data outside"
   end;
 
 
--- scenarios the run must reach
+-- from every state the oldest transaction can still commit or end
+liveness "oldest transaction ends"
+  !(exists c: Cache do policy = OlderWins & Oldest(c) end);
+
+-- scenarios the run must reach, where those of refusal hold at once in a
+-- run of requester wins, which never refuses
 
 cover "two write-backs of one line"
   exists c: Cache do
@@ -1193,36 +1198,43 @@ cover "fill of an aborted transaction"
   end end;
 
 cover "refusal retried"
+  Runs = 0 |
   exists c: Cache do exists l: Line do
     response[c][l].valid & response[c][l].kind = SnpRetry
   end end;
 
 cover "refusal spent"
+  Runs = 0 |
   exists c: Cache do exists l: Line do
     response[c][l].valid & response[c][l].kind = SnpRefuse
   end end;
 
 cover "cancel of a running transaction"
+  Runs = 0 |
   exists c: Cache do exists l: Line do
     cancel[c][l] & cache[c].mshr[l].live
   end end;
 
 cover "cancel of an ended transaction"
+  Runs = 0 |
   exists c: Cache do exists l: Line do
     cancel[c][l] & !cache[c].mshr[l].live
   end end;
 
 cover "oldest transaction cancelled"
+  Runs = 0 |
   exists c: Cache do exists l: Line do
     cancel[c][l] & cache[c].mshr[l].live & Oldest(c)
   end end;
 
 cover "oldest transaction cancelled after its refuser aborted"
+  Runs = 0 |
   exists c: Cache do exists l: Line do
     cancel[c][l] & cache[c].mshr[l].live & Oldest(c) & refuserGone[c][l]
   end end;
 
 cover "no free tracker entry"
+  Runs = 0 |
   exists c: Cache do exists r: Cache do exists l: Line do
     policy = OlderWins & cache[c].tx = Active & home[l].phase = Snooping &
     home[l].requester = r & snoop[c][l] & cache[c].stamp < home[l].age &

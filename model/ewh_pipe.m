@@ -1,13 +1,27 @@
+const
+  Entries: 1;
+  Pin: 1;
+  Nearest: 0;
+
 type
   Thread: 0..1;
   AbortIn: 0..2;
   Line: scalarset(2);
-  Port: 0..1;
+  Port: 0..0;
+  -- thread stamps older than a snoop's requester, from Nearest up
+  Position: 0..2;
+  EntryIndex: 0..Entries - 1;
+  EntryFind: 0..Entries;
+  PinCount: 0..2;
+
+  -- requester key of the refusal tracker: loads of thread 0 and 1, stores of
+  -- thread 0 and 1, the remote core
+  Requester: 0..4;
 
   CState: enum {I, S, E, M};
   TxState: enum {Idle, Active, Committed};
   Target: enum {TxLoad, PlainStore, TxStore};
-  EventKind: enum {Nothing, Load, DualLoad, Snoop, Fill, Own, Write, BeginTx, CommitTx, DrainEnd};
+  EventKind: enum {Nothing, Load, Snoop, Fill, Own, Write, BeginTx, CommitTx, DrainEnd};
 
   -- ghost contents of the way: committed data or the speculative data of a thread
   Content: record
@@ -23,16 +37,23 @@ type
     data: Content;
   end;
 
+  -- older and allowed are the registered age compare and tracker answer of C1
   LoadOp: record
     valid: boolean;
     thread: Thread;
     line: Line;
     current: boolean;
     tagHit: boolean;
+    queried: boolean;
+    pinned: boolean;
+    older: boolean;
+    allowed: boolean;
   end;
 
+  -- age[t] is the live order of a snoop's requester against thread t
   CtlOp: record
     valid: boolean;
+    snoop: boolean;
     own: boolean;
     thread: Thread;
     line: Line;
@@ -40,6 +61,12 @@ type
     partial: boolean;
     current: boolean;
     tagHit: boolean;
+    unique: boolean;
+    age: array[Thread] of boolean;
+    queried: boolean;
+    pinned: boolean;
+    older: array[Thread] of boolean;
+    allowed: boolean;
   end;
 
   Miss: record
@@ -49,14 +76,21 @@ type
     current: boolean;
   end;
 
+  Entry: record
+    valid: boolean;
+    requester: Requester;
+    line: Line;
+    pins: PinCount;
+    holder: array[Thread] of boolean;
+  end;
+
   Event: record
     kind: EventKind;
     port: Port;
     thread: Thread;
-    other: Thread;
     line: Line;
     unique: boolean;
-    refuse: boolean;
+    position: Position;
     partial: boolean;
   end;
 
@@ -67,12 +101,17 @@ var
   remote: array[Line] of boolean;
   miss: array[Line] of Miss;
 
-  -- load pipes: C1 tag-copy read, C2 compare and state decision
+  -- the thread with the older stamp
+  first: Thread;
+
+  tracker: array[EntryIndex] of Entry;
+
+  -- load pipes: C1 tag-copy read and tracker query, C2 compare and decision
   c1: array[Port] of LoadOp;
   c2: array[Port] of LoadOp;
 
-  -- control pipe: K1 tag lookup, K2 ownership check and write or read slot,
-  -- K3 write slot of a read-merge-write
+  -- control pipe: K1 tag lookup and tracker query, K2 decision and write or
+  -- read slot, K3 write slot of a read-merge-write
   k1: CtlOp;
   k2: CtlOp;
   k3: CtlOp;
@@ -85,6 +124,11 @@ var
 function Present(l: Line): boolean;
 begin
   return way.state != I & !isundefined(way.tag) & way.tag = l;
+end;
+
+function Other(t: Thread): Thread;
+begin
+  return 1 - t;
 end;
 
 -- An operation carries its thread's abort epoch. The model keeps only whether
@@ -113,15 +157,133 @@ begin
             (c1[p].valid & c1[p].thread = t) |
             (c2[p].valid & c2[p].thread = t)
           end) |
-         (k1.valid & k1.thread = t & (k1.tx | !txOnly)) |
-         (k2.valid & k2.thread = t & (k2.tx | !txOnly)) |
+         (k1.valid & !k1.snoop & k1.thread = t & (k1.tx | !txOnly)) |
+         (k2.valid & !k2.snoop & k2.thread = t & (k2.tx | !txOnly)) |
          (k3.valid & k3.thread = t & (k3.tx | !txOnly));
 end;
 
 function CtlBusy(t: Thread): boolean;
 begin
-  return (k1.valid & k1.thread = t) | (k2.valid & k2.thread = t) |
+  return (k1.valid & !k1.snoop & k1.thread = t) |
+         (k2.valid & !k2.snoop & k2.thread = t) |
          (k3.valid & k3.thread = t);
+end;
+
+-- refusal tracker
+
+function Find(q: Requester; l: Line): EntryFind;
+var
+  found: EntryFind;
+begin
+  found := Entries;
+  for i: EntryIndex do
+    if tracker[i].valid & tracker[i].requester = q & tracker[i].line = l then
+      found := i;
+    end;
+  end;
+  return found;
+end;
+
+function FreeEntry(): EntryFind;
+var
+  found: EntryFind;
+begin
+  found := Entries;
+  for i: EntryIndex do
+    if !tracker[i].valid & found = Entries then
+      found := i;
+    end;
+  end;
+  return found;
+end;
+
+procedure Allocate(i: EntryIndex; q: Requester; l: Line);
+begin
+  alias e: tracker[i] do
+    e.valid := true;
+    e.requester := q;
+    e.line := l;
+    e.pins := 0;
+    for t: Thread do
+      e.holder[t] := false;
+    end;
+  end;
+end;
+
+-- a refusal given in C2 is recorded against its requester and line
+procedure Take(q: Requester; l: Line; holder: Thread);
+var
+  i: EntryFind;
+begin
+  i := Find(q, l);
+  if i = Entries & Pin = 0 then
+    i := FreeEntry();
+    if i != Entries then
+      Allocate(i, q, l);
+    end;
+  end;
+  if i = Entries then
+    error "refusal not counted by the tracker";
+  end;
+  tracker[i].holder[holder] := true;
+end;
+
+procedure Unpin(q: Requester; l: Line; pinned: boolean);
+var
+  i: EntryFind;
+begin
+  if pinned then
+    i := Find(q, l);
+    assert i != Entries "pinned entry lost";
+    assert tracker[i].pins > 0 "pin count";
+    tracker[i].pins := tracker[i].pins - 1;
+  end;
+end;
+
+-- The query of C1. With Pin 1 it pins the entry it finds or allocates until
+-- the decision in C2, and without it the answer reads the entries of the
+-- start of the cycle and allocation waits for the refusal.
+procedure Query(q: Requester; l: Line; var before: array[EntryIndex] of Entry;
+                var allowed: boolean; var pinned: boolean);
+var
+  i: EntryFind;
+  hit: boolean;
+  free: boolean;
+begin
+  if Pin = 1 then
+    i := Find(q, l);
+    if i = Entries then
+      i := FreeEntry();
+      if i != Entries then
+        Allocate(i, q, l);
+      end;
+    end;
+    if i = Entries then
+      allowed := false;
+      pinned := false;
+    else
+      allowed := true;
+      pinned := true;
+      tracker[i].pins := tracker[i].pins + 1;
+    end;
+  else
+    pinned := false;
+    hit := false;
+    free := false;
+    allowed := false;
+    for j: EntryIndex do
+      if before[j].valid & before[j].requester = q & before[j].line = l then
+        hit := true;
+        allowed := true;
+      end;
+      if !before[j].valid then
+        free := true;
+      end;
+    end;
+    if !hit then
+      allowed := free;
+    end;
+  end;
 end;
 
 -- one clock edge
@@ -132,6 +294,8 @@ var
   snoopLine: boolean;
   snoopAnswers: boolean;
   snoopPresent: boolean;
+  snoopUnique: boolean;
+  snoopAt: Line;
   fillNow: boolean;
   setR: array[Thread] of boolean;
   setW: array[Thread] of boolean;
@@ -140,7 +304,6 @@ var
   writeTx: boolean;
   writeThread: Thread;
   writeLine: Line;
-  k2Next: CtlOp;
   k3Next: CtlOp;
   cleanCopy: boolean;
   victim: boolean;
@@ -149,8 +312,20 @@ var
   hit: boolean;
   tagRead: Line;
   txAccept: array[Thread] of TxState;
+  before: array[EntryIndex] of Entry;
+  release: array[Requester] of array[Line] of boolean;
+  holderOlder: boolean;
+  u: Thread;
+  loadOlder: array[Port] of boolean;
+  loadQuery: array[Port] of boolean;
+  ctlOlder: array[Thread] of boolean;
+  ctlQuery: boolean;
+  retry: boolean;
+  refused: boolean;
+  lost: boolean;
 begin
   txAccept := tx;
+  before := tracker;
 
   -- the tag copies return this cycle's contents before its writes
   undefine tagRead;
@@ -166,34 +341,116 @@ begin
       newConsumed[t][l] := consumed[t][l];
     end;
   end;
+  for q: Requester do
+    for l: Line do
+      release[q][l] := false;
+    end;
+  end;
   writeNow := false;
   cleanCopy := false;
-  ClearCtl(k2Next);
   ClearCtl(k3Next);
+
+  -- age compares of C1 and K1, registered for the decision of the next cycle
+  for p: Port do
+    loadQuery[p] := false;
+    loadOlder[p] := false;
+    if c1[p].valid then
+      u := Other(c1[p].thread);
+      loadQuery[p] := tx[u] = Active;
+      loadOlder[p] := first = u;
+    end;
+  end;
+  ctlQuery := false;
+  for t: Thread do
+    ctlOlder[t] := false;
+  end;
+  if k1.valid then
+    if k1.snoop then
+      ctlQuery := exists t: Thread do tx[t] = Active end;
+      for t: Thread do
+        ctlOlder[t] := !k1.age[t];
+      end;
+    else
+      u := Other(k1.thread);
+      ctlQuery := tx[u] = Active;
+
+      -- a plain store takes the time of its check and is younger than any
+      -- transaction
+      ctlOlder[u] := !k1.tx | first = u;
+    end;
+  end;
 
   fillNow := ev.kind = Fill;
 
-  -- snoop: lookup and decision in one cycle on the live flops
-  snoopLine := ev.kind = Snoop;
+  -- snoop decision in K2 on the live flops, with the registered age compare
+  -- and tracker answer
+  snoopLine := k2.valid & k2.snoop;
   snoopAnswers := false;
   snoopPresent := false;
   if snoopLine then
-    snoopPresent := Present(ev.line);
-    if exists t: Thread do tx[t] = Committed & snoopPresent & way.w[t] end then
-      snoopAnswers := false;
-    else
-      conflict := false;
-      for t: Thread do
-        if tx[t] = Active &
-           ((snoopPresent & way.w[t]) |
-            (ev.unique & ((snoopPresent & way.r[t]) | signature[t][ev.line]))) then
-          conflict := true;
-          if !ev.refuse then
-            abortNow[t] := true;
+    alias op: k2 do
+      snoopAt := op.line;
+      snoopUnique := op.unique;
+      snoopPresent := Present(op.line);
+      if fillNow then
+        -- the fill takes the control port, and the snoop asks again
+        snoopLine := false;
+        Unpin(4, op.line, op.pinned);
+      elsif exists t: Thread do tx[t] = Committed & snoopPresent & way.w[t] end then
+        -- SnpRetry for a committed drain, no budget used
+        Unpin(4, op.line, op.pinned);
+      else
+        refused := false;
+        lost := false;
+        for t: Thread do
+          if tx[t] = Active &
+             ((snoopPresent & way.w[t]) |
+              (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line]))) then
+            if !op.queried then
+              error "conflict with a holder that was not active at the query";
+            end;
+            if op.older[t] then
+              if op.age[t] then
+                error "refused by a younger holder";
+              end;
+              if op.allowed then
+                refused := true;
+              else
+                lost := true;
+              end;
+            end;
           end;
         end;
+        if refused then
+          -- SnpRetry, neither thread aborts
+          for t: Thread do
+            if tx[t] = Active & op.older[t] &
+               ((snoopPresent & way.w[t]) |
+                (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line]))) then
+              Take(4, op.line, t);
+            end;
+          end;
+          Unpin(4, op.line, op.pinned);
+        elsif lost then
+          -- SnpRefuse, a final answer
+          Unpin(4, op.line, op.pinned);
+          release[4][op.line] := true;
+        else
+          for t: Thread do
+            if tx[t] = Active &
+               ((snoopPresent & way.w[t]) |
+                (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line]))) then
+              if !op.age[t] then
+                error "older holder aborted by a younger transaction";
+              end;
+              abortNow[t] := true;
+            end;
+          end;
+          snoopAnswers := true;
+          Unpin(4, op.line, op.pinned);
+          release[4][op.line] := true;
+        end;
       end;
-      snoopAnswers := !(conflict & ev.refuse);
     end;
   end;
 
@@ -201,31 +458,65 @@ begin
   for p: Port do
     alias op: c2[p] do
       if op.valid then
+        u := Other(op.thread);
         if !Live(op.thread, op.current, abortNow) then
           -- dropped, no response
-        elsif (snoopLine & ev.line = op.line) | fillNow |
-              (k2.valid & k2.thread != op.thread & k2.line = op.line) |
+          Unpin(op.thread, op.line, op.pinned);
+        elsif (snoopLine & snoopAt = op.line) | fillNow |
+              (k2.valid & !k2.snoop & k2.thread != op.thread & k2.line = op.line) |
               (k3.valid & k3.thread != op.thread & k3.line = op.line) then
           -- replay, also for the other thread's store to the line in K2 or K3
+          Unpin(op.thread, op.line, op.pinned);
         else
           hit := op.tagHit & way.state != I;
           if hit then
             if way.tag != op.line then
               error "load hit with a stale tag";
             end;
-            conflict := exists u: Thread do u != op.thread & way.w[u] end;
-            if !conflict then
+            if way.w[u] & tx[u] = Committed then
+              -- the committed drain holds the line, no budget used
+              Unpin(op.thread, op.line, op.pinned);
+            elsif way.w[u] then
+              if !op.queried then
+                error "conflict with a holder that was not active at the query";
+              end;
+              holderOlder := first = u;
+              if op.older & op.allowed then
+                if !holderOlder then
+                  error "refused by a younger holder";
+                end;
+                Take(op.thread, op.line, u);
+              elsif op.older then
+                -- budget spent, the transactional requester aborts
+                if !holderOlder then
+                  error "refused by a younger holder";
+                end;
+                abortNow[op.thread] := true;
+              else
+                if holderOlder then
+                  error "older holder aborted by a younger transaction";
+                end;
+                abortNow[u] := true;
+              end;
+              Unpin(op.thread, op.line, op.pinned);
+            else
               if way.data.spec & way.data.thread != op.thread then
                 error "load returned speculative data of the other thread";
               end;
               setR[op.thread] := true;
               newConsumed[op.thread][op.line] := true;
+              Unpin(op.thread, op.line, op.pinned);
+              release[op.thread][op.line] := true;
             end;
-          elsif !miss[op.line].valid then
-            miss[op.line].valid := true;
-            miss[op.line].thread := op.thread;
-            miss[op.line].current := true;
-            miss[op.line].target := TxLoad;
+          else
+            if !miss[op.line].valid then
+              miss[op.line].valid := true;
+              miss[op.line].thread := op.thread;
+              miss[op.line].current := true;
+              miss[op.line].target := TxLoad;
+            end;
+            Unpin(op.thread, op.line, op.pinned);
+            release[op.thread][op.line] := true;
           end;
         end;
       end;
@@ -236,7 +527,7 @@ begin
   if k3.valid then
     if k3.tx & !Live(k3.thread, k3.current, abortNow) then
       -- stale epoch, dropped
-    elsif (snoopLine & ev.line = k3.line) | fillNow then
+    elsif (snoopLine & snoopAt = k3.line) | fillNow then
       -- replay
     else
       writeNow := true;
@@ -247,42 +538,78 @@ begin
   end;
 
   -- control K2: ownership check on the live flops
-  if k2.valid then
+  if k2.valid & !k2.snoop then
     alias op: k2 do
+      u := Other(op.thread);
       if op.tx & !Live(op.thread, op.current, abortNow) then
         -- stale epoch, dropped
-      elsif (snoopLine & ev.line = op.line) | fillNow |
-            (writeNow & writeLine = op.line) then
+        Unpin(op.thread + 2, op.line, op.pinned);
+      elsif fillNow | (writeNow & writeLine = op.line) then
         -- replay, also behind a K3 write of the same line, whose data and
         -- dirty state the check could not see
+        Unpin(op.thread + 2, op.line, op.pinned);
       else
         hit := op.tagHit & way.state != I;
-        conflict := exists u: Thread do
-                      u != op.thread &
-                      ((hit & (way.w[u] | way.r[u])) | signature[u][op.line])
-                    end;
-        if conflict then
-          -- local conflict, replay
+        conflict := (hit & (way.w[u] | way.r[u])) | signature[u][op.line];
+        retry := false;
+        if conflict & tx[u] = Committed then
+          -- the committed drain holds the line, no budget used
+          retry := true;
+        elsif conflict & tx[u] = Active then
+          if !op.queried then
+            error "conflict with a holder that was not active at the query";
+          end;
+          holderOlder := !op.tx | first = u;
+          retry := true;
+          if op.older[u] & op.allowed then
+            if !holderOlder then
+              error "refused by a younger holder";
+            end;
+            Take(op.thread + 2, op.line, u);
+          elsif op.older[u] & op.tx then
+            -- budget spent, the transactional requester aborts
+            if !holderOlder then
+              error "refused by a younger holder";
+            end;
+            abortNow[op.thread] := true;
+          else
+            if op.tx & holderOlder then
+              error "older holder aborted by a younger transaction";
+            end;
+            abortNow[u] := true;
+          end;
+        elsif conflict then
+          -- the signature of an idle thread is empty
+          error "conflict with an idle thread";
+        end;
+        Unpin(op.thread + 2, op.line, op.pinned);
+
+        if retry then
+          -- refused, or the holder aborts and the store is retried once
         elsif op.own then
           if hit & (way.state = E | way.state = M) then
             setW[op.thread] := true;
             owned[op.thread][op.line] := true;
             cleanCopy := way.state = M & !way.w[op.thread];
+            release[op.thread + 2][op.line] := true;
           elsif !miss[op.line].valid then
             miss[op.line].valid := true;
             miss[op.line].thread := op.thread;
             miss[op.line].target := TxStore;
             miss[op.line].current := true;
+            release[op.thread + 2][op.line] := true;
           end;
         elsif hit & (way.state = E | way.state = M) &
               (!op.tx | way.w[op.thread]) then
           if op.partial then
             k3Next := op;
+            release[op.thread + 2][op.line] := true;
           elsif !writeNow then
             writeNow := true;
             writeTx := op.tx & tx[op.thread] = Active;
             writeThread := op.thread;
             writeLine := op.line;
+            release[op.thread + 2][op.line] := true;
           else
             -- the data slot is taken by K3 this cycle, replay
           end;
@@ -291,6 +618,7 @@ begin
           miss[op.line].thread := op.thread;
           miss[op.line].target := PlainStore;
           miss[op.line].current := true;
+          release[op.thread + 2][op.line] := true;
         end;
       end;
     end;
@@ -308,8 +636,8 @@ begin
       error "transactional store written outside the write set";
     end;
     if !writeTx then
-      for u: Thread do
-        if u != writeThread & tx[u] = Active & !abortNow[u] & newConsumed[u][writeLine] then
+      for t: Thread do
+        if t != writeThread & tx[t] = Active & !abortNow[t] & newConsumed[t][writeLine] then
           error "plain store written under a live read set";
         end;
       end;
@@ -333,7 +661,7 @@ begin
   -- snoop state change
   if snoopAnswers & snoopPresent then
     dirty := false;
-    if ev.unique then
+    if snoopUnique then
       way.state := I;
       undefine way.data;
     elsif way.state = E | way.state = M then
@@ -341,7 +669,7 @@ begin
     end;
   end;
   if snoopAnswers then
-    remote[ev.line] := true;
+    remote[snoopAt] := true;
   end;
 
   -- fill install, victim chosen now
@@ -372,26 +700,24 @@ begin
       else
         way.state := S;
       end;
-      if m.target = TxLoad & m.current & tx[m.thread] = Active then
+      if m.target = TxLoad & m.current & tx[m.thread] = Active & !abortNow[m.thread] then
         setR[m.thread] := true;
         newConsumed[m.thread][ev.line] := true;
       end;
 
       -- W never joins the other thread's read set on a line. The fill cannot
-      -- be retried, so either the holder or the requester aborts.
+      -- be retried, so the younger of requester and holder aborts.
       if m.target = TxStore & m.current & tx[m.thread] = Active then
-        conflict := false;
-        for u: Thread do
-          if u != m.thread & tx[u] = Active & (way.r[u] | signature[u][ev.line]) then
-            conflict := true;
-            if ev.refuse then
-              abortNow[m.thread] := true;
-            else
-              abortNow[u] := true;
-            end;
+        u := Other(m.thread);
+        if tx[u] = Active & (way.r[u] | signature[u][ev.line]) then
+          if first = u then
+            abortNow[m.thread] := true;
+          else
+            abortNow[u] := true;
+            setW[m.thread] := true;
+            owned[m.thread][ev.line] := true;
           end;
-        end;
-        if !(conflict & ev.refuse) then
+        else
           setW[m.thread] := true;
           owned[m.thread][ev.line] := true;
         end;
@@ -434,9 +760,9 @@ begin
   end;
 
   -- a read-set line taken by a snoop that saw no conflict
-  if snoopAnswers & ev.unique then
+  if snoopAnswers & snoopUnique then
     for t: Thread do
-      if tx[t] = Active & newConsumed[t][ev.line] then
+      if tx[t] = Active & newConsumed[t][snoopAt] then
         error "read-set line taken without a conflict";
       end;
     end;
@@ -447,6 +773,15 @@ begin
   switch ev.kind
   case BeginTx:
     tx[ev.thread] := Active;
+
+    -- a fresh stamp is younger than every age in flight
+    first := Other(ev.thread);
+    if k1.valid & k1.snoop then
+      k1.age[ev.thread] := true;
+    end;
+    if k2.valid & k2.snoop then
+      k2.age[ev.thread] := true;
+    end;
   case CommitTx:
     way.r[ev.thread] := false;
     for l: Line do
@@ -466,6 +801,13 @@ begin
       tx[ev.thread] := Idle;
       for l: Line do
         owned[ev.thread][l] := false;
+      end;
+    end;
+
+    -- the commit lets go of the thread's refusals
+    for i: EntryIndex do
+      if tracker[i].valid then
+        tracker[i].holder[ev.thread] := false;
       end;
     end;
   case DrainEnd:
@@ -499,31 +841,92 @@ begin
   end;
   ClearCtl(k1);
 
-  -- accepted this cycle
-  switch ev.kind
-  case Load, DualLoad:
-    for p: Port do
-      if ev.kind = DualLoad | p = ev.port then
-        alias op: c1[p] do
-          op.valid := true;
-          if ev.kind = DualLoad & p = 1 then
-            op.thread := ev.other;
-          else
-            op.thread := ev.thread;
-          end;
-          op.line := ev.line;
-          op.current := true;
+  -- tracker queries of C1 and K1 in port order: snoop or drain, then the load
+  if k2.valid then
+    k2.queried := ctlQuery;
+    k2.pinned := false;
+    if ctlQuery then
+      k2.older := ctlOlder;
+      if k2.snoop then
+        Query(4, k2.line, before, k2.allowed, k2.pinned);
+      else
+        Query(k2.thread + 2, k2.line, before, k2.allowed, k2.pinned);
+      end;
+    end;
+  end;
+  for p: Port do
+    if c2[p].valid then
+      c2[p].queried := loadQuery[p];
+      c2[p].pinned := false;
+      if loadQuery[p] then
+        c2[p].older := loadOlder[p];
+        Query(c2[p].thread, c2[p].line, before, c2[p].allowed, c2[p].pinned);
+      end;
+    end;
+  end;
+
+  -- entries freed by a final answer or once no holder is left, never while
+  -- pinned by a query
+  for i: EntryIndex do
+    alias e: tracker[i] do
+      if e.valid then
+        if e.pins = 0 &
+           (release[e.requester][e.line] | forall t: Thread do !e.holder[t] end) then
+          undefine e;
+          e.valid := false;
         end;
       end;
     end;
+  end;
+
+  -- accepted this cycle
+  switch ev.kind
+  case Load:
+    alias op: c1[ev.port] do
+      op.valid := true;
+      op.thread := ev.thread;
+      op.line := ev.line;
+      op.current := true;
+    end;
   case Own, Write:
     k1.valid := true;
+    k1.snoop := false;
     k1.own := ev.kind = Own;
     k1.thread := ev.thread;
     k1.line := ev.line;
     k1.tx := txAccept[ev.thread] != Idle;
     k1.partial := ev.partial;
     k1.current := true;
+  case Snoop:
+    k1.valid := true;
+    k1.snoop := true;
+    k1.line := ev.line;
+    k1.unique := ev.unique;
+    k1.current := true;
+    for t: Thread do
+      -- position counts the thread stamps older than the requester
+      k1.age[t] := ev.position = 0 | (ev.position = 1 & t != first);
+    end;
+  end;
+
+  -- A thread that is not running takes a fresh stamp at its next BEGIN, so
+  -- its place in the age order is known and is not kept in the state.
+  for t: Thread do
+    if tx[t] != Active then
+      if k1.valid & k1.snoop then
+        k1.age[t] := true;
+      end;
+      if k2.valid & k2.snoop then
+        k2.age[t] := true;
+      end;
+    end;
+  end;
+  if tx[0] != Active & tx[1] != Active then
+    first := 0;
+  elsif tx[0] != Active then
+    first := 1;
+  elsif tx[1] != Active then
+    first := 0;
   end;
 
   -- epoch increment: everything in flight of an aborted thread is now stale
@@ -537,10 +940,10 @@ begin
           c2[p].current := false;
         end;
       end;
-      if k1.valid & k1.thread = t then
+      if k1.valid & !k1.snoop & k1.thread = t then
         k1.current := false;
       end;
-      if k2.valid & k2.thread = t then
+      if k2.valid & !k2.snoop & k2.thread = t then
         k2.current := false;
       end;
       if k3.valid & k3.thread = t then
@@ -564,23 +967,6 @@ begin
   return ev;
 end;
 
-function SnoopConflict(l: Line; unique: boolean): boolean;
-begin
-  return exists t: Thread do
-           tx[t] = Active &
-           ((Present(l) & way.w[t]) | (unique & ((Present(l) & way.r[t]) | signature[t][l])))
-         end;
-end;
-
-function FillConflict(l: Line): boolean;
-begin
-  return miss[l].target = TxStore & miss[l].current & tx[miss[l].thread] = Active &
-         exists u: Thread do
-           u != miss[l].thread & tx[u] = Active &
-           ((Present(l) & way.r[u]) | signature[u][l])
-         end;
-end;
-
 function LiveMiss(t: Thread): boolean;
 begin
   return exists l: Line do
@@ -594,6 +980,7 @@ begin
   undefine way;
   way.state := I;
   dirty := false;
+  first := 0;
   for t: Thread do
     way.r[t] := false;
     way.w[t] := false;
@@ -609,6 +996,10 @@ begin
     undefine miss[l];
     miss[l].valid := false;
   end;
+  for i: EntryIndex do
+    undefine tracker[i];
+    tracker[i].valid := false;
+  end;
   for p: Port do
     ClearLoad(c1[p]);
     ClearLoad(c2[p]);
@@ -618,10 +1009,11 @@ begin
   ClearCtl(k3);
 end;
 
--- Each cycle takes at most one new event, and an abort pulse of either thread
--- (a = 2 is no abort). An operation accepted in the abort cycle of its own
--- thread is stale at once, so accepting loads and stores is not combined with
--- an abort pulse.
+-- Each cycle takes at most one new event. An interrupt abort of either thread
+-- (a = 2 is none) comes in an idle cycle or with a fill install, the only
+-- event that changes the state in its own cycle beyond a command. Conflict
+-- aborts come from the decisions in any cycle. The control port takes one new
+-- operation a cycle.
 
 ruleset a: AbortIn do
 
@@ -648,26 +1040,10 @@ ruleset a: AbortIn do
     end;
   end;
 
-  -- the ports are alike, so the pair is taken in one order only
-  ruleset l: Line do
-    rule "two loads"
-      a = 2 & tx[0] = Active & tx[1] = Active
-    ==>
-    var
-      ev: Event;
-    begin
-      ev := NoEvent();
-      ev.kind := DualLoad;
-      ev.thread := 0;
-      ev.other := 1;
-      ev.line := l;
-      Clock(ev, a);
-    end;
-  end;
-
-  ruleset l: Line; unique: boolean; refuse: boolean do
+  ruleset l: Line; unique: boolean; position: Position do
     rule "snoop"
-      (a = 2 | tx[a] = Active) & (!refuse | SnoopConflict(l, unique))
+      a = 2 & !k1.valid &
+      position >= Nearest & (exists t: Thread do tx[t] = Active end)
     ==>
     var
       ev: Event;
@@ -676,16 +1052,15 @@ ruleset a: AbortIn do
       ev.kind := Snoop;
       ev.line := l;
       ev.unique := unique;
-      ev.refuse := refuse;
+      ev.position := position;
       Clock(ev, a);
     end;
   end;
 
-  ruleset l: Line; refuse: boolean do
+  ruleset l: Line do
     rule "fill"
       (a = 2 | tx[a] = Active) & miss[l].valid &
-      (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end)) &
-      (!refuse | FillConflict(l))
+      (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
     ==>
     var
       ev: Event;
@@ -693,14 +1068,13 @@ ruleset a: AbortIn do
       ev := NoEvent();
       ev.kind := Fill;
       ev.line := l;
-      ev.refuse := refuse;
       Clock(ev, a);
     end;
   end;
 
   ruleset t: Thread; l: Line do
     rule "ownership lookup"
-      a = 2 & tx[t] = Active & !owned[t][l]
+      a = 2 & tx[t] = Active & !owned[t][l] & !k1.valid
     ==>
     var
       ev: Event;
@@ -716,8 +1090,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line; partial: boolean do
     rule "store drain"
-      a = 2 &
-      (tx[t] = Idle | owned[t][l])
+      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid
     ==>
     var
       ev: Event;
@@ -733,7 +1106,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread do
     rule "begin"
-      (a = 2 | tx[a] = Active) & tx[t] = Idle & !CtlBusy(t) &
+      a = 2 & tx[t] = Idle & !CtlBusy(t) &
       !(exists l: Line do
           owned[t][l] | (miss[l].valid & miss[l].thread = t & miss[l].target = PlainStore)
         end)
@@ -748,8 +1121,7 @@ ruleset a: AbortIn do
     end;
 
     rule "commit"
-      (a = 2 | (tx[a] = Active & a != t)) &
-      tx[t] = Active & !ThreadBusy(t, true) & !LiveMiss(t)
+      a = 2 & tx[t] = Active & !ThreadBusy(t, true) & !LiveMiss(t)
     ==>
     var
       ev: Event;
@@ -761,7 +1133,7 @@ ruleset a: AbortIn do
     end;
 
     rule "drain end"
-      (a = 2 | tx[a] = Active) & tx[t] = Committed & !CtlBusy(t)
+      a = 2 & tx[t] = Committed & !CtlBusy(t)
     ==>
     var
       ev: Event;
@@ -807,3 +1179,29 @@ invariant "owned entries pinned"
     owned[t][l] -> (Present(l) & way.w[t])
   end end;
 
+invariant "tracker entries held"
+  forall i: EntryIndex do
+    tracker[i].valid ->
+    (tracker[i].pins > 0 | exists t: Thread do tracker[i].holder[t] end)
+  end;
+
+-- scenarios the run must reach
+
+cover "snoop refused"
+  k2.valid & k2.snoop & k2.queried & k2.allowed &
+  exists t: Thread do k2.older[t] & tx[t] = Active & signature[t][k2.line] end;
+
+cover "local refusal"
+  c2[0].valid & c2[0].queried & c2[0].older & c2[0].allowed &
+  Present(c2[0].line) & way.w[Other(c2[0].thread)] & tx[Other(c2[0].thread)] = Active;
+
+cover "full tracker"
+  (k2.valid & k2.queried & !k2.allowed &
+   exists t: Thread do tx[t] = Active & k2.older[t] end) |
+  (c2[0].valid & c2[0].queried & !c2[0].allowed & c2[0].older);
+
+cover "commit under a pending refusal"
+  exists i: EntryIndex do
+    tracker[i].valid & tracker[i].pins > 0 &
+    exists t: Thread do tracker[i].holder[t] & tx[t] != Active end
+  end;
