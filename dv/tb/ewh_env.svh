@@ -1,29 +1,316 @@
-class ewh_env;
-  ewh_tb_cfg         cfg;
-  ewh_model          model;
-  ewh_core_driver    cores                [Cores];
-  ewh_home_node      home;
-  ewh_apb_driver     apb                  [Cores];
-  virtual ewh_sys_if sys;
+// refusals of one requester (core and thread) on one line by one cache
+class ewh_refusal_episode;
+  int              cache;
+  age_t            requester;
+  line_addr_t      line;
+  bit              transactional;
+  longint          first;
+  longint          last;
+  longint          answered       = Never;
+  fab_rsp_out_op_e answer;
+  int              retries;
+  longint          held_at_first;
+  longint          held;
+  bit              reported;
+endclass
 
-  longint            cycle;
-  timestamp_t        current_time;
-  longint            last_progress;
-  int                errors;
-  bit                stopped;
-  event              cycle_done;
-  int unsigned       next_tx_id;
-  bit                flags[int];
-  bit                reset_active                  = 1;
-  longint            release_edge                  = -10;
-  bit                poke_during_reset;
-  longint unsigned   reset_cycles_checked;
-  string             test_name;
+class ewh_snoop_answer;
+  int           cache;
+  fab_snp_t     msg;
+  fab_rsp_out_t rsp;
+  longint       accepted;
+  longint       cycle;
+endclass
+
+class ewh_drain_span;
+  longint first;
+  longint last   = Never;
+endclass
+
+class ewh_refusal_monitor;
+  ewh_env             env;
+  ewh_tb_cfg          cfg;
+
+  fab_snp_t           snoop_msg           [Cores][int];
+  longint             snoop_accepted      [Cores][int];
+  longint             held_total          [Cores];
+  ewh_snoop_answer    judging             [    $];
+  ewh_refusal_episode open                [Cores][string];
+  ewh_refusal_episode episodes            [    $];
+
+  // drains of committed transactions
+  longint             commit_cycle        [Cores]         [          2];
+  bit                 empty_seen          [Cores]         [          2][longint];
+  ewh_drain_span      drains              [Cores]         [          2]          [$];
+  longint             committed_at        [Cores];
+
+  // ownership history per line, for the write-set invariant
+  line_addr_t         read_lines          [Cores][int];
+  longint             owned_at            [Cores]         [line_addr_t]          [$];
+  longint             lost_at             [Cores]         [line_addr_t]          [$];
+
+  longint unsigned    refusals_given;
+  longint unsigned    drain_retries;
+  longint unsigned    refuse_answers;
+  longint             refused_at          [Cores]         [          $];
+  longint unsigned    write_lines_checked;
+
+  function new(ewh_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+  endfunction
+
+  function void reset();
+    for (int c = 0; c < Cores; c++) begin
+      snoop_msg[c].delete();
+      snoop_accepted[c].delete();
+      open[c].delete();
+      refused_at[c].delete();
+      committed_at[c] = -1;
+      read_lines[c].delete();
+      owned_at[c].delete();
+      lost_at[c].delete();
+      for (int t = 0; t < 2; t++) begin
+        commit_cycle[c][t] = -1;
+        empty_seen[c][t].delete();
+        drains[c][t].delete();
+      end
+    end
+    judging.delete();
+  endfunction
+
+  function string key(age_t requester, line_addr_t line);
+    return $sformatf("%0d.%0d.%h", requester.core, requester.thread, line);
+  endfunction
+
+  function void sample (longint now);
+    for (int c = 0; c < Cores; c++) begin
+      virtual ewh_fabric_if fabric = env.home.vif[c];
+      virtual ewh_core_if   core = env.cores[c].vif;
+
+      if (fabric.snp_valid && fabric.snp_ready) begin
+        snoop_msg[c][int'(fabric.snp.id)] = fabric.snp;
+        snoop_accepted[c][int'(fabric.snp.id)] = now;
+      end
+      if (fabric.rsp_out_valid && !fabric.rsp_out_ready) held_total[c]++;
+      if (fabric.rsp_out_valid && fabric.rsp_out_ready && fabric.rsp_out.op != RspCompAck &&
+          snoop_msg[c].exists(
+              int'(fabric.rsp_out.id)
+          )) begin
+        ewh_snoop_answer answer = new();
+        answer.cache = c;
+        answer.msg = snoop_msg[c][int'(fabric.rsp_out.id)];
+        answer.rsp = fabric.rsp_out;
+        answer.accepted = snoop_accepted[c][int'(fabric.rsp_out.id)];
+        answer.cycle = now;
+        judging.push_back(answer);
+        if (!(fabric.rsp_out.op inside {RspSnpRetry, RspSnpRefuse})) begin
+          lost_at[c][answer.msg.line].push_back(now);
+          if (lost_at[c][answer.msg.line].size() > 8)
+            void'(lost_at[c][answer.msg.line].pop_front());
+        end
+      end
+
+      // fills that grant ownership
+      if (fabric.req_valid && fabric.req_ready && fabric.req.op inside {ReqReadShared, ReqReadUnique})
+        read_lines[c][int'(fabric.req.txn)] = line_of(fabric.req.addr);
+      if (fabric.dat_in_valid && fabric.dat_in_ready && fabric.dat_in.grant == MesiE &&
+          read_lines[c].exists(
+              int'(fabric.dat_in.txn)
+          )) begin
+        line_addr_t line = read_lines[c][int'(fabric.dat_in.txn)];
+        owned_at[c][line].push_back(now);
+        if (owned_at[c][line].size() > 8) void'(owned_at[c][line].pop_front());
+      end
+
+      // committed drains
+      for (int t = 0; t < 2; t++) begin
+        empty_seen[c][t][now] = core.store_buffer_empty[t];
+        if (empty_seen[c][t].exists(now - 16)) empty_seen[c][t].delete(now - 16);
+        if (drains[c][t].size() > 0 && drains[c][t][$].last == Never && core.store_buffer_empty[t])
+          drains[c][t][$].last = now;
+      end
+      if (core.tx_cmd_valid && core.tx_cmd_ready[core.tx_cmd.thread] && core.tx_cmd.op == TxCommit)
+        commit_cycle[c][core.tx_cmd.thread] = now;
+      for (int t = 0; t < 2; t++) begin
+        if (core.tx_rsp_valid[t] && core.tx_rsp[t].op == RspCommit &&
+            core.tx_rsp[t].result == TxOk && core.tx_rsp[t].depth == 0 && commit_cycle[c][t] >= 0)
+          commit_seen(c, t, commit_cycle[c][t], now);
+      end
+    end
+
+    while (judging.size() > 0 && judging[0].cycle + CommandLatency + 2 <= now)
+    judge(judging.pop_front());
+  endfunction
+
+  // the drain runs from the commit point until the store buffer is seen empty
+  function void commit_seen(int c, int t, longint commit, longint now);
+    ewh_drain_span span = new();
+    span.first = commit;
+    for (longint cycle = commit; cycle <= now; cycle++) begin
+      if (empty_seen[c][t].exists(cycle) && empty_seen[c][t][cycle]) begin
+        span.last = cycle;
+        break;
+      end
+    end
+    drains[c][t].push_back(span);
+    if (drains[c][t].size() > 8) void'(drains[c][t].pop_front());
+    committed_at[c] = commit;
+    check_write_set(c, t, commit);
+  endfunction
+
+  function bit draining(int c, longint first, longint last);
+    for (int t = 0; t < 2; t++)
+    foreach (drains[c][t][i])
+    if (drains[c][t][i].first <= last && drains[c][t][i].last >= first) return 1;
+    return 0;
+  endfunction
+
+  function void judge(ewh_snoop_answer answer);
+    int c = answer.cache;
+    string unit = $sformatf("core %0d refusal monitor", c);
+    string id = key(answer.msg.age, answer.msg.line);
+    if (int'(answer.msg.age.core) >= Cores) return;
+
+    if (answer.rsp.op == RspSnpRetry) begin
+      ewh_refusal_episode episode;
+      longint allowed;
+      if (draining(c, answer.accepted, answer.cycle)) begin
+        drain_retries++;
+        return;
+      end
+      refusals_given++;
+      // a commit of the holder cache frees its tracker entries, and a later
+      // refusal of the same requester starts a new budget
+      if (open[c].exists(id) && committed_at[c] > open[c][id].first) open[c].delete(id);
+      if (!cfg.older_wins) begin
+        env.error(unit, $sformatf(
+                  "SnpRetry of line %h to core %0d thread %0d outside a committed drain under requester-wins",
+                  answer.msg.line,
+                  answer.msg.age.core,
+                  answer.msg.age.thread
+                  ));
+        return;
+      end
+      if (!open[c].exists(id)) begin
+        episode = new();
+        episode.cache = c;
+        episode.requester = answer.msg.age;
+        episode.line = answer.msg.line;
+        episode.transactional = answer.msg.tx;
+        episode.first = answer.cycle;
+        episode.held_at_first = held_total[c];
+        open[c][id] = episode;
+        episodes.push_back(episode);
+      end
+      episode = open[c][id];
+      episode.last = answer.cycle;
+      episode.retries++;
+      episode.held = held_total[c] - episode.held_at_first;
+      allowed = longint'(cfg.budget) + 16 + episode.held;
+      if (episode.last - episode.first > allowed && !episode.reported) begin
+        episode.reported = 1;
+        env.error(unit, $sformatf(
+                  "core %0d thread %0d refused on line %h from cycle %0d to cycle %0d, more than budget %0d plus %0d",
+                  answer.msg.age.core,
+                  answer.msg.age.thread,
+                  answer.msg.line,
+                  episode.first,
+                  episode.last,
+                  cfg.budget,
+                  allowed - longint'(cfg.budget)
+                  ));
+      end
+      return;
+    end
+
+    if (answer.rsp.op == RspSnpRefuse) begin
+      refuse_answers++;
+      refused_at[c].push_back(answer.cycle);
+      if (!cfg.older_wins)
+        env.error(unit, $sformatf("SnpRefuse of line %h under requester-wins", answer.msg.line));
+      if (!answer.msg.tx)
+        env.error(unit, $sformatf(
+                  "SnpRefuse of line %h to non-transactional core %0d thread %0d",
+                  answer.msg.line,
+                  answer.msg.age.core,
+                  answer.msg.age.thread
+                  ));
+    end
+    if (open[c].exists(id)) begin
+      open[c][id].answered = answer.cycle;
+      open[c][id].answer   = answer.rsp.op;
+      open[c].delete(id);
+    end
+  endfunction
+
+  // a committed write-set line was owned by its cache from the last grant
+  // after any snoop that took it away
+  function void check_write_set(int c, int t, longint commit);
+    ewh_tx_record tx = env.cores[c].threads[t].tx;
+    if (tx == null || !tx.committed || tx.commit_accepted != commit) return;
+    foreach (tx.write_lines[line]) begin
+      longint owned = -1, lost = -1;
+      if (owned_at[c].exists(line))
+        foreach (owned_at[c][line][i])
+        if (owned_at[c][line][i] < commit) owned = owned_at[c][line][i];
+      if (lost_at[c].exists(line))
+        foreach (lost_at[c][line][i]) if (lost_at[c][line][i] < commit) lost = lost_at[c][line][i];
+      write_lines_checked++;
+      if (owned < 0 || lost > owned)
+        env.error($sformatf("core %0d thread %0d", c, t), $sformatf(
+                  "transaction %0d committed in cycle %0d with line %h in its write set, last granted in cycle %0d and given up by a snoop answer in cycle %0d",
+                  tx.id,
+                  commit,
+                  line,
+                  owned,
+                  lost
+                  ));
+    end
+  endfunction
+
+  function ewh_refusal_episode longest(int cache = -1);
+    ewh_refusal_episode found = null;
+    foreach (episodes[i]) begin
+      if (cache >= 0 && episodes[i].cache != cache) continue;
+      if (found == null || episodes[i].last - episodes[i].first > found.last - found.first)
+        found = episodes[i];
+    end
+    return found;
+  endfunction
+endclass
+
+class ewh_env;
+  ewh_tb_cfg          cfg;
+  ewh_model           model;
+  ewh_core_driver     cores                [Cores];
+  ewh_home_node       home;
+  ewh_refusal_monitor refusal;
+  ewh_apb_driver      apb                  [Cores];
+  virtual ewh_sys_if  sys;
+
+  longint             cycle;
+  timestamp_t         current_time;
+  longint             last_progress;
+  int                 errors;
+  bit                 stopped;
+  event               cycle_done;
+  int unsigned        next_tx_id;
+  bit                 flags[int];
+  bit                 reset_active                  = 1;
+  longint             release_edge                  = -10;
+  bit                 poke_during_reset;
+  longint unsigned    reset_cycles_checked;
+  string              test_name;
+  bit                 require_refusals;
 
   function new();
-    cfg   = new();
+    cfg = new();
     model = new(this);
-    home  = new(this);
+    home = new(this);
+    refusal = new(this);
+    refusal.reset();
+    require_refusals = $test$plusargs("require_refusals");
     for (int c = 0; c < Cores; c++) begin
       cores[c] = new(this, c);
       apb[c]   = new(this, c);
@@ -71,6 +358,7 @@ class ewh_env;
       end
       for (int c = 0; c < Cores; c++) cores[c].sample(cycle);
       home.cycle(cycle);
+      refusal.sample(cycle);
       for (int c = 0; c < Cores; c++) cores[c].drive(cycle);
       watchdog();
       ->cycle_done;
@@ -205,6 +493,7 @@ class ewh_env;
     end
     home.reset();
     home.idle();
+    refusal.reset();
     model.rebase(home.memory);
   endtask
 
@@ -295,6 +584,14 @@ class ewh_env;
     note($sformatf("final memory checked on %0d lines", touched.size()));
   endtask
 
+  // older-wins runs must show that refusals were given at all
+  function void refusal_figure();
+    bit met = refusal.refusals_given >= 1;
+    $display("figure: refusals given = %0d (target >= 1) %s", refusal.refusals_given,
+             met ? "met" : "MISSED");
+    if (!met) error("figure", "no refusal was given");
+  endfunction
+
   function void report(string name);
     longint unsigned
         loads = 0, hits = 0, misses = 0, replays = 0, stores = 0, commits = 0, aborts = 0;
@@ -331,6 +628,11 @@ class ewh_env;
     $display("figures: snoops %0d retries %0d refusals %0d snoop data %0d stale write-backs %0d",
              home.snoops_sent, home.snoop_retries, home.snoop_refusals, home.snoop_data,
              home.stale_write_backs);
+    $display(
+        "figures: refusals given %0d, retries during committed drains %0d, SnpRefuse %0d, write-set lines checked %0d",
+        refusal.refusals_given, refusal.drain_retries, refusal.refuse_answers,
+        refusal.write_lines_checked);
+    if (require_refusals) refusal_figure();
     if (errors == 0) $display("TEST PASSED %s", name);
     else $display("TEST FAILED %s (%0d errors)", name, errors);
   endfunction

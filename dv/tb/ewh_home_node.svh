@@ -6,6 +6,7 @@ class ewh_home_request;
   int                     pending;
   bit                     refused;
   bit                     granted;
+  bit         [Cores-1:0] released;
   longint                 snooped   = Never;
   bit         [Cores-1:0] forced;
 endclass
@@ -92,6 +93,7 @@ class ewh_home_node;
   ewh_partial_line                   write_beats          [       Cores][int];
   ewh_partial_line                   snoop_beats          [       Cores][int];
   bit                                txn_busy             [       Cores][int];
+  bit                                txn_cancelled        [       Cores][int];
   ewh_device_read                    device_reads         [       Cores]      [          $];
   ewh_op                             device_stores        [       Cores]      [          2] [$];
   longint                            cancels              [       Cores]      [line_addr_t] [$];
@@ -111,6 +113,7 @@ class ewh_home_node;
   longint unsigned                   snoops_sent;
   longint unsigned                   snoop_retries;
   longint unsigned                   snoop_refusals;
+  longint unsigned                   cancels_sent;
   longint unsigned                   stale_write_backs;
   longint unsigned                   snoop_data;
   longint unsigned                   write_cleans;
@@ -345,6 +348,7 @@ class ewh_home_node;
       env.error(unit(c, "request"), $sformatf(
                 "%s reuses txn %0d before its request ended", req.op.name(), txn));
     txn_busy[c][txn] = 1;
+    txn_cancelled[c].delete(txn);
     timed.item = req;
     timed.due = delay(now);
     in_req[c].push_back(timed);
@@ -396,7 +400,9 @@ class ewh_home_node;
       env.error(unit(c, "response"), $sformatf("source %0d", rsp.source));
     // a CompAck ends its request at once, so that a reuse of the txn cannot overtake it
     if (rsp.op == RspCompAck) begin
-      if (!fills[c].exists(int'(rsp.id)))
+      if (!fills[c].exists(int'(rsp.id)) && txn_cancelled[c].exists(int'(rsp.id)))
+        env.error(unit(c, "response"), $sformatf("CompAck for txn %0d after its Cancel", rsp.id));
+      else if (!fills[c].exists(int'(rsp.id)))
         env.error(unit(c, "response"), $sformatf("CompAck for txn %0d with no fill", rsp.id));
       else begin
         txn_busy[c].delete(int'(rsp.id));
@@ -571,7 +577,7 @@ class ewh_home_node;
       RspSnpRefuse: begin
         snoop_refusals++;
         snoop.request.refused = 1;
-        snoop_done(snoop, now);
+        snoop_done(snoop, now, 0);
       end
       RspSnpAckData: begin
         snoop.with_data = 1;
@@ -599,10 +605,11 @@ class ewh_home_node;
     snoop_done(snoop, now);
   endfunction
 
-  function void snoop_done(ewh_home_snoop snoop, longint now);
+  function void snoop_done(ewh_home_snoop snoop, longint now, bit gave_up = 1);
     ewh_home_request request = snoop.request;
     ewh_line_state   state = state_of(request.line);
     snoops[snoop.cache].delete(snoop.id);
+    if (snoop.msg.op == SnpUnique && gave_up) request.released[snoop.cache] = 1;
     if (snoop.msg.op == SnpShared && state.owner == snoop.cache) begin
       state.owner = -1;
       state.sharers[snoop.cache] = 1;
@@ -622,6 +629,15 @@ class ewh_home_node;
     end
     if (request.refused) begin
       ewh_timed #(fab_rsp_in_t) timed = new();
+      // caches that answered the SnpUnique with an acknowledgement have
+      // invalidated the line, so a write-back they still send is stale
+      for (int other = 0; other < Cores; other++) begin
+        if (!request.released[other]) continue;
+        state.sharers[other] = 0;
+        if (state.owner == other) state.owner = -1;
+      end
+      cancels_sent++;
+      txn_cancelled[c][int'(request.req.txn)] = 1;
       timed.item.op = RspCancel;
       timed.item.txn = request.req.txn;
       timed.due = delay(now);
@@ -792,6 +808,18 @@ class ewh_home_node;
 
   function void drive(int c, longint now);
     bit random = cfg.fabric_random;
+    // a resent snoop is not due for a while, so an earlier-due snoop of
+    // another line goes ahead of it
+    if (!snp_shown[c] && out_snp[c].size() > 1 && out_snp[c][0].due > now) begin
+      foreach (out_snp[c][i]) begin
+        if (out_snp[c][i].due <= now) begin
+          ewh_timed #(fab_snp_t) ready = out_snp[c][i];
+          out_snp[c].delete(i);
+          out_snp[c].push_front(ready);
+          break;
+        end
+      end
+    end
     if (!snp_shown[c] && out_snp[c].size() > 0 && out_snp[c][0].due <= now &&
         (!random || $urandom_range(
             99
@@ -920,6 +948,7 @@ class ewh_home_node;
       write_beats[c].delete();
       snoop_beats[c].delete();
       txn_busy[c].delete();
+      txn_cancelled[c].delete();
       device_reads[c].delete();
       device_stores[c][0].delete();
       device_stores[c][1].delete();

@@ -19,6 +19,7 @@ class ewh_tb_cfg;
   bit          older_wins                      = 0;
   bit          way_masks                       = 0;
   bit          spill                           = 0;
+  int unsigned budget                          = 256;
 
   // memory map
   paddr_t      device_base                     = 40'h80_0000_0000;

@@ -148,7 +148,7 @@ package ewh_tests_pkg;
         test_reset_first_cycle test = new(env);
         return test;
       end
-      "fairness_older_wins": begin
+      "fairness_older_wins", "fairness_older_wins_1024": begin
         test_fairness_older_wins test = new(env);
         return test;
       end
@@ -166,6 +166,42 @@ package ewh_tests_pkg;
       end
       "dr8_cross_thread_merge": begin
         test_dr8_cross_thread_merge test = new(env);
+        return test;
+      end
+      "older_wins_budget_spent_plain": begin
+        test_older_wins_budget_spent_plain test = new(env);
+        return test;
+      end
+      "older_wins_budget_spent_tx": begin
+        test_older_wins_budget_spent_tx test = new(env);
+        return test;
+      end
+      "older_wins_requester_older": begin
+        test_older_wins_requester_older test = new(env);
+        return test;
+      end
+      "older_wins_holder_rereads": begin
+        test_older_wins_holder_rereads test = new(env);
+        return test;
+      end
+      "older_wins_tracker_full": begin
+        test_older_wins_tracker_full test = new(env);
+        return test;
+      end
+      "older_wins_local_load": begin
+        test_older_wins_local_load test = new(env);
+        return test;
+      end
+      "older_wins_local_store": begin
+        test_older_wins_local_store test = new(env);
+        return test;
+      end
+      "older_wins_local_fill": begin
+        test_older_wins_local_fill test = new(env);
+        return test;
+      end
+      "older_wins_policy_change": begin
+        test_older_wins_policy_change test = new(env);
         return test;
       end
       default: return null;
