@@ -350,7 +350,7 @@ class ewh_home_node;
     txn_busy[c][txn] = 1;
     txn_cancelled[c].delete(txn);
     timed.item = req;
-    timed.due = delay(now);
+    timed.due  = delay(now);
     in_req[c].push_back(timed);
   endfunction
 
@@ -677,6 +677,7 @@ class ewh_home_node;
       end
       request.granted = 1;
       fills[c][int'(request.req.txn)] = request;
+      release_write_backs(state, now);
     end
   endfunction
 
@@ -716,12 +717,32 @@ class ewh_home_node;
       request.line = line_of(req.addr);
       request.received = write_received[c][txn];
       state = state_of(request.line);
-      state.waiting.push_back(request);
-      if (state.active == null) start_next(state, now);
+      if (waits_for_comp_ack(state)) finish_write_back(request, now, 0);
+      else begin
+        state.waiting.push_back(request);
+        if (state.active == null) start_next(state, now);
+      end
     end
   endfunction
 
-  function void finish_write_back(ewh_home_request request, longint now);
+  function bit waits_for_comp_ack(ewh_line_state state);
+    return state.active != null && state.active.granted && state.active.pending == 0;
+  endfunction
+
+  // write-backs queued behind a request go ahead once it waits only for its CompAck
+  function void release_write_backs(ewh_line_state state, longint now);
+    ewh_home_request held[$];
+    for (int i = 0; i < state.waiting.size(); i++) begin
+      if (state.waiting[i].req.op inside {ReqWriteBack, ReqWriteClean}) begin
+        held.push_back(state.waiting[i]);
+        state.waiting.delete(i);
+        i--;
+      end
+    end
+    foreach (held[i]) finish_write_back(held[i], now, 0);
+  endfunction
+
+  function void finish_write_back(ewh_home_request request, longint now, bit ends_turn = 1);
     int c = request.cache;
     int txn = int'(request.req.txn);
     ewh_line_state state = state_of(request.line);
@@ -743,7 +764,7 @@ class ewh_home_node;
     wb_ack_lines[c][txn] = request.line;
     out_rsp[c].push_back(timed);
     txn_busy[c].delete(txn);
-    finish(state, now);
+    if (ends_turn) finish(state, now);
   endfunction
 
   function void read_device(int c, fab_req_t req, longint now);
