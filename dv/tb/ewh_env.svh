@@ -180,9 +180,15 @@ class ewh_refusal_monitor;
         return;
       end
       refusals_given++;
-      // a commit of the holder cache frees its tracker entries, and a later
-      // refusal of the same requester starts a new budget
-      if (open[c].exists(id) && committed_at[c] > open[c][id].first) open[c].delete(id);
+      // a commit of the holder cache frees its tracker entries, and a snoop
+      // accepted after it starts a new budget. A retry of a snoop accepted
+      // before the commit and answered after it may belong to either budget
+      // and is not timed.
+      if (open[c].exists(id) && committed_at[c] > open[c][id].first) begin
+        if (committed_at[c] > answer.accepted) return;
+        open[c][id].answered = committed_at[c];
+        open[c].delete(id);
+      end
       if (!cfg.older_wins) begin
         env.error(unit, $sformatf(
                   "SnpRetry of line %h to core %0d thread %0d outside a committed drain under requester-wins",

@@ -718,6 +718,10 @@ class test_older_wins_tracker_full extends ewh_older_wins_test;
     start_watch();
     older_wins(Budget);
     for (int round = 0; round < Rounds; round++) begin
+      // own every line before the readers start, so that no reader holds one
+      // when the holder asks for it
+      for (int i = 0; i < 12; i++) holder.store_random(shared_line(round, i), 16'h0F00);
+      holder.fence();
       holder.tx_begin();
       for (int i = 0; i < 12; i++) holder.store_random(shared_line(round, i), 16'h000F);
       holder.signal(10 * round);
@@ -757,11 +761,28 @@ class test_older_wins_tracker_full extends ewh_older_wins_test;
           continue;
         foreach (env.refusal.episodes[j]) begin
           ewh_refusal_episode other = env.refusal.episodes[j];
-          if (other.cache == 0 && other.first <= episode.first && other.answered > episode.first)
+          if (other.cache == 0 && other.first > round_start && other.first <= episode.first &&
+              other.answered > episode.first)
             open_now++;
         end
         if (open_now > most) most = open_now;
       end
+      if (most > 8)
+        foreach (env.refusal.episodes[i]) begin
+          ewh_refusal_episode episode = env.refusal.episodes[i];
+          if (episode.cache != 0 || episode.first <= round_start || episode.first >= holder_commit)
+            continue;
+          env.note($sformatf(
+                   "  core %0d thread %0d line %h refused from cycle %0d to %0d, answered %s in cycle %0d",
+                   episode.requester.core,
+                   episode.requester.thread,
+                   episode.line,
+                   episode.first,
+                   episode.last,
+                   episode.answer.name(),
+                   episode.answered
+                   ));
+        end
       env.note($sformatf(
                "round %0d: SnpRefuse before the holder's commit %0d, most refused at once %0d",
                round,
