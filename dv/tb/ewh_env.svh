@@ -1,4 +1,3 @@
-// refusals of one requester (core and thread) on one line by one cache
 class ewh_refusal_episode;
   int              cache;
   age_t            requester;

@@ -693,8 +693,8 @@ class test_older_wins_holder_rereads extends ewh_older_wins_test;
   endtask
 endclass
 
-// more refused requesters than tracker entries: the ninth is handled as if
-// its budget were spent and, being transactional, is answered SnpRefuse
+// with more refused requesters than tracker entries the ninth is handled as
+// if its budget were spent, and a transactional one is answered SnpRefuse
 class test_older_wins_tracker_full extends ewh_older_wins_test;
   localparam int Rounds = 3;
   localparam int unsigned Budget = 1024;
@@ -905,8 +905,8 @@ class test_older_wins_local_store extends ewh_older_wins_test;
   endtask
 endclass
 
-// a transactional ReadUnique fill of the younger thread installs while the
-// older thread has read the line: the younger thread aborts, not the holder
+// a transactional ReadUnique fill of the younger thread that installs after
+// the older thread has read the line aborts the younger thread, not the holder
 class test_older_wins_local_fill extends ewh_older_wins_test;
   localparam int Rounds = 4;
   localparam int unsigned Budget = 1024;
