@@ -29,10 +29,11 @@ endclass
 
 // one access to a line, kept to judge whether a conflict abort had a cause
 class ewh_access_record;
-  int     agent;
-  bit     write;
-  longint accepted;
-  longint done      = Never;
+  int           agent;
+  bit           write;
+  longint       accepted;
+  longint       done      = Never;
+  ewh_tx_record tx;
 endclass
 
 class ewh_tx_record;
@@ -133,8 +134,24 @@ class ewh_model;
     record.agent = agent;
     record.write = write;
     record.accepted = accepted;
+    if (env.cores[agent/2].threads[agent%2].state == ThreadActive)
+      record.tx = env.cores[agent/2].threads[agent%2].tx;
     accesses[line].push_back(record);
     return record;
+  endfunction
+
+  // a transactional access stays in its thread's sets until that transaction
+  // ends, and a committed write until its drain, which the ports do not show
+  function longint set_until(ewh_access_record access);
+    longint ended = Never;
+    if (access.tx == null) return access.done;
+    if (!access.tx.committed && !access.tx.aborted) return Never;
+    if (access.tx.committed && access.write) return Never;
+    foreach (env.cores[access.agent/2].end_cycles[access.agent%2][i]) begin
+      longint cycle = env.cores[access.agent/2].end_cycles[access.agent%2][i];
+      if (cycle >= access.tx.begin_accepted && cycle < ended) ended = cycle;
+    end
+    return ended > access.done ? ended : access.done;
   endfunction
 
   // is there an access of another agent that could have met the transaction on this line
@@ -144,7 +161,7 @@ class ewh_model;
       ewh_access_record access = accesses[line][i];
       if (access.agent == tx.agent) continue;
       if (access.accepted > limit) continue;
-      if (access.done < tx.begin_accepted) continue;
+      if (set_until(access) < tx.begin_accepted) continue;
       if (access.write || any_kind || tx.write_lines.exists(line)) return 1;
     end
     return 0;
