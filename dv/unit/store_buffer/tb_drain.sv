@@ -301,9 +301,12 @@ module tb_drain;
     end
   endtask
 
-  // tag lookup on the live state in the decision cycle; the set comes from the cycle before
+  // tag and signature lookups on the live state in the decision cycle; set and line come from the
+  // cycle before
   set_t set_c1;
+  line_addr_t sig_line_c1;
   always @(posedge clk) set_c1 <= ctrl_set;
+  always @(posedge clk) sig_line_c1 <= sig_line;
 
   always_comb begin
     int i;
@@ -319,7 +322,7 @@ module tb_drain;
       end
     end
     sig_hit = '0;
-    i = line_index(sig_line);
+    i = line_index(sig_line_c1);
     if (i >= 0) for (int t = 0; t < T; t++) sig_hit[t] = signature[i][t];
   end
 
