@@ -71,7 +71,8 @@ names the test or run that covers each finding.
      - Tracker entries are freed only at the request's final answer or at
        the holder's commit. The timestamp is kept only across conflict
        aborts.
-     - formal proof age_fair_refusal. dr6_looping_holder passes, but the older-wins decisions are not built, so it refuses nothing (known issue)
+     - formal proof age_fair_refusal; dr6_looping_holder,
+       older_wins_holder_rereads
    * - DR-7
      - major
      - With all 8 tracker entries in use, a younger transactional request
@@ -79,7 +80,8 @@ names the test or run that covers each finding.
        every retry.
      - A request that finds no free entry is handled as if its budget were
        spent.
-     - formal proof age_fair_refusal (no free entry). dr7_tracker_full fails because the older-wins decisions are not built (known issue)
+     - formal proof age_fair_refusal (no free entry); dr7_tracker_full,
+       older_wins_tracker_full
    * - DR-8
      - major
      - The oldest thread merges into the other thread's younger transactional
@@ -89,7 +91,7 @@ names the test or run that covers each finding.
      - Transactional targets merge only into an entry of their own thread and
        transaction, non-transactional targets only into non-transactional
        entries, which keep the older age. Other misses replay.
-     - merge rules in dv/unit/mshr; no top-level test yet
+     - merge rules in dv/unit/mshr; dr8_cross_thread_merge
    * - DR-9
      - major
      - Data macros were chosen by way. After reset a small working set lay
@@ -117,7 +119,7 @@ names the test or run that covers each finding.
        commit point marks them committed, and they drain afterwards with
        priority while snoops to their lines get SnpRetry. Each thread has
        its own command ready.
-     - perf_tx_latency. dr11_commit_full_buffer fails its own check that a snoop met a committed drain (known issue)
+     - perf_tx_latency, dr11_commit_full_buffer, write_clean_commit
    * - DR-12
      - major
      - A thread whose transactions always overflow and fall back to a lock
