@@ -7,7 +7,7 @@ THREADS ?= 0
 
 RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
 
-.PHONY: all msg msg-requester msg-older pipe clean
+.PHONY: all msg msg-requester msg-older pipe pipe-local pipe-remote clean
 .SECONDARY:
 
 all: msg pipe
@@ -20,8 +20,13 @@ msg-requester: $(BUILD)/ewh_msg_requester
 msg-older: $(BUILD)/ewh_msg_older
 	@$(call check,ewh_msg_older)
 
-pipe: $(BUILD)/ewh_pipe
-	@$(call check,ewh_pipe)
+pipe: pipe-local pipe-remote
+
+pipe-local: $(BUILD)/ewh_pipe_local
+	@$(call check,ewh_pipe_local)
+
+pipe-remote: $(BUILD)/ewh_pipe_remote
+	@$(call check,ewh_pipe_remote)
 
 # one policy a run, chosen by the constant Runs of the message model
 $(BUILD)/ewh_msg_requester.m: ewh_msg.m
@@ -32,9 +37,14 @@ $(BUILD)/ewh_msg_older.m: ewh_msg.m
 	@mkdir -p $(BUILD)
 	sed 's/^  Runs: [0-9];$$/  Runs: 1;/' $< > $@
 
-$(BUILD)/ewh_pipe.m: ewh_pipe.m
+# local conflicts, or snoops beside transactional accesses, chosen by Scope
+$(BUILD)/ewh_pipe_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	cp $< $@
+	sed 's/^  Scope: [0-9];$$/  Scope: 0;/' $< > $@
+
+$(BUILD)/ewh_pipe_remote.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	sed 's/^  Scope: [0-9];$$/  Scope: 1;/' $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<
@@ -64,5 +74,5 @@ echo "$(1): passed"
 endef
 
 clean:
-	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe,\
+	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe_local ewh_pipe_remote,\
 	  $(BUILD)/$(model) $(BUILD)/$(model).m $(BUILD)/$(model).c $(BUILD)/$(model).log)

@@ -1,7 +1,8 @@
 const
   Entries: 1;
   Pin: 1;
-  Nearest: 0;
+  Nearest: 1;
+  Scope: 2;
 
 type
   Thread: 0..1;
@@ -10,6 +11,9 @@ type
   Port: 0..0;
   -- thread stamps older than a snoop's requester, from Nearest up
   Position: 0..2;
+
+  -- a run takes local conflicts only (0), snoops beside transactional loads
+  -- of thread 0 and stores of thread 1 (1), or both (2)
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -833,8 +837,10 @@ begin
   end;
   k3 := k3Next;
   k2 := k1;
-  if k2.valid then
+  if k2.valid & !k2.snoop then
     k2.tagHit := !isundefined(tagRead) & tagRead = k2.line;
+  end;
+  if k2.valid then
     if fillNow then
       ClearCtl(k2);
     end;
@@ -1026,7 +1032,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line do
     rule "load"
-      a = 2 & tx[t] = Active
+      a = 2 & tx[t] = Active & (Scope != 1 | t = 0)
     ==>
     var
       ev: Event;
@@ -1042,8 +1048,9 @@ ruleset a: AbortIn do
 
   ruleset l: Line; unique: boolean; position: Position do
     rule "snoop"
-      a = 2 & !k1.valid &
-      position >= Nearest & (exists t: Thread do tx[t] = Active end)
+      a = 2 & !k1.valid & Scope != 0 &
+      position >= Nearest & (exists t: Thread do tx[t] = Active end) &
+      (Present(l) | miss[l].valid | exists t: Thread do signature[t][l] end)
     ==>
     var
       ev: Event;
@@ -1074,7 +1081,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line do
     rule "ownership lookup"
-      a = 2 & tx[t] = Active & !owned[t][l] & !k1.valid
+      a = 2 & tx[t] = Active & !owned[t][l] & !k1.valid & (Scope != 1 | t = 1)
     ==>
     var
       ev: Event;
@@ -1090,7 +1097,8 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line; partial: boolean do
     rule "store drain"
-      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid
+      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid &
+      (Scope != 1 | (tx[t] != Idle & !partial))
     ==>
     var
       ev: Event;
@@ -1185,9 +1193,10 @@ invariant "tracker entries held"
     (tracker[i].pins > 0 | exists t: Thread do tracker[i].holder[t] end)
   end;
 
--- scenarios the run must reach
-
+-- scenarios the run must reach, where a snoop's holds at once in a run of
+-- local conflicts
 cover "snoop refused"
+  Scope = 0 |
   k2.valid & k2.snoop & k2.queried & k2.allowed &
   exists t: Thread do k2.older[t] & tx[t] = Active & signature[t][k2.line] end;
 
