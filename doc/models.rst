@@ -4,53 +4,69 @@ Protocol models
 Two Murphi models check the fabric protocol and the state-array pipeline of
 the block. The message model (``model/ewh_msg.m``) covers the messages
 between three caches and a directory home node, with transactions, retries,
-refusal and cancel. The pipeline model (``model/ewh_pipe.m``) covers the
-state flops of one cache cycle by cycle, with the load pipes, the control
-port, fill install, the snoop decision, commit and abort. The rules that the
-models settle are stated in the specification (chapter Interface, sections
-Fabric protocol and Conflicts). Each counterexample below is also a directed
+refusal under a bounded budget and Cancel. The pipeline model
+(``model/ewh_pipe.m``) covers the state flops of one cache cycle by cycle,
+with a load pipe, the control port, fill install, the snoop decision,
+commit, abort, and the age compare and refusal-tracker answer that are
+registered one cycle ahead of the decision. The rules that the models settle
+are stated in the specification (chapter Interface, sections Fabric
+protocol and Conflicts). Each counterexample below is also a directed
 top-level test.
 
-``make model`` runs both models outside CI. It translates each model with
+``make model`` runs the models outside CI. It translates each model with
 rumur, compiles the verifier with ``cc -O2 -mcx16`` and runs it with a limit
 of 300 seconds. A run fails on an error, a deadlock, a cover that is never
-reached, or the time limit. Generated C, verifiers and logs are written to
-``build/model``.
+reached, a failed liveness property, or the time limit. Generated C,
+verifiers and logs are written to ``build/model``.
 
-==============  ==============  ==============================================
-Target          Model           Checks
-==============  ==============  ==============================================
-``make model``  both            runs ``msg`` and ``pipe``
-``msg``         ``ewh_msg.m``   single writer, data value, no speculative data
-                                outside a cache, deadlock, oldest transaction
-``pipe``        ``ewh_pipe.m``  read set kept, no aborted store in a valid
-                                line, write set held by one cache
-==============  ==============  ==============================================
+=================  ==============  ============================================
+Target             Model           Checks
+=================  ==============  ============================================
+``make model``     both            runs ``msg`` and ``pipe``
+``msg-requester``  ``ewh_msg.m``   requester wins: single writer, data value,
+                                   no speculative data outside a cache,
+                                   deadlock
+``msg-older``      ``ewh_msg.m``   older wins: the same, with the refusal
+                                   budget, Cancel and the oldest transaction
+``pipe-local``     ``ewh_pipe.m``  local conflicts: read set kept, no aborted
+                                   store in a valid line, write set held by
+                                   one cache, older wins on registered ages
+                                   and tracker answers
+``pipe-remote``    ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                   writing thread
+=================  ==============  ============================================
 
-The targets ``msg`` and ``pipe`` are in ``model/Makefile`` (``make -C model
-msg``), which takes the build folder in ``BUILD`` and the limit in
-``LIMIT``.
+The targets are in ``model/Makefile`` (``make -C model msg``), which takes
+the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
+verifier threads in ``THREADS`` (0, the default, uses every core). Each model
+is one source with a constant that selects the run (``Runs`` in the message
+model, ``Scope`` in the pipeline model), and the Makefile sets it in a copy
+placed in the build folder.
 
 Results
 -------
 
-The figures below are from ``make model`` on the 8-core build machine, which
-was running other jobs at the time. The time is wall-clock time, with the
-verifier using every core.
+The figures below are from the Makefile targets on the 8-core build
+machine, which was running other jobs at the time (load average 12 to 17).
+The time is wall-clock time. ``msg-requester`` ran with ``THREADS=2`` and
+the others with ``THREADS=4``, and ``pipe-local`` ran beside
+``pipe-remote``.
 
-==========  ===========================================  ==========  ===========  ======
-Model       Configuration                                States      Rules fired  Time
-==========  ===========================================  ==========  ===========  ======
-ewh_msg     requester-wins with 6 steps, older-wins      2,316,771   9,786,167    75 s
-            with 5 steps
-ewh_pipe    one set, one way, two lines, two threads     982,422     29,650,522   115 s
-==========  ===========================================  ==========  ===========  ======
+=================  ==============================================  ==========  ===========  ======
+Run                Configuration                                   States      Rules fired  Time
+=================  ==============================================  ==========  ===========  ======
+``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      30 s
+``msg-older``      as above, budget 2, tracker of one entry,       766,275     2,751,119    63 s
+                   liveness
+``pipe-local``     one set, one way, two lines, two threads, one   1,831,405   19,864,557   269 s
+                   load pipe, tracker of one entry, no snoops
+``pipe-remote``    as above with snoops, loads of thread 0 and     590,816     8,006,377    142 s
+                   stores of thread 1
+=================  ==============================================  ==========  ===========  ======
 
-Both runs end with no error and no deadlock, and the message model reaches
-every cover. The message model was also run once with 6 steps under both
-policies, outside ``make model``. That run found no error, reached every
-cover and took 277 seconds for 9,451,630 states, which is too close to the
-limit for every run.
+Every run ends with no error, every cover is reached, and the liveness
+property of ``msg-older`` is proved for every state. The message model has
+no deadlock. ``pipe-local`` is close to the limit on a loaded machine.
 
 Message model
 -------------
@@ -79,8 +95,8 @@ line.
 
 Each cache has MESI state, R and W bits per line, one MSHR entry per line, a
 write-back buffer of two entries, one store-buffer entry and a refusal
-tracker entry per line. The R bit of an evicted line stays set, which stands
-for the signature in spill mode. A cache runs plain loads and stores, BEGIN,
+tracker. The R bit of an evicted line stays set, which stands for the
+signature in spill mode. A cache runs plain loads and stores, BEGIN,
 transactional loads and stores, COMMIT, evictions and interrupts.
 
 * A transactional load sets R on a hit, or when its ReadShared fill installs.
@@ -94,12 +110,20 @@ transactional loads and stores, COMMIT, evictions and interrupts.
   as ordinary lines. A conflict abort keeps the timestamp and an interrupt
   does not.
 
-Both conflict policies are run, one start state each. Under older-wins the
-budget is two refusals per requester and line. After that a
-non-transactional requester wins and a transactional one gets SnpRefuse.
 Ages are timestamps that the model renumbers after every change, so only
 their order is part of the state. A non-transactional request takes a fresh
 timestamp at allocation.
+
+The refusal tracker of a cache has one entry. An entry is keyed by requester
+cache and line and counts the refusals given through it, up to the budget of
+two. The first refusal of a requester on a line allocates the entry. A
+requester whose key has no entry while the entry is taken has spent its
+budget. After the budget a non-transactional requester wins and the holder
+aborts, and a transactional one is answered SnpRefuse. The home node then
+resends the request's other retried snoops until each is answered otherwise
+and ends the request with Cancel. The entry is freed by any answer to its
+requester other than SnpRetry, or by the holder's commit, and never by an
+abort.
 
 Data is tracked by tags instead of values. Every copy of a line (cache,
 memory, write-back entry, message) is current, old or speculative. A
@@ -124,17 +148,19 @@ Left out
 * Device requests, nesting, ABORT codes and the aborted state until ACK. The
   interrupt step stands for every abort cause other than conflict.
 * Signature false positives, and read-set overflow in abort mode.
-* The tracker's eight entries. One entry per holder and line is kept, and an
-  entry held by another requester counts as a spent budget.
+* The tracker's eight entries. A holder's entries belong to requests that
+  its cache is being snooped for, and the home node has at most one request
+  of a line in progress, so a cache never needs more than two entries here.
+  With one entry the full tracker is reached.
 * Budgets in cycles. The budget is a count of refusals.
 * SnpRetry round trips of a committed drain. The snoop waits in its slot
   until the drain ends, which stands for any number of round trips and
   keeps the state graph free of cycles.
 * The cycles between the install of a plain store's ReadUnique fill and the
   store's write. The store is written in the install step.
-* Programs of more than 6 steps (5 under older-wins in ``make model``).
-* A liveness property. Rumur's liveness check did not finish at this size,
-  so progress rests on the deadlock check within the step bound.
+* Programs of more than 5 steps. Earlier runs took 6 steps under requester
+  wins, which no longer finished within the limit on the loaded build
+  machine.
 
 Properties
 ~~~~~~~~~~
@@ -153,11 +179,18 @@ no speculative data outside     invariant   Memory, write-back entries, requests
 write under a live read set     assertion   A committed write never makes a line old while a
                                             running transaction of another cache has it in
                                             its read set.
-oldest transaction              assertion   The transaction older than every timestamp
-                                            alive is never refused and never loses a
-                                            conflict to a transactional request.
+oldest transaction              assertion   The running transaction older than every
+                                            timestamp alive is never answered SnpRetry or
+                                            SnpRefuse for a request of its own, never loses
+                                            a conflict to a transactional request, and is
+                                            cancelled at most once while it stays the
+                                            oldest.
+oldest transaction ends         liveness    From every state a state is reachable in which
+                                            no running transaction is the oldest.
 budget                          assertion   One request is refused at most twice by one
                                             holder.
+tracker size                    assertion   A cache never holds more entries than the
+                                            tracker has.
 unexpected message              assertion   A fill, Cancel or WbAck without its request, a
                                             snoop response without a snoop, or a CompAck
                                             without a fill is an error.
@@ -169,8 +202,14 @@ scenarios                       cover       Each is reached: two write-backs of 
                                             pending, a snoop held by a committed drain, a
                                             fill of an aborted transaction, SnpRetry,
                                             SnpRefuse, Cancel of a running and of an ended
-                                            transaction.
+                                            transaction, Cancel of the oldest transaction,
+                                            also after its refuser aborted, and a snoop that
+                                            meets a full tracker.
 ==============================  ==========  =================================================
+
+Requester wins never refuses, so in its run the covers of refusal, Cancel
+and the tracker hold from the start state and the liveness property holds
+in every state.
 
 Decisions
 ~~~~~~~~~
@@ -214,9 +253,24 @@ The model fixes the following rules.
 9. A snoop of a line with the W bit of a committed drain waits (SnpRetry and
    resend) until the drain ends, using no budget.
 10. The oldest transaction can still be cancelled once for a request that
-    was refused while an older transaction held the line, if that holder
-    commits before the Cancel arrives (Case MSG-2). After the abort it keeps
-    its timestamp and is then refused by no one.
+    was refused while an older transaction held the line, if every such
+    holder ends its transaction before the Cancel arrives. A holder ends it
+    by a commit (Case MSG-2) or by an abort that drops its timestamp
+    (Case MSG-4). After the abort the requester keeps its timestamp and is
+    then refused by no one.
+11. A requester whose key has no tracker entry while none is free is
+    answered as if its budget were spent, also on its first refusal. The
+    holder's tracker is not searched for an entry of another line.
+12. A refusal counts against the oldest transaction only when the request
+    belongs to its running transaction. A request left over from a
+    transaction that has ended is refused like any other, and its Cancel
+    aborts nothing (decision 7).
+13. The liveness property is an existence check (rumur's ``liveness``: from
+    every reachable state some state satisfying it is reachable). It fails
+    on any state from which the oldest transaction can neither commit nor
+    otherwise end, which a refusal without end would cause. It does not show that every
+    path lets the oldest commit, which needs fairness that rumur does not
+    check. The step bound lets every state reach quiescence.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -243,7 +297,7 @@ Case MSG-1, stale WriteClean entry answers a snoop. Found in the plan.
 Case MSG-2, the oldest transaction cancelled. Found against the first form
 of the oldest-transaction property, which is narrowed in decision 10.
 
-* Initial state: older-wins. B holds X in E from a plain load. A begins a
+* Initial state: older wins. B holds X in E from a plain load. A begins a
   transaction, then B begins one, so A is older.
 * A loads X transactionally. SnpShared to B is answered SnpAck, B keeps S,
   A gets S with its R bit.
@@ -266,40 +320,59 @@ the fill, the model reports a deadlock after 184,889 states.
 * Expected: A answers SnpAck at once, with its own miss of X outstanding.
   C gets S, then A's request is served and A gets S.
 
+Case MSG-4, the oldest transaction cancelled after its refuser aborted.
+Found against the form of the exception that names only a commit. The run,
+then with both policies in one verifier and 6 steps under requester wins,
+stopped at the error after 2,303,091 states.
+
+* Initial state: older wins, X invalid everywhere.
+* A begins a transaction and stores to X (ReadUnique with ``tx`` 1, fill
+  E, W set, the store written). B begins a transaction, so A is older.
+* B loads X transactionally and sends ReadShared. The home node snoops A,
+  which holds X with W. A answers SnpRetry twice and then SnpRefuse.
+* An interrupt aborts A before the Cancel reaches B. A drops its timestamp
+  and X is invalidated with the W bit.
+* The home node sends Cancel to B.
+* Expected: B, now the oldest transaction, aborts with cause conflict and
+  line X and keeps its timestamp. It is cancelled only this once, and its
+  retry of the load gets X with no refusal.
+
 Pipeline model
 --------------
 
 Contents
 ~~~~~~~~
 
-The model has one set with one way, two lines that compete for it and two
-threads. The way holds a tag, the MESI state and R and W bits per thread.
-Ghost state records whether the contents are committed or speculative of
-one thread, whether committed data exists only in the way (dirty), and which
-lines each running transaction has read. The tag copies return the tag
-before a write of the same cycle.
+The model has one set with one way, two lines that compete for it, two
+threads and one load pipe. The way holds a tag, the MESI state and R and W
+bits per thread. Ghost state records whether the contents are committed or
+speculative of one thread, whether committed data exists only in the way
+(dirty), and which lines each running transaction has read. The tag copies
+return the tag before a write of the same cycle.
 
 =============  ==============================================================
 Stage          Action in the model
 =============  ==============================================================
-C1             load tag-copy read
+C1             load tag-copy read, age compare against the other thread and
+               tracker query, both registered for C2
 C2             tag compare with the registered tag, hit on the live state,
-               local conflict check (the other thread's W), R set
-K1             control-port tag lookup of an ownership lookup or a drain
-               write
-K2             ownership and local conflict check on the live flops, then
-               the W set of an ownership lookup (with the WriteClean copy of
-               an M line), the write of a full chunk, or the read slot of a
-               partial chunk
+               local conflict check (the other thread's W) on the live flops
+               with the registered age compare and tracker answer, R set
+K1             control-port tag lookup of an ownership lookup, a drain write
+               or a snoop, age compare and tracker query
+K2             snoop decision, or ownership and local conflict check, on the
+               live flops with the registered age compare and tracker
+               answer, then the W set of an ownership lookup (with the
+               WriteClean copy of an M line), the write of a full chunk, or
+               the read slot of a partial chunk
 K3             write slot of a read-merge-write
 fill install   victim chosen on the live flops, R of an evicted line into
                the signature, tag, state and R or W of the fill's target
-               written in one cycle
-snoop          lookup and decision in one cycle on the live flops. A conflict
-               aborts the holder in the same cycle or refuses the snoop, and
-               a W line of a committed drain is answered SnpRetry
+               written in one cycle, a transactional ReadUnique fill checked
+               against the other thread's R bit and signature on live ages
 commit point   R and the signature cleared, speculative contents become
-               committed, W kept until the drain ends
+               committed, W kept until the drain ends, the thread's tracker
+               holder marks cleared
 abort pulse    W lines invalidated (W set in the same cycle included), R and
                signature cleared, epoch incremented, the thread's operations
                of the old epoch dropped at their next state stage
@@ -315,22 +388,82 @@ two aborts of a thread are at least two cycles apart because a BEGIN comes
 between them.
 
 The other caches are one flag per line that is set when a snoop is answered
-and cleared by an E fill. Misses are one MSHR entry per line, holding its
-target (transactional load, transactional store, plain store) and epoch.
+and cleared by an E fill. A snoop is a control-port operation, so it never
+meets a drain operation in K2. Its requester is transactional, and the snoop
+carries the requester's place among the two thread stamps (older than both,
+between them, or younger than both). Misses are one MSHR entry per line,
+holding its target (transactional load, transactional store, plain store)
+and epoch.
 
-Each cycle takes at most one new event (a load, two loads on the two ports,
-a snoop, a fill, an ownership lookup, a drain write, BEGIN, COMMIT or the end
-of a committed drain) and optionally the abort pulse of a thread. A
-conflict is resolved by replaying the access, or by a free choice between
-the two outcomes where nothing can be replayed (a snoop, a fill).
+The policy is older wins. The model keeps which thread has the older stamp.
+An outer BEGIN makes the thread younger than every age in flight, the
+snoop's requester included. A plain store is younger than every
+transaction.
+
+The refusal tracker has one entry, keyed by requester and line. The
+requester is the loads of a thread, the stores of a thread, or the remote
+core. The query of C1 or K1 finds the entry of its key or allocates the free
+one, and pins it until the decision of the next cycle. A query that finds
+neither is answered as a spent budget. A refusal in C2 or K2 marks the
+refusing thread as a holder of the entry. The entry is freed at the end of a
+cycle in which it is not pinned and either its key was finally answered (the
+load performed, the ownership taken or the miss sent, the store written, or
+a snoop answered other than SnpRetry) or no holder is left after the
+holders' commits.
+
+A conflict with an active holder is decided as follows. A W line of a
+committed drain is retried and uses no budget.
+
+======================  ================================================
+Registered inputs       Outcome
+======================  ================================================
+holder older, allowed   refused (replay, retry or SnpRetry), the entry
+                        records the holder
+holder older, spent     a transactional requester loses (a local one
+                        aborts with cause conflict, a snoop is answered
+                        SnpRefuse), a plain requester wins and the holder
+                        aborts
+requester older         the holder aborts, a local access is replayed
+======================  ================================================
+
+When a snoop meets both threads and either refuses, the snoop is refused and
+neither aborts. A fill cannot be refused, so at a conflict the younger of
+requester and holder aborts, on the live ages.
+
+Each cycle takes at most one new event (a load, a snoop, a fill, an
+ownership lookup, a drain write, BEGIN, COMMIT or the end of a committed
+drain). An interrupt abort of a thread comes in an idle cycle or in the
+cycle of a fill install. Conflict aborts come from the decisions in any
+cycle. The control port takes a new operation only when K1 is free. An idle
+cycle is always possible, so rumur's deadlock check cannot fail on this
+model, and the progress of a refused access rests on the budget, which the
+message model checks.
 
 Left out
 ~~~~~~~~
 
+* Snoops and local store conflicts in one run. The local run has no snoops.
+  The remote run has snoops beside transactional loads of thread 0 and
+  transactional stores of thread 1, and no snoop whose requester is older
+  than both threads. A run with everything and every snoop age was stopped
+  after 3,650,000 states and 286 seconds, and a remote run with loads of
+  both threads after 2,450,000 states and 249 seconds, each with its queue
+  still growing.
+* Snoops while no thread is in a transaction, and snoops of a line that is
+  neither present, nor missed, nor in a signature. Such a snoop changes no
+  state that a later decision reads, other than the flag of the other
+  caches, which a snoop during the miss also sets.
+* The second load pipe and budgets that run out. The budget never runs out
+  on its own, so a spent budget comes only from a full tracker, which the
+  decision treats alike. With both load pipes and a free event for the
+  budget running out, a run was stopped after 1,220,000 states and 362
+  seconds, and with one pipe after 2,020,000 states and 450 seconds, each
+  with its queue still growing.
 * Data macros, claims and the C3 and C4 stages. The claims keep a write and
   a load's read off one macro in one cycle, and a load's value is fixed at
   C2.
-* Non-transactional loads, which set no state.
+* Non-transactional loads, which set no state and are refused like a plain
+  store.
 * Byte contents. The model follows which thread's data a line holds, so a
   read-merge-write is checked for its line and not for its bytes.
 * More sets and ways, PLRU and way masks.
@@ -339,8 +472,19 @@ Left out
 * Accepting a load or a store in the abort cycle. An operation of the
   aborting thread would be stale at once, and one of the other thread is
   moved a cycle.
-* Refusal budgets and ages. A refusal is a free choice.
+* Requester wins. Its outcome is the requester-older row, which the model
+  reaches whenever the requester is older.
+* The tracker's eight entries and its other requesters. One entry and one
+  remote requester per line reach the full tracker and the port race.
+* Non-transactional snoops. A plain store of the other thread takes the
+  outcomes of a non-transactional requester.
+* Stamps kept after a conflict abort. Every outer BEGIN takes a fresh stamp,
+  so a retried transaction is the younger one. Every order of the two
+  stamps is still reached.
 * The write-back buffer and snoop data, which the message model covers.
+* Interrupts in the cycle of a snoop, a BEGIN, a COMMIT or the end of a
+  drain. The snoop and the drain operations do their work in later cycles,
+  which can carry an interrupt.
 * Liveness.
 
 Properties
@@ -376,6 +520,18 @@ plain store under a read set      assertion   A plain store never lands on a lin
                                               read.
 committed data kept               assertion   An abort never invalidates a line whose
                                               committed data exists only in the way.
+holder active at the query        assertion   A decision never meets a conflict with a thread
+                                              that was not active in the query cycle.
+refused by an older holder        assertion   A refusal, a SnpRefuse and the abort of a local
+                                              requester for a spent budget are given only
+                                              while the holder is older on the live ages.
+older holder kept                 assertion   A transactional requester that is younger on
+                                              the live ages never aborts the holder.
+refusal counted                   assertion   Every refusal finds its tracker entry.
+tracker entries held              invariant   A valid entry is pinned or has a holder.
+scenarios                         cover       Each is reached: a refused snoop, a refused
+                                              load, a decision on a full tracker, and a
+                                              commit of a holder while its entry is pinned.
 ================================  ==========  ==============================================
 
 Decisions
@@ -390,10 +546,9 @@ Decisions
    that holds it and keeps both threads' R bits (Case PIPE-2).
 4. W of one thread and R or the signature of the other never cover one
    line. The ownership lookup is checked against the other thread's R bit
-   and signature, and a conflict replays it or aborts the holder. The
-   install of a transactional ReadUnique fill that meets the other thread's
-   read set aborts the holder, or aborts the requester and installs the
-   line without W (Case PIPE-3).
+   and signature. The install of a transactional ReadUnique fill that meets
+   the other thread's R bit or signature aborts the younger of the two, and
+   when the requester aborts the line is installed without W (Case PIPE-3).
 5. A load in C2 whose line has a control-port operation of the other thread
    in K2 or K3 in the same cycle is replayed (Case PIPE-4). The check in
    K2 cannot see an R bit that is set in its own cycle, and K3 does not check
@@ -406,15 +561,28 @@ Decisions
 8. The flash invalidate of the abort pulse acts on the W bits including
    those set in the same cycle, so an ownership lookup or fill that sets W
    in the abort cycle leaves an invalid line.
+9. The age compare may be registered in C1 and K1. A stamp changes only at
+   the outer BEGIN of a thread that is not active, and such a thread has no
+   R, W or signature bit in the next cycle, which the model asserts. The
+   query is made only against a thread that is active in the query cycle.
+10. A tracker query pins its entry until the decision, and a query that
+    finds no entry and no free one is answered as a spent budget (Case
+    PIPE-7). The answer is then never made stale by another port, and a
+    commit in the query cycle does not free an entry that the decision
+    still uses.
+11. Loads and stores of one thread have separate tracker keys. A load that
+    is performed frees only the load's entry (Case PIPE-8).
+12. A budget that runs out between the query and the decision does not
+    change the decision, so a refusal can come one cycle after the budget
+    has run out. This follows from the registered answer and is not run in
+    the model (see Left out).
 
 With rule 8 in place, dropping the writes made in the abort cycle itself
-is not needed by any property of the model. A run that compares only the
-epoch and lets same-cycle writes through ends with no error
-(983,298 states). The drop is kept because it keeps the data macros free
-of aborted bytes, which the model does not follow. Without any epoch
-compare, an ownership lookup that was in K1 in its thread's abort cycle sets
-W for a thread that is no longer in a transaction in the next cycle, which
-the model reports.
+is not needed by any property of the model. The drop is kept because it
+keeps the data macros free of aborted bytes, which the model does not
+follow. Without any epoch compare, an ownership lookup that was in K1 in
+its thread's abort cycle sets W for a thread that is no longer in a
+transaction in the next cycle, which an earlier form of the model reported.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -440,7 +608,7 @@ Case PIPE-2, upgrade fill clears R. Found in the plan.
   the same step, so in this trace the line stays covered by W1.
 * Directed test, where the loss shows: A in S from a plain load. Thread 0
   begins and stores to A (ReadUnique sent). Thread 1 begins and loads A,
-  a hit in S that sets R1. Older-wins with thread 1 older, so at the fill
+  a hit in S that sets R1. Older wins with thread 1 older, so at the fill
   thread 0 aborts and A is installed without W.
 * Expected: A is E and R1 is still set. A remote SnpUnique of A is then a
   conflict with thread 1 (refused, or thread 1 aborts). With R1 cleared the
@@ -452,7 +620,7 @@ Case PIPE-3, W set on the other thread's read set. Found in the plan.
   S with R0, and an abort of thread 1 in the same cycle invalidated A with
   R0. The directed test reaches the same state through the ownership
   lookup.
-* Initial state: requester-wins, or older-wins with thread 0 older.
+* Initial state: requester wins, or older wins with thread 0 older.
 * Thread 0 begins and loads A (miss, fill E, R0). Thread 1 begins and stores
   to A, and its ownership lookup hits E.
 * Plan outcome: W1 is set on A beside R0. An interrupt aborts thread 1, and
@@ -460,7 +628,7 @@ Case PIPE-3, W set on the other thread's read set. Found in the plan.
   signature. A remote store to A then meets no conflict, and thread 0
   commits having read the old A.
 * Expected: the ownership lookup is a local conflict with R0. Under
-  requester-wins thread 0 aborts with cause conflict. Under older-wins
+  requester wins thread 0 aborts with cause conflict. Under older wins
   thread 1's store is retried. W1 is never set while R0 is set.
 
 Case PIPE-4, plain store and transactional load in one cycle. Found in
@@ -502,3 +670,53 @@ removed.
   A is decided.
 * Expected: the load is answered replay. The snoop sees no R bit and takes
   A, and the reissued load misses.
+
+Case PIPE-7, another port takes the last free entry. Found with the
+tracker answer read in C1 and the entry allocated by the refusal in C2.
+
+* Initial state: older wins, one tracker entry free, line A invalid.
+* Thread 1 begins a transaction and stores to A (ownership miss, fill E,
+  W1 set). Thread 0 begins, so thread 1 is older.
+* Cycle t: thread 0's load of A is in C1 and queries the tracker. Its key
+  has no entry and one is free, so the answer is allowed. A SnpShared of A
+  from a non-transactional remote requester, younger than thread 1, is
+  granted the control port.
+* Cycle t+1: the load in C2 meets W1 with thread 1 older and the answer
+  allowed. It is replayed, and its refusal takes the free entry. The snoop
+  in K1 queries in the same cycle and is also answered allowed, because
+  the entry was free at the start of the cycle.
+* Cycle t+2: the snoop in K2 meets W1 and is answered SnpRetry on its
+  registered answer, but no entry is left to count the refusal.
+* Plan outcome: the requester is refused with no budget running. A
+  requester that meets the same race on its resends is refused without its
+  budget ever starting.
+* Expected: the load's query in cycle t allocates the entry and holds it
+  until the decision. The snoop's query finds no free entry and is answered
+  as a spent budget, so the non-transactional requester wins: thread 1
+  aborts with cause conflict and line A, and A is answered as invalid.
+
+Case PIPE-8, a load frees the entry of a refused store. Found with the
+tracker keyed by thread and line only, against a check that an entry through
+which an older, running holder refused a store is freed only by that store.
+With the keys split the check could no longer fail and was dropped to keep
+the run within the limit.
+
+* Initial state: older wins, the tracker empty, line A invalid.
+* Thread 1 begins a transaction and loads A (miss, fill E, R1). Thread 0
+  begins a transaction, so thread 1 is older.
+* Cycle t: thread 0's transactional ownership lookup of A is in K1 and
+  allocates the tracker entry of thread 0 and A. Thread 0's load of A is
+  accepted in the same cycle.
+* Cycle t+1: the lookup in K2 meets R1 with budget left and is refused, and
+  the entry records thread 1 as holder. The load in C1 queries the same
+  entry.
+* Cycle t+2: the load in C2 finds no W bit of thread 1, hits, sets R0 and
+  is performed, which frees the entry.
+* Plan outcome: thread 1 still holds R1 and is older, and the next
+  ownership lookup of thread 0 starts a new budget. While thread 0 keeps
+  loading A between lookups, its store is refused without bound. With a
+  plain store of thread 0 (a flag that thread 1's transaction waits for),
+  neither thread makes progress until an interrupt.
+* Expected: the load frees only the load entry of thread 0 and A. The
+  store's budget runs out, and the store wins or thread 0 aborts with cause
+  conflict.
