@@ -46,27 +46,25 @@ placed in the build folder.
 Results
 -------
 
-The figures below are from the Makefile targets on the 8-core build
-machine, which was running other jobs at the time (load average 12 to 17).
-The time is wall-clock time. ``msg-requester`` ran with ``THREADS=2`` and
-the others with ``THREADS=4``, and ``pipe-local`` ran beside
-``pipe-remote``.
+The figures below are from one ``make model THREADS=4`` on the 8-core build
+machine, which was running other jobs at the time (load average about 10).
+The time is wall-clock time.
 
 =================  ==============================================  ==========  ===========  ======
 Run                Configuration                                   States      Rules fired  Time
 =================  ==============================================  ==========  ===========  ======
-``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      30 s
-``msg-older``      as above, budget 2, tracker of one entry,       766,275     2,751,119    63 s
+``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      10 s
+``msg-older``      as above, budget 2, tracker of one entry,       766,275     2,751,119    50 s
                    liveness
-``pipe-local``     one set, one way, two lines, two threads, one   1,831,405   19,864,557   269 s
+``pipe-local``     one set, one way, two lines, two threads, one   1,831,405   19,864,557   140 s
                    load pipe, tracker of one entry, no snoops
-``pipe-remote``    as above with snoops, loads of thread 0 and     590,816     8,006,377    142 s
+``pipe-remote``    as above with snoops, loads of thread 0 and     590,816     8,006,377    33 s
                    stores of thread 1
 =================  ==============================================  ==========  ===========  ======
 
 Every run ends with no error, every cover is reached, and the liveness
 property of ``msg-older`` is proved for every state. The message model has
-no deadlock. ``pipe-local`` is close to the limit on a loaded machine.
+no deadlock. On a more loaded machine ``pipe-local`` took 269 seconds.
 
 Message model
 -------------
