@@ -670,15 +670,16 @@ removed.
   A, and the reissued load misses.
 
 Case PIPE-7, another port takes the last free entry. Found with the
-tracker answer read in C1 and the entry allocated by the refusal in C2.
+tracker answer read in C1 and the entry allocated by the refusal in C2. With
+``Pin`` set to 0 the remote run reports it after 4,058 states.
 
 * Initial state: older wins, one tracker entry free, line A invalid.
 * Thread 1 begins a transaction and stores to A (ownership miss, fill E,
   W1 set). Thread 0 begins, so thread 1 is older.
 * Cycle t: thread 0's load of A is in C1 and queries the tracker. Its key
   has no entry and one is free, so the answer is allowed. A SnpShared of A
-  from a non-transactional remote requester, younger than thread 1, is
-  granted the control port.
+  from a transactional remote requester, younger than thread 1, is granted
+  the control port.
 * Cycle t+1: the load in C2 meets W1 with thread 1 older and the answer
   allowed. It is replayed, and its refusal takes the free entry. The snoop
   in K1 queries in the same cycle and is also answered allowed, because
@@ -690,8 +691,9 @@ tracker answer read in C1 and the entry allocated by the refusal in C2.
   budget ever starting.
 * Expected: the load's query in cycle t allocates the entry and holds it
   until the decision. The snoop's query finds no free entry and is answered
-  as a spent budget, so the non-transactional requester wins: thread 1
-  aborts with cause conflict and line A, and A is answered as invalid.
+  as a spent budget, so the snoop is answered SnpRefuse and thread 1 keeps
+  A. With a non-transactional requester thread 1 aborts with cause conflict
+  and line A, and A is answered as invalid.
 
 Case PIPE-8, a load frees the entry of a refused store. Found with the
 tracker keyed by thread and line only, against a check that an entry through
