@@ -1169,9 +1169,11 @@ own thread with cause conflict.
 Under older wins, the transaction that is older than every other in the
 system is never refused and never loses to a transactional requester, with
 one exception. A request of it that was refused while a still older
-transaction held the line is cancelled once if that holder commits before
-the Cancel arrives. The transaction then aborts with cause conflict and the
-line, keeps its timestamp and is refused by no one on its retry.
+transaction held the line is cancelled once if every older holder that
+refused it ends its transaction (a commit, or an abort that drops its
+timestamp) before the Cancel arrives. The transaction then aborts with cause
+conflict and the line, keeps its timestamp and is refused by no one on its
+retry.
 
 A holder that aborts does so with cause conflict and the line. When a snoop
 meets both threads, each is decided alone, and if either refuses, the snoop
