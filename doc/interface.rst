@@ -1099,10 +1099,19 @@ the answer is SnpRetry, or SnpRefuse when the requester's budget is spent
 is draining a committed transaction is answered SnpRetry, whatever the
 policy. Such a retry is not a refusal and uses no budget.
 
-An MSHR entry of the snooped line takes no part in the answer. The home node
-has ordered the snooped request before that entry's request (obligation 1),
-so the answer is given from the cache state as it is, and the entry's fill
-arrives later with data that includes the snooping requester's write.
+An MSHR entry of the snooped line takes no part in the state change or the
+data of the answer. The home node has ordered the snooped request before
+that entry's request (obligation 1), so the answer is given from the cache
+state as it is, and the entry's fill arrives later with data that includes
+the snooping requester's write.
+
+For the same reason a holder whose own transaction has an MSHR entry of the
+snooped line cannot make progress on that line until the snooped request
+ends. Under older wins, when such a holder refuses a transactional
+requester, the answer is SnpRefuse at once, whatever budget is left, and no
+tracker entry is taken. A non-transactional requester is refused within its
+budget as usual. The entry is looked up one cycle before the decision, so an
+entry allocated in the decision cycle is not seen.
 
 Requester age and transactional flag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

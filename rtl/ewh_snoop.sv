@@ -43,9 +43,9 @@ module ewh_snoop
     input  logic                       wb_hit_i,
     input  logic       [LineWidth-1:0] wb_data_i,
 
-    // an MSHR entry of the snooped line takes no part in the answer
     output line_addr_t  probe_line_o,
     // verilator lint_off UNUSEDSIGNAL
+    // only the entry's owner and transaction matter to the refusal
     input  mshr_probe_t probe_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -198,11 +198,25 @@ module ewh_snoop
     end
   end
 
+  // A holder whose own transactional request of the line is in the MSHR file waits at the home
+  // node behind this snoop's request, so a refusal could only end when the budget runs out.
+  logic [NumThreads-1:0] c1_waits;
+  logic [NumThreads-1:0] c2_waits_q;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      c1_waits[thread] = c1_valid_q && probe_i.hit && probe_i.tx &&
+          (probe_i.thread == thread_t'(thread));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c2_older_q <= '0;
+      c2_waits_q <= '0;
     end else begin
       c2_older_q <= c1_older;
+      c2_waits_q <= c1_waits;
     end
   end
 
@@ -219,6 +233,7 @@ module ewh_snoop
   logic retry;
   logic refused;
   logic budget_left;
+  logic refuse_now;
   logic speculative;
   logic line_valid;
   logic from_cache;
@@ -247,6 +262,7 @@ module ewh_snoop
   assign defends = meets & c2_older_q;
   assign budget_left = refuse_allowed_i;
   assign refused = !retry && (defends != '0) && (budget_left || tx_q[c2_entry_q]);
+  assign refuse_now = tx_q[c2_entry_q] && ((defends & c2_waits_q) != '0);
 
   // every other holder that the snoop meets aborts, unless the snoop is held off
   assign loses = (retry || refused) ? '0 : meets;
@@ -263,7 +279,7 @@ module ewh_snoop
     if (retry) begin
       answer = RspSnpRetry;
     end else if (refused) begin
-      answer = budget_left ? RspSnpRetry : RspSnpRefuse;
+      answer = (budget_left && !refuse_now) ? RspSnpRetry : RspSnpRefuse;
     end else if (from_cache || from_wb) begin
       answer = RspSnpAckData;
     end else begin
@@ -315,7 +331,7 @@ module ewh_snoop
   assign wb_cached_o = c2_valid_q && line_valid && !retry && !refused;
   assign wb_line_o = c2_valid_q ? c2_line : '0;
   assign sig_query_line_o = c1_valid_q ? line_q[c1_entry_q] : '0;
-  assign probe_line_o = c2_valid_q ? c2_line : '0;
+  assign probe_line_o = c1_valid_q ? line_q[c1_entry_q] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,7 +483,7 @@ module ewh_snoop
   // tracker take and release
   refuse_query_t release_q;
 
-  assign refuse_take_o = c2_valid_q && refused && budget_left;
+  assign refuse_take_o = c2_valid_q && refused && budget_left && !refuse_now;
   assign refused_by_o  = refuse_take_o ? defends : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -556,7 +572,8 @@ module ewh_snoop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refuse_take_o |-> refuse_allowed_i && (answer == RspSnpRetry) && !retry);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c2_valid_q && (answer == RspSnpRefuse) |-> refused && !budget_left && tx_q[c2_entry_q]);
+      c2_valid_q && (answer == RspSnpRefuse) |->
+      refused && (!budget_left || refuse_now) && tx_q[c2_entry_q]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refuse_release_o.valid |-> $past(c2_valid_q) && ($past(answer) != RspSnpRetry));
 
