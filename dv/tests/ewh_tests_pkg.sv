@@ -11,6 +11,7 @@ package ewh_tests_pkg;
   `include "test_older_wins.svh"
   `include "test_isolation.svh"
   `include "test_device.svh"
+  `include "test_coverage.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     case (name)
@@ -200,6 +201,22 @@ package ewh_tests_pkg;
       end
       "write_clean_commit": begin
         test_write_clean_commit test = new(env);
+        return test;
+      end
+      "coverage_modes_random": begin
+        test_modes_random test = new(env, 1, 1, 1);
+        return test;
+      end
+      "coverage_older_wins_random": begin
+        test_modes_random test = new(env, 1, 0, 0);
+        return test;
+      end
+      "coverage_signature_hits": begin
+        test_signature_hits test = new(env);
+        return test;
+      end
+      "coverage_writeback_full": begin
+        test_writeback_full test = new(env);
         return test;
       end
       default: return null;
