@@ -608,7 +608,8 @@ class ewh_home_node;
     ewh_home_request request = snoop.request;
     ewh_line_state   state = state_of(request.line);
     snoops[snoop.cache].delete(snoop.id);
-    if (snoop.msg.op == SnpShared && state.owner == snoop.cache) begin
+    // a refused snoop leaves the holder's line as it was, so the owner stays on record
+    if (snoop.msg.op == SnpShared && state.owner == snoop.cache && !request.refused) begin
       state.owner = -1;
       state.sharers[snoop.cache] = 1;
     end
