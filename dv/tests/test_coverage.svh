@@ -48,7 +48,7 @@ class test_modes_random extends ewh_test;
     traffic.device_percent = 3;
     traffic.blocks_min = 6;
     traffic.blocks_max = 10;
-    random_traffic(traffic, 10, '1);
+    random_traffic(traffic, 16, '1);
     run_programs(300000);
     finish();
 
