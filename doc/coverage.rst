@@ -172,81 +172,66 @@ File                        Lines                           Reason
 Code that is never elaborated carries no points and needs no exclusion.
 This is the case for the macro branch under ``EWH_ASAP7_MACROS`` in
 ``ewh_sram_1rw`` and ``ewh_regfile_1r1w``. No ``default`` arm of a full
-``case`` statement is excluded at present. The refusal tracker of
-``ewh_age_fair`` is measured like the rest, although no unit queries it
-while the older-wins decisions are not built.
+``case`` statement is excluded at present.
 
 Results
 -------
 
 The figures below were measured with ``make coverage`` on the test list of
-39 tests, 36 of which passed. The other three (reset_first_cycle,
-dr7_tracker_full and older_wins_same_core) are known failures and still
+51 tests, 49 of which passed. The other two (fairness_older_wins, which
+misses its fairness figures, and dr7_tracker_full, a known failure) still
 contribute their points.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
-Line              468      483    96.9     pass
-Branch            578      604    95.7     pass
-Cover-point bins  70       102    68.6     32 bins known
+Line              525      535    98.1     pass
+Branch            651      660    98.6     pass
+Cover-point bins  101      102    99.0     1 bin known
 ================  =======  =====  =======  ==================
 
 ===================  ====  =====
 Group                Hit   Total
 ===================  ====  =====
-conflict_cover       10    18
+conflict_cover       18    18
 drain_retry_cover    2     2
-abort_cover          36    48
+abort_cover          48    48
 merge_cover          4     4
 merge_refused_cover  2     2
 mshr_full_cover      2     2
 store_full_cover     2     2
-wb_full_cover        0     2
-victim_cover         7     11
-signature_cover      5     11
+wb_full_cover        1     2
+victim_cover         11    11
+signature_cover      11    11
 ===================  ====  =====
 
-Every bin that was not hit is named in ``dv/coverage/known.txt``, so the
-coverage check passes with 32 known bins.
+The one bin not hit is named in ``dv/coverage/known.txt``, so the coverage
+check passes with 1 known bin.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Bins not hit
+   * - Bin not hit
      - Reason
-   * - the 8 older-wins cells of conflict_cover with a refusal, a spent
-       budget or a losing requester
-     - The older-wins decisions are not built, so no unit queries the
-       refusal tracker.
-   * - abort_cover ``capacity.way_masks`` and its 6 crosses, victim_cover
-       ``mask.masked_ways`` and its 3 crosses
-     - No top-level test runs in way-mask mode.
-   * - abort_cover capacity, disallowed, explicit, interrupt and nesting
-       crossed with older wins
-     - The tests that select older wins raise conflict aborts only.
-   * - signature_cover ``snoop_hit``, ``drain_hit`` and their 4 crosses
-     - No test snoops a line that a transaction has spilled to its
-       signature, and none has the other thread store to one.
-   * - wb_full_cover, both bins
-     - No test keeps all eight write-back entries busy at once.
+   * - wb_full_cover ``full.drain_push_held``
+     - The drain pushes a WriteClean only while two entries stay free after
+       the pushes of its cycle (Microarchitecture, section Write-back
+       buffer), so its push is never held. coverage_writeback_full keeps all
+       eight entries busy and does not reach it.
 
 The least covered files, lines and branches together:
 
 =========================  =======  =====  =======
 File                       Covered  Total  Percent
 =========================  =======  =====  =======
-``ewh_age_fair.sv``        60       79     75.9
 ``ewh_mshr_respond.sv``    30       35     85.7
-``ewh_wb_buffer.sv``       59       64     92.2
-``ewh_load_pipe.sv``       55       59     93.2
-``ewh_tx_mgr.sv``          63       66     95.5
-``ewh_mshr.sv``            121      124    97.6
-``ewh_fill.sv``            73       74     98.6
-``ewh_drain.sv``           123      124    99.2
+``ewh_wb_buffer.sv``       60       64     93.8
+``ewh_load_pipe.sv``       61       65     93.8
+``ewh_tx_mgr.sv``          80       82     97.6
+``ewh_drain.sv``           147      149    98.7
+``ewh_age_fair.sv``        88       89     98.9
+``ewh_mshr.sv``            123      124    99.2
 =========================  =======  =====  =======
 
-Every other file under ``rtl/`` is covered in full. The points missed in
-``ewh_age_fair`` are those of the refusal tracker, which no unit queries
-yet.
+Every other file under ``rtl/`` is covered in full.
