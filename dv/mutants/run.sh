@@ -7,7 +7,9 @@
 # build and 'time-out' past MINUTES of wall clock. Every test is first run once
 # on an unchanged copy, and a row whose test fails there is reported as
 # 'test fails unchanged'. A killed row passes. Any other outcome fails unless
-# waived.txt names the row with a reason (at most two rows).
+# waived.txt names the row with a reason (at most two rows). A survivor that
+# equivalent.txt names is run through eqy against the unchanged RTL, and passes
+# only when eqy proves the two designs equivalent.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -86,6 +88,40 @@ apply_row() {
     mv "$file.mutant" "$file"
 }
 
+# sequential equivalence of the mutated unit and the unchanged one; prints the outcome
+prove_equivalent() {
+  local tree=$1 file=$2 top dir
+  top=$(basename "$file" .sv)
+  dir=$tree/eqy
+  mkdir -p "$dir"
+  cat > "$dir/row.eqy" <<EOT
+[gold]
+read_slang -DSYNTHESIS -f $root/rtl/ewh_l1d.f --top $top
+prep -top $top
+async2sync
+
+[gate]
+read_slang -DSYNTHESIS -f $tree/rtl/ewh_l1d.f --top $top
+prep -top $top
+async2sync
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 4
+engine smtbmc yices
+EOT
+  (cd "$root" && timeout -k 30 $((minutes * 60)) eqy -f "$dir/row.eqy" -d "$dir/run") > "$dir/eqy.log" 2>&1
+  if grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
+    echo "equivalent (eqy)"
+  else
+    echo "survived, not proved equivalent by eqy"
+  fi
+}
+
 run_row() {
   local id=$1 file line class old new test tree start outcome
   IFS=$'\t' read -r _ file line class old new test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
@@ -102,6 +138,9 @@ run_row() {
       fails) outcome="killed" ;;
       passes) outcome="survived" ;;
     esac
+    if [ "$outcome" = survived ] && grep -q "^$id " "$here/equivalent.txt" 2> /dev/null; then
+      outcome=$(prove_equivalent "$tree" "$file")
+    fi
   fi
   printf '%s\t%s\t%s\n' "$outcome" "$test" "$(($(date +%s) - start))" > "$build/$id.result"
 
@@ -109,8 +148,8 @@ run_row() {
   rm -rf "$tree/build"
 }
 
-export -f copy_tree run_test apply_row run_row
-export root table build minutes
+export -f copy_tree run_test apply_row prove_equivalent run_row
+export root table build minutes here
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
@@ -156,7 +195,7 @@ for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ file line class _ _ test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r outcome _ seconds < "$build/$id.result"
   verdict=$outcome
-  if [ "$outcome" = "killed" ]; then
+  if [ "$outcome" = "killed" ] || [ "$outcome" = "equivalent (eqy)" ]; then
     passed=$((passed + 1))
   elif [ -n "${waived[$id]:-}" ]; then
     verdict="$outcome, waived: ${waived[$id]}"
