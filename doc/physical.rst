@@ -157,9 +157,11 @@ Results
 -------
 
 Figures are in picoseconds and square micrometres. Each row names the make
-target that measured it. The ewh_l1d and ewh_tx_mgr figures were measured
-before the command register of ewh_tx_mgr was added and have not been
-measured again.
+target that measured it. The ewh_l1d figures come from the RTL as it stood
+before the snoop unit's immediate refusal (Interface, section Snoop answers)
+was added, which adds one registered MSHR probe to the snoop's C1 stage and
+has not been synthesized since. The ewh_tx_mgr and ewh_store_buffer figures
+predate the command register of ewh_tx_mgr.
 
 .. list-table::
    :header-rows: 1
@@ -169,19 +171,20 @@ measured again.
      - Value
      - Measured by
    * - ewh_l1d cells after synthesis
-     - 356,286
+     - 384,568
      - make synth
    * - ewh_l1d cell area after synthesis
-     - 69,182.5
+     - 72,182.4
      - make synth
    * - ewh_l1d synthesis wall-clock time and peak memory
-     - 34 min 24 s and 1.32 GB
+     - 43 min 45 s and 1.29 GB
      - make synth
-   * - ewh_l1d worst setup slack after synthesis, WC, register and port paths
-     - -22,413.0
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist
+     - -23,082.8
      - make synth
-   * - ewh_l1d worst recovery slack after synthesis, WC
-     - -104,564.5
+   * - ewh_l1d worst and total setup slack, WC, clock group, after
+       pre-placement buffering
+     - -914.6 and -2,912,768.0 (3,916 failing endpoints)
      - make synth
    * - ewh_tx_mgr cells after synthesis
      - 1,021
@@ -208,10 +211,76 @@ measured again.
      - 3,772.5
      - make pnr PNR_UNITS=ewh_store_buffer
 
-The synthesized netlist has no buffers on its high-fanout nets, so the two
-ewh_l1d slack figures measure fanout rather than logic depth. The worst
-register path ends in the tag array after two nets of 331 loads, and the
-worst recovery path is the synchronized reset with 17,809 loads.
+Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
+synthesized netlist measures wire-load delays on those nets rather than
+logic depth. make synth therefore also times the netlist after OpenROAD's
+pre-placement gain buffering (``repair_design -pre_placement``), with no
+placement and no wire parasitics. That figure is an estimate of what the
+layout would start from, not a sign-off figure. The recovery checks of the
+unbuffered reset net are left to the layout and are not reported.
+
+Timing closure
+--------------
+
+The block does not meet 320 MHz. The first synthesis ran on the RTL before
+the changes below (flat mapping had not finished, so it used the
+hierarchical setting). Its netlist, timed with the buffering step that make
+synth now runs, gave a worst slack of -1,760.0 and a total of -13,180,489.6
+over 21,490 endpoints. Every unit's
+worst path started in the snoop unit's C2 stage and ran through the H3 hash
+of the signature lookup, the abort ranking of ewh_tx_mgr and the abort's
+fan-out into the MSHR file, the store drain and the load pipes. The changes:
+
+* Signature queries are hashed and looked up one cycle before their answer
+  is used, for the snoop unit, the store drain and the fill path.
+* The age compares of the snoop unit, the load pipes, the store drain and
+  the fill path, and the refusal-tracker lookups, are made one cycle early
+  and registered.
+* ewh_tx_mgr registers the accepted command and ranks abort causes in
+  parallel, so the abort pulse is an OR of the causes and the command port
+  no longer reaches the flash clear.
+
+The remaining failing paths, from the second report after pre-placement
+buffering, all start at the snoop unit's C2 stage: the tag compare, the
+conflict decision and the abort, then the abort's fan-out in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Endpoint unit
+     - Failing endpoints
+     - Worst slack
+     - Path
+   * - u_mshr
+     - 3,882
+     - -914.6
+     - snoop C2 to the dead marks of the MSHR targets
+   * - u_age_fair
+     - 24
+     - -799.0
+     - snoop C2 to the tracker entry valid bits
+   * - u_drain
+     - 3
+     - -547.2
+     - snoop C2 to the drain's C3 register
+   * - u_lsu
+     - 1
+     - -202.7
+     - snoop C2 to a load pipe's response valid
+   * - tx_cmd_ready_o
+     - 2
+     - -22.4
+     - drain hold line to the command ready output
+   * - u_tag_array
+     - 4
+     - -15.5
+     - snoop C2 to the PLRU state
+
+Closing them needs the abort to reach the MSHR file, the tracker and the
+pipes one cycle after the decision, with the epoch checks covering that
+cycle. That changes the state-array pipeline that the Murphi model checks
+and was not done.
 
 Not run
 -------
