@@ -429,11 +429,14 @@ t          control-port request of the oldest entry not yet issued, granted
 C1 (t+1)   set lookup on the control tag copy. For each thread, active and
            its transaction age older than the requester age (``age_older``
            on the 55-bit age), under older wins only. Tracker query when
-           either thread is such a candidate. Candidates registered into C2
+           either thread is such a candidate. Signature query and MSHR
+           probe of the line. Candidates and the threads whose own
+           transactional miss of the line is in the MSHR file registered
+           into C2
 C2 (t+2)   tag compare, live state and R and W bits of the hit way, both
-           signatures, write-back lookup, live transaction state, tracker
-           answer for the C1 query, decision, state update, aborts, tracker
-           take, first read of the four line macros
+           signature answers, write-back lookup, live transaction state,
+           tracker answer for the C1 query, decision, state update, aborts,
+           tracker take, first read of the four line macros
 C3 (t+3)   line data from the macros, tracker release of a final answer
            decided in C2
 =========  ===================================================================
@@ -478,11 +481,13 @@ Each thread's manager holds the nesting depth, the aborted and draining
 flags, the cause, line and code of the last abort, and a 3-bit abort epoch.
 The thread is active while the depth is nonzero. The manager ranks the abort
 requests of its sources (snoop unit, load pipes, drain, fill path, store
-port) and the interrupt by cause code, the first source winning a tie, and
-pulses abort in the cycle a cause arrives. A command accepted in that cycle
-is answered with the abort. The epoch increments with each abort. The commit
-pulse comes in the cycle the outer COMMIT is accepted, and the release pulse
-when no committed store remains. Responses are registered and leave in the
+port) and the interrupt by cause code, the first source winning a tie, in
+parallel with the abort pulse, which is the OR of the requests of an active
+thread. A command accepted in the abort cycle is answered with the abort.
+The epoch increments with each abort. An accepted command is registered and
+acts in the next cycle, so the commit pulse comes in the cycle after the
+outer COMMIT is accepted, and the release pulse when no committed store
+remains. Responses are registered and leave in the
 cycle after the command or abort.
 
 Age and fairness
@@ -548,12 +553,18 @@ filters from there, so the hash starts from a flop. While it is held, the
 queries compare it with their line, so a line is a member from the cycle
 after its insert.
 
+Every query line is presented in C1, hashed and looked up there, and the
+answer is registered for the C2 decision, so no hash sits in a decision
+cycle. The held insert is compared with the registered query line in C2,
+and a clear in the C1 cycle empties the answer. The answer is the same as
+a lookup made in C2 would give.
+
 ========  =========  ========================================================
-Query     User       Answer
+Query     User       Line presented
 ========  =========  ========================================================
-0         snoop      same cycle
-1         drain      same cycle
-staged    fill path  next cycle, on the filters and held line of that cycle
+0         snoop      the C1 entry's line
+1         drain      the C1 operation's line
+2         fill path  the C1 fill's line
 ========  =========  ========================================================
 
 Fabric engine
