@@ -449,8 +449,11 @@ The decision in C2 is made in this order.
   R or a signature hit for SnpUnique) and it was a candidate in C1. When a
   thread defends and the tracker allows the refusal, the answer is SnpRetry
   and the take names the defending threads. When a thread defends without
-  that and the snoop is transactional, the answer is SnpRefuse. In both
-  cases nothing changes and no thread aborts.
+  that and the snoop is transactional, the answer is SnpRefuse. A
+  transactional snoop is also answered SnpRefuse, with no take, when a
+  defending thread's own transactional miss of the line was in the MSHR
+  file in C1, because the home node serves that miss only after the
+  snoop's request ends. In every case nothing changes and no thread aborts.
 * Otherwise every active thread that the snoop meets loses and aborts,
   which covers requester wins and a non-transactional requester whose
   budget is spent.
