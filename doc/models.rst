@@ -159,6 +159,10 @@ Left out
 * Programs of more than 5 steps. Earlier runs took 6 steps under requester
   wins, which no longer finished within the limit on the loaded build
   machine.
+* The immediate SnpRefuse of a holder whose own transactional miss of the
+  line is in the MSHR file (Interface, section Snoop answers). The rule was
+  added to the RTL after these runs, and the model still refuses such a
+  requester with SnpRetry until its budget is spent.
 
 Properties
 ~~~~~~~~~~

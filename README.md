@@ -35,28 +35,33 @@ The core and the L2 home node are outside the block and are modelled in the test
 | write-back buffer with WriteClean copies of lines dirty before a transaction | built, top-level tests |
 | BEGIN, COMMIT, ABORT, ACK with nesting flattened to depth 7 | built, top-level tests |
 | requester-wins conflicts, snoop and local (two threads of one core) | built, top-level tests |
-| read-set overflow: abort, or spill to two H3 1,024-bit filters | built, top-level tests |
+| older-wins conflicts with refusal budgets, SnpRetry, SnpRefuse and Cancel, snoop and local | built, top-level tests, formal proof of the refusal bound |
+| read-set overflow: abort, or spill to two H3 1,024-bit filters, checked by snoops, stores and fills | built, top-level tests |
 | age unit: 48-bit timestamps kept across conflict aborts, wrap-safe compare | built, top-level tests |
-| refusal tracker (8 entries, budget 16 to 1,024 cycles) | built, formal proof; not yet used by the conflict decisions |
-| older-wins conflict decisions | not built (register field only) |
-| per-thread way masks | built in victim choice; no top-level test |
-| device (uncached) loads and stores | built; no dedicated top-level test |
+| per-thread way masks, capacity aborts limited to the write-set holders of the candidate ways | built, top-level tests |
+| device (uncached) loads and stores | built, top-level tests |
 | APB registers, per-thread commit and per-cause abort counters | built, top-level tests |
+| reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
 ## Measured results
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | load hit latency | 4 cycles | every hit 4 cycles | make test (perf_load_throughput_small, perf_load_throughput_full) |
-| loads per cycle, random hits, store one cycle in four, 64-line set | 1.8 | 1.916 | make test (perf_load_throughput_small) |
-| loads per cycle, random hits, store one cycle in four, 1,024 lines | 1.8 | 1.907 | make test (perf_load_throughput_full) |
-| commit latency | 4 cycles | 1 cycle | make test (perf_tx_latency) |
-| explicit and interrupt abort latency | 4 cycles | 1 cycle | make test (perf_tx_latency) |
-| lowest over highest commit count, 8 threads on 8 counters | 0.8 | 0.825 | make test (fairness_older_wins), see known issues |
-| most conflict aborts of one transaction | 16 | 9 | make test (fairness_older_wins), see known issues |
-| isolation with way masks | no capacity abort | not measured | none |
-| RTL line and branch coverage (Verilator points) | 90% | see doc/coverage.rst | make coverage |
-| test plan cover points (covergroup bins) | every bin | see doc/coverage.rst | make coverage |
+| loads per cycle, random hits, store one cycle in four, 64-line set | 1.8 | @SMALL@ | make test (perf_load_throughput_small) |
+| loads per cycle, random hits, store one cycle in four, 1,024 lines | 1.8 | @FULL@ | make test (perf_load_throughput_full) |
+| commit latency | 4 cycles | @COMMIT@ cycles | make test (perf_tx_latency) |
+| explicit and interrupt abort latency | 4 cycles | @EXPLICIT@ and @INTERRUPT@ cycles | make test (perf_tx_latency) |
+| lowest over highest commit count, 8 threads on 8 counters, budget 16 | 0.8 | @FAIR16@, missed (known issues) | make test (fairness_older_wins, seed 33) |
+| most conflict aborts of one transaction, budget 16 | 16 | @ABORTS16@ | make test (fairness_older_wins, seed 33) |
+| lowest over highest commit count, budget 1,024 | 0.8 | @FAIR1024@, missed (known issues) | make test (fairness_older_wins_1024, seed 38) |
+| most conflict aborts of one transaction, budget 1,024 | 16 | @ABORTS1024@ | make test (fairness_older_wins_1024, seed 38) |
+| thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | @ISOLATION@ (@SHARED@ with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
+| cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | @WCMEAN@ mean, @WCMAX@ most | make test (write_clean_commit) |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -914.6 ps, missed (known issues) | make synth |
+| RTL line and branch coverage (Verilator points) | 90% | @LINE@ and @BRANCH@ | make coverage |
+| test plan cover points (covergroup bins) | every bin | @BINS@ | make coverage |
+| mutants killed or proved equivalent | every row | @MUTANTS@ | make mutants |
 
 ## Documents
 
@@ -66,6 +71,8 @@ The core and the L2 home node are outside the block and are modelled in the test
 | doc/microarchitecture.rst | units, pipelines, arrays and macros |
 | doc/models.rst | the Murphi models of the fabric protocol and the state-array pipeline |
 | doc/design_review.rst | findings of the design review, their fixes and the tests that cover them |
+| doc/coverage.rst | what make coverage measures, exclusions and the cover points |
+| doc/physical.rst | synthesis and layout flow, timing results and the paths that still fail |
 
 ## Building and testing
 
@@ -76,30 +83,28 @@ The core and the L2 home node are outside the block and are modelled in the test
 | make elab | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | make coverage | line, branch and cover-point coverage of the top-level suite |
 | make formal | SymbiYosys proofs and their Verilator runs |
-| make mutants | the 30 planted faults of dv/mutants/mutants.tsv, each against its test |
+| make mutants | the planted faults of dv/mutants/mutants.tsv, each against its test |
+| make cfg | lint of every configuration field at a second legal value and at an illegal one |
+| make lint elab dv REDUCED=1 | the reduced build (32 sets, 8 MSHR entries) |
 | make model | the Murphi models with rumur (outside CI) |
 | make synth, make pnr | ASAP7 synthesis of the block and unit layouts (outside CI), see doc/physical.rst |
 
-CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, prints one line per check, counts the known failures below apart, and ends with the totals.
+CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Older-wins conflict decisions are not built | The snoop unit, load pipes and drain resolve every conflict as requester-wins, whatever the policy register says. The refusal tracker in ewh_age_fair is built and formally proven but unused, and only the fill path compares ages. |
-| dr7_tracker_full and older_wins_same_core fail | Both exercise older-wins, which is not built; two writers of one line abort each other until the cycle limit. |
-| fairness_older_wins, dr6_looping_holder and sr_age_wrap_older_wins pass without refusals | With older-wins not built they run requester-wins resolution (0 refusals), so their fairness figures say nothing about older-wins. |
-| reset_first_cycle fails | The test expects transfers in the cycle after the one the specification (Interface, section Reset) names as the first cycle after reset. The design follows the specification; the test's count is disputed and not yet settled. |
-| dr11_commit_full_buffer fails | Transactional stores are written as soon as their line is owned, so few stores remain at the commit point and the test's own check that a snoop met a committed drain is not reached by its stimulus. |
-| W beside another thread's signature entry after a fill | A transactional ReadUnique fill that installs into a new way checks the other thread's R and W bits but not its signature, so in spill mode a line whose read-set entry was spilled can get the other thread's W bit. A serializability failure is possible; no test shows it yet. |
-| A plain fill with no evictable way aborts every active transaction of the core | Including a thread that holds no line in that set (seen with tx_capacity_abort at seed 402, not in the list). The specification states this rule; it weakens isolation. |
-| Way masks and device accesses have no dedicated top-level test | The isolation target (24 KiB write set while the other thread streams 1 MiB) is not measured. |
-| 32 of the 102 cover-point bins are not hit | Eight conflict-table cells need the older-wins decisions. The others need stimulus that no test gives: way-mask mode, aborts other than conflicts under older wins, signature hits and a full write-back buffer. dv/coverage/known.txt names each bin, and make coverage reports them as KNOWN. |
-| Mutants M22 and M23 are waived | M23 is equivalent by inspection and M22 is an out-of-range select that Verilator does not model as X; neither is proved with eqy. |
-| Full-size synthesis timing is not reported | make synth runs the flow, but its ABC step did not finish within this work; no slack figure exists. ewh_tag_array (about 69,000 cells) and ewh_mshr (about 81,000 generic cells) are too large for the unit-by-unit layout, and only ewh_tx_mgr has been laid out. The gate-level Icarus check has not been run. |
-| Reduced-size configurations do not elaborate | The package fixes the set, way and thread widths, so pnr cannot run the whole block at a smaller Cfg. |
+| fairness_older_wins and fairness_older_wins_1024 miss the commit-ratio target | The conflict-abort target is met, the commit ratio is not (figures above). Every conflict was checked to go to the older side. The home node serves one request per line, so an older holder's own upgrade waits behind every younger request that it refuses. The immediate SnpRefuse of a holder whose own miss of the line is in the MSHR file (Interface, section Snoop answers) removed the waits of a whole budget and the long abort runs, but not the spread of commit counts, whose cause is not known. The ratio is taken when the first thread finishes its 40 transactions, and on requester-wins the same measure ranged from 0.600 to 0.825 over six seeds. |
+| Timing at 320 MHz is not met | After two rounds of pipelining the worst setup slack after pre-placement buffering is -914.6 ps over 3,916 endpoints. Every failing path starts at the snoop unit's C2 decision and ends where its abort lands in the same cycle (MSHR target marks, refusal tracker, drain, load pipes). doc/physical.rst lists them. The figure predates the immediate refusal, which has not been synthesized. |
+| Layout is unit by unit and partial | Only ewh_tx_mgr has been laid out, before its command register. The reduced build has not been run through the flow, and the gate-level check of the synthesized netlist has not been run. |
+| The pipeline model is cut down and the message model lacks the immediate refusal | The pipeline model fits five minutes only with one load pipe, budgets that never run out by time and no non-transactional snoops, and it checks no liveness. The message model's liveness check is the weak form (the oldest transaction can always still end). Neither model has the immediate SnpRefuse of a holder whose own miss waits at the home node. |
+| A request's tx flag is fixed when it enters the MSHR output register | A transaction that aborts while its request waits there or in the fabric queue still sends tx 1. The effect found is a Cancel of a dead entry, which only ends the entry. |
+| A local requester's tracker entry outlives its abort | The entry is freed by the holder's commit or the access performed. A requester that aborts and never retries keeps the entry until the holder commits, and meanwhile the entry counts against the 8. Found by reading; no test shows a requester treated as out of budget for it. |
+| The refusal monitor times remote refusals only | Local refusals show as replays and retries at the ports, which the monitor cannot tell from other replays. It also frees a requester's budget at a commit of either thread of the holder core, which is looser than the specification. |
+| One cover-point bin is not hit | wb_full_cover.full.drain_push_held: the drain pushes a WriteClean only while two write-back entries are free, so its push is never held (dv/coverage/known.txt). |
+| Mutants M22 and M23 are waived | M23 is equivalent by inspection and M22 is an out-of-range select that Verilator does not model as X; neither is proved with eqy. M36 is proved equivalent by eqy in every run. |
+| ewh_drain is over the split size | It has about 800 lines of logic against the house limit of about 600; the device-write path should move to a module of its own. |
+| Two lowest-set-bit helpers remain | ewh_mshr_respond and ewh_rr_arb keep their own, beside the shared ewh_find_first. |
 | Snoops claim the four line macros even when the line misses | This costs load bandwidth under heavy snoop traffic; the throughput figures above had no snoops. |
-| Liveness is not model-checked | The Murphi models check deadlock freedom on bounded programs; rumur's liveness check did not finish at this size (doc/models.rst). |
-| WriteClean copies are taken one at a time | Each waits for a home round trip, so with 16 transactional stores to lines dirty before BEGIN the COMMIT is accepted about 150 cycles after the last store (the commit itself still completes in 1 cycle). |
-| ewh_tx_mgr has a combinational path from the command input to the commit pulse | It meets timing in the unit layout (ewh_tx_mgr, +624 ps at the slow corner), but it crosses from a port into the whole block; it has not been timed in the full block. |
