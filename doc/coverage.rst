@@ -178,14 +178,15 @@ Results
 -------
 
 The figures below were measured with ``make coverage`` on the test list of
-51 tests, 49 of which passed. The other two (fairness_older_wins, which
-misses its fairness figures, and dr7_tracker_full, a known failure) still
-contribute their points.
+61 tests, 59 of which passed. The other two (fairness_older_wins and
+fairness_older_wins_1024, which miss their commit-ratio target and are
+known failures) still contribute their points. The per-file table further
+down comes from the earlier run of 51 tests and was not measured again.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
-Line              525      535    98.1     pass
+Line              527      537    98.1     pass
 Branch            651      660    98.6     pass
 Cover-point bins  101      102    99.0     1 bin known
 ================  =======  =====  =======  ==================

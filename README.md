@@ -48,19 +48,19 @@ The core and the L2 home node are outside the block and are modelled in the test
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | load hit latency | 4 cycles | every hit 4 cycles | make test (perf_load_throughput_small, perf_load_throughput_full) |
-| loads per cycle, random hits, store one cycle in four, 64-line set | 1.8 | @SMALL@ | make test (perf_load_throughput_small) |
-| loads per cycle, random hits, store one cycle in four, 1,024 lines | 1.8 | @FULL@ | make test (perf_load_throughput_full) |
-| commit latency | 4 cycles | @COMMIT@ cycles | make test (perf_tx_latency) |
-| explicit and interrupt abort latency | 4 cycles | @EXPLICIT@ and @INTERRUPT@ cycles | make test (perf_tx_latency) |
-| lowest over highest commit count, 8 threads on 8 counters, budget 16 | 0.8 | @FAIR16@, missed (known issues) | make test (fairness_older_wins, seed 33) |
-| most conflict aborts of one transaction, budget 16 | 16 | @ABORTS16@ | make test (fairness_older_wins, seed 33) |
-| lowest over highest commit count, budget 1,024 | 0.8 | @FAIR1024@, missed (known issues) | make test (fairness_older_wins_1024, seed 38) |
-| most conflict aborts of one transaction, budget 1,024 | 16 | @ABORTS1024@ | make test (fairness_older_wins_1024, seed 38) |
-| thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | @ISOLATION@ (@SHARED@ with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
-| cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | @WCMEAN@ mean, @WCMAX@ most | make test (write_clean_commit) |
+| loads per cycle, random hits, store one cycle in four, 64-line set | 1.8 | 1.914 | make test (perf_load_throughput_small) |
+| loads per cycle, random hits, store one cycle in four, 1,024 lines | 1.8 | 1.909 | make test (perf_load_throughput_full) |
+| commit latency | 4 cycles | 2 cycles | make test (perf_tx_latency) |
+| explicit and interrupt abort latency | 4 cycles | 2 and 1 cycles | make test (perf_tx_latency) |
+| lowest over highest commit count, 8 threads on 8 counters, budget 16 | 0.8 | 0.775, missed (known issues) | make test (fairness_older_wins, seed 33) |
+| most conflict aborts of one transaction, budget 16 | 16 | 5 | make test (fairness_older_wins, seed 33) |
+| lowest over highest commit count, budget 1,024 | 0.8 | 0.700, missed (known issues) | make test (fairness_older_wins_1024, seed 38) |
+| most conflict aborts of one transaction, budget 1,024 | 16 | 4 | make test (fairness_older_wins_1024, seed 38) |
+| thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (17 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
+| cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 49.6 mean, 57 most | make test (write_clean_commit) |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -914.6 ps, missed (known issues) | make synth |
-| RTL line and branch coverage (Verilator points) | 90% | @LINE@ and @BRANCH@ | make coverage |
-| test plan cover points (covergroup bins) | every bin | @BINS@ | make coverage |
+| RTL line and branch coverage (Verilator points) | 90% | 98.1% and 98.6% | make coverage |
+| test plan cover points (covergroup bins) | every bin | 101 of 102 (known issues) | make coverage |
 | mutants killed or proved equivalent | every row | @MUTANTS@ | make mutants |
 
 ## Documents
