@@ -61,7 +61,7 @@ The core and the L2 home node are outside the block and are modelled in the test
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -914.6 ps, missed (known issues) | make synth |
 | RTL line and branch coverage (Verilator points) | 90% | 98.1% and 98.6% | make coverage |
 | test plan cover points (covergroup bins) | every bin | 101 of 102 (known issues) | make coverage |
-| mutants killed or proved equivalent | every row | @MUTANTS@ | make mutants |
+| mutants killed or proved equivalent | every row | 31 of 34 killed, M36 proved equivalent by eqy, M22 and M23 waived (known issues) | make mutants |
 
 ## Documents
 
