@@ -5,6 +5,7 @@ const
   AgeMax: 11;
   Steps: 5;
   Runs: 2;
+  WaitMax: 6;
 
 type
   Cache: scalarset(3);
@@ -15,6 +16,7 @@ type
   Refusals: 0..Budget;
   TrackerCount: 0..TrackerSize;
   StepCount: 0..Steps;
+  WaitCount: 0..WaitMax;
 
   CState: enum {I, S, E, M};
   Datum: enum {Old, Cur, Spec};
@@ -114,6 +116,14 @@ var
   refusedBy: array[Cache] of array[Line] of array[Cache] of boolean;
   refuserGone: array[Cache] of array[Line] of boolean;
   cancelledOldest: array[Cache] of boolean;
+
+  -- ghosts of the progress check: the oldest transaction under watch, the
+  -- rules fired since it became the oldest, and a retry owed after its Cancel
+  watched: Cache;
+  wait: WaitCount;
+  owed: array[Cache] of boolean;
+  owedLine: array[Cache] of Line;
+  owedStore: array[Cache] of boolean;
 
 -- ages
 
@@ -422,6 +432,9 @@ begin
 
   -- the stamp survives a conflict abort only
   if !conflict then
+    owed[c] := false;
+    undefine owedLine[c];
+    undefine owedStore[c];
     undefine cache[c].stamp;
     Compact();
     cancelledOldest[c] := false;
@@ -433,6 +446,44 @@ begin
         end;
       end;
     end;
+  end;
+end;
+
+-- A loss to a plain request ends the oldest transaction without its commit,
+-- which the progress check allows like an interrupt.
+procedure Lose(c: Cache);
+begin
+  Abort(c, true);
+  owed[c] := false;
+  undefine owedLine[c];
+  undefine owedStore[c];
+end;
+
+procedure Tick(request: boolean);
+var
+  found: boolean;
+begin
+  found := false;
+  for c: Cache do
+    if policy = OlderWins & (Oldest(c) | owed[c]) then
+      found := true;
+      if isundefined(watched) then
+        watched := c;
+        wait := 0;
+      elsif watched != c then
+        watched := c;
+        wait := 0;
+      elsif request then
+        if wait = WaitMax then
+          error "oldest transaction not committed within the bound";
+        end;
+        wait := wait + 1;
+      end;
+    end;
+  end;
+  if !found then
+    undefine watched;
+    undefine wait;
   end;
 end;
 
@@ -636,7 +687,12 @@ begin
       refuserGone[c][l] := false;
     end;
     cancelledOldest[c] := false;
+    owed[c] := false;
+    undefine owedLine[c];
+    undefine owedStore[c];
   end;
+  undefine watched;
+  undefine wait;
 end;
 end;
 
@@ -652,6 +708,7 @@ ruleset c: Cache; l: Line do
   begin
     steps := steps - 1;
     Allocate(c, l, false, false);
+    Tick(false);
   end;
 
   rule "transactional load"
@@ -669,6 +726,7 @@ ruleset c: Cache; l: Line do
     else
       Allocate(c, l, false, true);
     end;
+    Tick(false);
   end;
 
   rule "store"
@@ -680,6 +738,7 @@ ruleset c: Cache; l: Line do
     cache[c].store.valid := true;
     cache[c].store.line := l;
     cache[c].store.tx := cache[c].tx = Active;
+    Tick(false);
   end;
 
   -- ownership for the store entry
@@ -700,6 +759,7 @@ ruleset c: Cache; l: Line do
     else
       Allocate(c, l, true, false);
     end;
+    Tick(false);
   end;
 
   rule "store ownership"
@@ -708,6 +768,7 @@ ruleset c: Cache; l: Line do
   ==>
   begin
     Allocate(c, l, true, false);
+    Tick(false);
   end;
 
   rule "store write"
@@ -725,6 +786,7 @@ ruleset c: Cache; l: Line do
     cache[c].state[l] := M;
     undefine cache[c].store;
     cache[c].store.valid := false;
+    Tick(false);
   end;
 
   rule "evict"
@@ -739,6 +801,7 @@ ruleset c: Cache; l: Line do
     end;
     cache[c].state[l] := I;
     undefine cache[c].data[l];
+    Tick(false);
   end;
 
   -- fabric side of the l1
@@ -749,6 +812,7 @@ ruleset c: Cache; l: Line do
   ==>
   begin
     Send(c, l);
+    Tick(false);
   end;
 
   rule "fill"
@@ -796,6 +860,7 @@ ruleset c: Cache; l: Line do
     end;
     end;
     FreeMshr(c, l);
+    Tick(false);
   end;
 
   rule "cancel"
@@ -815,6 +880,11 @@ ruleset c: Cache; l: Line do
           error "oldest transaction cancelled twice";
         end;
         cancelledOldest[c] := true;
+
+        -- the retry of the cancelled access must commit
+        owed[c] := true;
+        owedLine[c] := l;
+        owedStore[c] := cache[c].mshr[l].unique;
       end;
       Abort(c, true);
     end;
@@ -823,6 +893,7 @@ ruleset c: Cache; l: Line do
     end;
     refuserGone[c][l] := false;
     FreeMshr(c, l);
+    Tick(false);
   end;
 
   rule "WbAck"
@@ -837,6 +908,7 @@ ruleset c: Cache; l: Line do
       error "WbAck without a write-back";
     end;
     WbRemove(c, i);
+    Tick(false);
   end;
 
   -- A snoop to a line of a committed drain is answered SnpRetry and resent
@@ -852,6 +924,8 @@ ruleset c: Cache; l: Line do
     older: boolean;
     left: boolean;
     eldest: boolean;
+    waits: boolean;
+    kept: boolean;
   begin
     snoop[c][l] := false;
     if home[l].phase != Snooping | !home[l].snoop[c] then
@@ -861,6 +935,7 @@ ruleset c: Cache; l: Line do
     requester := home[l].requester;
 
     conflict := cache[c].tx = Active & (cache[c].w[l] | (unique & cache[c].r[l]));
+    kept := false;
     if conflict then
       if policy = OlderWins then
         older := home[l].age < cache[c].stamp;
@@ -874,34 +949,43 @@ ruleset c: Cache; l: Line do
               left := TrackerUsed(c) < TrackerSize;
             end;
             eldest := home[l].tx & cache[requester].mshr[l].live & Oldest(requester);
-            if left then
+
+            -- The holder's own request of the line waits at the home node
+            -- behind this one, so a transactional requester is refused at once.
+            waits := home[l].tx & cache[c].mshr[l].valid & cache[c].mshr[l].tx &
+                     cache[c].mshr[l].live;
+            if left & !waits then
               if eldest then
                 error "oldest transaction refused";
               end;
               n := n + 1;
               Respond(c, l, SnpRetry);
-              return;
-            end;
-            if home[l].tx then
+              kept := true;
+            elsif home[l].tx then
               if eldest then
                 error "oldest transaction refused";
               end;
               n := 0;
               refusedBy[requester][l][c] := true;
               Respond(c, l, SnpRefuse);
-              return;
+              kept := true;
             end;
           end;
         end;
-        if home[l].tx & Oldest(c) then
+        if !kept & home[l].tx & Oldest(c) then
           error "oldest transaction lost to a transactional request";
         end;
       end;
-      Abort(c, true);
+      if !kept then
+        Lose(c);
+      end;
     end;
 
-    cache[c].refusals[requester][l] := 0;
-    Answer(c, l, unique);
+    if !kept then
+      cache[c].refusals[requester][l] := 0;
+      Answer(c, l, unique);
+    end;
+    Tick(false);
   end;
 
 end;
@@ -914,6 +998,7 @@ ruleset c: Cache; i: WbIndex do
   ==>
   begin
     WbSend(c, i);
+    Tick(false);
   end;
 end;
 
@@ -929,6 +1014,30 @@ ruleset c: Cache do
       cache[c].stamp := Fresh();
       Compact();
     end;
+    Tick(false);
+  end;
+
+  -- the retry after a Cancel of the oldest transaction takes no step
+  rule "retry"
+    owed[c] & cache[c].tx = Idle & !cache[c].store.valid &
+    !cache[c].mshr[owedLine[c]].valid
+  ==>
+  begin
+    cache[c].tx := Active;
+    alias l: owedLine[c] do
+      if owedStore[c] then
+        cache[c].store.valid := true;
+        cache[c].store.line := l;
+        cache[c].store.tx := true;
+      elsif cache[c].state[l] != I then
+        cache[c].r[l] := true;
+      elsif cache[c].mshr[l].valid then
+        error "retried load beside a request of its line";
+      else
+        Allocate(c, l, false, true);
+      end;
+    end;
+    Tick(false);
   end;
 
   rule "commit"
@@ -951,11 +1060,15 @@ ruleset c: Cache do
     undefine cache[c].stamp;
     Compact();
     cancelledOldest[c] := false;
+    owed[c] := false;
+    undefine owedLine[c];
+    undefine owedStore[c];
     if exists l: Line do cache[c].w[l] end then
       cache[c].tx := Draining;
     else
       cache[c].tx := Idle;
     end;
+    Tick(false);
   end;
 
   rule "committed drain"
@@ -971,6 +1084,7 @@ ruleset c: Cache do
       cache[c].w[l] := false;
     end;
     cache[c].tx := Idle;
+    Tick(false);
   end;
 
   rule "interrupt"
@@ -979,6 +1093,7 @@ ruleset c: Cache do
   begin
     steps := steps - 1;
     Abort(c, false);
+    Tick(false);
   end;
 
 end;
@@ -1018,6 +1133,7 @@ ruleset c: Cache; l: Line do
       end;
     end;
     SnoopDone(l);
+    Tick(true);
   end;
 
   rule "home write-back"
@@ -1043,6 +1159,7 @@ ruleset c: Cache; l: Line do
       undefine request[c][l];
       request[c][l].valid := false;
     end;
+    Tick(false);
   end;
 
   rule "home snoop response"
@@ -1084,6 +1201,7 @@ ruleset c: Cache; l: Line do
     end;
     end;
     SnoopDone(l);
+    Tick(false);
   end;
 
   rule "home CompAck"
@@ -1095,6 +1213,7 @@ ruleset c: Cache; l: Line do
       error "CompAck without a fill";
     end;
     Finish(l);
+    Tick(false);
   end;
 
 end;
@@ -1104,7 +1223,7 @@ begin
   return forall l: Line do
     home[l].phase = Free &
     forall c: Cache do
-      cache[c].tx = Idle & !cache[c].mshr[l].valid & cache[c].wbCount = 0 &
+      cache[c].tx = Idle & !owed[c] & !cache[c].mshr[l].valid & cache[c].wbCount = 0 &
       !cache[c].store.valid & !request[c][l].valid & !snoop[c][l] &
       !response[c][l].valid & !compAck[c][l] & !fill[c][l].valid &
       !wbAck[c][l] & !cancel[c][l]
@@ -1156,10 +1275,6 @@ invariant "no speculative data outside"
     end
   end;
 
-
--- from every state the oldest transaction can still commit or end
-liveness "oldest transaction ends"
-  !(exists c: Cache do policy = OlderWins & Oldest(c) end);
 
 -- scenarios the run must reach, where those of refusal hold at once in a
 -- run of requester wins, which never refuses
