@@ -27,18 +27,20 @@ Target             Model           Checks
                                    no speculative data outside a cache,
                                    deadlock
 ``msg-older``      ``ewh_msg.m``   older wins: the same, with the refusal
-                                   budget, Cancel and the oldest transaction
+                                   budget, the immediate refusal, Cancel
+                                   and the commit of the oldest transaction
 ``pipe-local``     ``ewh_pipe.m``  local conflicts: read set kept, no aborted
                                    store in a valid line, write set held by
                                    one cache, older wins on registered ages
                                    and tracker answers
 ``pipe-remote``    ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                   writing thread
+                                   writing thread, with the snoop's abort one
+                                   cycle after its decision
 =================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
-verifier threads in ``THREADS`` (0, the default, uses every core). Each model
+verifier threads in ``THREADS`` (2 by default, 0 uses every core). Each model
 is one source with a constant that selects the run (``Runs`` in the message
 model, ``Scope`` in the pipeline model), and the Makefile sets it in a copy
 placed in the build folder.
@@ -46,25 +48,26 @@ placed in the build folder.
 Results
 -------
 
-The figures below are from one ``make model THREADS=4`` on the 8-core build
-machine, which was running other jobs at the time (load average about 10).
-The time is wall-clock time.
+The figures below are from verifiers built as ``make model`` builds them,
+run one at a time on the 8-core build machine while other jobs held its
+load average near 30. ``msg-requester`` and ``msg-older`` ran with one
+verifier thread, the pipeline runs with two. The time is wall-clock time.
 
 =================  ==============================================  ==========  ===========  ======
 Run                Configuration                                   States      Rules fired  Time
 =================  ==============================================  ==========  ===========  ======
-``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      10 s
-``msg-older``      as above, budget 2, tracker of one entry,       766,275     2,751,119    50 s
-                   liveness
-``pipe-local``     one set, one way, two lines, two threads, one   1,831,405   19,864,557   140 s
+``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      53 s
+``msg-older``      as above, budget 2, tracker of one entry,       1,001,756   3,591,381    173 s
+                   progress bound 6
+``pipe-local``     one set, one way, two lines, two threads, one   not run     not run      not run
                    load pipe, tracker of one entry, no snoops
-``pipe-remote``    as above with snoops, loads of thread 0 and     590,816     8,006,377    33 s
-                   stores of thread 1
+``pipe-remote``    as above with snoops, loads of thread 0 and     641,889     8,543,066    209 s
+                   stores of thread 1, registered snoop abort
 =================  ==============================================  ==========  ===========  ======
 
-Every run ends with no error, every cover is reached, and the liveness
-property of ``msg-older`` is proved for every state. The message model has
-no deadlock. On a more loaded machine ``pipe-local`` took 269 seconds.
+``msg-requester``, ``msg-older`` and ``pipe-remote`` end with no error and
+every cover reached. ``pipe-local`` was not run after the change to the
+pipeline model, and ``make model`` was not run as a whole.
 
 Message model
 -------------
@@ -114,7 +117,13 @@ timestamp at allocation.
 
 The refusal tracker of a cache has one entry. An entry is keyed by requester
 cache and line and counts the refusals given through it, up to the budget of
-two. The first refusal of a requester on a line allocates the entry. A
+two. The first refusal of a requester on a line allocates the entry.
+A holder whose running transaction has an MSHR entry of the snooped line
+refuses a transactional requester with SnpRefuse at once, whatever its
+budget, and takes no entry. Its own request waits at the home node behind
+the refused one, so a SnpRetry would only hold both until the budget ran
+out. A non-transactional requester is refused within its budget as
+usual. A
 requester whose key has no entry while the entry is taken has spent its
 budget. After the budget a non-transactional requester wins and the holder
 aborts, and a transactional one is answered SnpRefuse. The home node then
@@ -159,10 +168,13 @@ Left out
 * Programs of more than 5 steps. Earlier runs took 6 steps under requester
   wins, which no longer finished within the limit on the loaded build
   machine.
-* The immediate SnpRefuse of a holder whose own transactional miss of the
-  line is in the MSHR file (Interface, section Snoop answers). The rule was
-  added to the RTL after these runs, and the model still refuses such a
-  requester with SnpRetry until its budget is spent.
+* Progress beyond the program. A transaction that loses to a plain
+  request or is interrupted is not required to commit, and it retries only
+  if the program has a step left. The oldest transaction's retry after its
+  one Cancel is the exception (see Decisions).
+* Fairness of the home node between caches. The home node may take the
+  requests of a line in any order, and the progress bound counts every
+  coherent request it takes.
 
 Properties
 ~~~~~~~~~~
@@ -187,8 +199,13 @@ oldest transaction              assertion   The running transaction older than e
                                             a conflict to a transactional request, and is
                                             cancelled at most once while it stays the
                                             oldest.
-oldest transaction ends         liveness    From every state a state is reachable in which
-                                            no running transaction is the oldest.
+oldest transaction commits      progress    The running transaction that is the oldest
+                                            commits before the home node has taken
+                                            more than 6 coherent requests, unless an
+                                            interrupt or a plain request ends it. After
+                                            its one Cancel it retries the cancelled access
+                                            at once, and the retry counts toward the same
+                                            bound.
 budget                          assertion   One request is refused at most twice by one
                                             holder.
 tracker size                    assertion   A cache never holds more entries than the
@@ -267,12 +284,24 @@ The model fixes the following rules.
     belongs to its running transaction. A request left over from a
     transaction that has ended is refused like any other, and its Cancel
     aborts nothing (decision 7).
-13. The liveness property is an existence check (rumur's ``liveness``: from
-    every reachable state some state satisfying it is reachable). It fails
-    on any state from which the oldest transaction can neither commit nor
-    otherwise end, which a refusal without end would cause. It does not show that every
-    path lets the oldest commit, which needs fairness that rumur does not
-    check. The step bound lets every state reach quiescence.
+13. The progress property replaces the earlier liveness check (from every
+    state some state is reachable in which no running transaction is the
+    oldest), which a Cancel of the oldest transaction satisfied without a
+    commit. The oldest transaction is followed from the rule in which it
+    becomes the oldest, across its Cancel and retry, until it commits or an
+    interrupt or a plain request ends it, and every coherent request that
+    the home node takes in that time is counted. A count above 6 is an
+    error. Every program step makes at most one request, so the bound is
+    passed only by requests that the protocol repeats by itself, which is
+    the loop that a refusal or a Cancel without end would cause. With a
+    bound of 3 the run stops with that error after 550,667 states, on a
+    trace of 13 rules in which the home node takes plain loads of other
+    caches while one transaction is the oldest, which shows that the check
+    can fire.
+14. The retry after the Cancel of the oldest transaction takes no program
+    step and waits only for its MSHR entry of the line to be freed. It
+    begins with the kept timestamp and issues the cancelled load or store
+    again, and the run is quiescent only after it has committed.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -379,6 +408,18 @@ abort pulse    W lines invalidated (W set in the same cycle included), R and
                signature cleared, epoch incremented, the thread's operations
                of the old epoch dropped at their next state stage
 =============  ==============================================================
+
+The snoop's abort leaves from a register. In the decision cycle d the
+snoop is answered and the line's state is changed, and a line with the W
+bit of a losing thread is answered as invalid and invalidated with its R and
+W bits cleared. The losing thread aborts in cycle d+1 (flash clear, epoch
+increment, dead miss targets), unless it has already aborted in cycle d, in
+which case the registered abort is dropped by its epoch. A COMMIT whose
+effect cycle is d is seen by the decision, which treats the thread as
+committed (a W hit is answered SnpRetry as for a committed drain, an R or
+signature hit is no conflict). A COMMIT whose effect cycle is d+1 meets the
+abort and has no effect. Loads, drain writes and fills of the losing thread
+in cycle d still set R, W or M, and the flash clear of d+1 removes them.
 
 Every transactional operation carries its thread's abort epoch. A state or
 data write of an operation whose epoch is no longer its thread's is dropped,
@@ -488,6 +529,14 @@ Left out
   drain. The snoop and the drain operations do their work in later cycles,
   which can carry an interrupt.
 * Liveness.
+* The refusal's take into the tracker one cycle after the decision. The
+  model takes it in the decision cycle.
+* Snoop decisions in the cycle after a snoop decision. The control port
+  takes a new operation only when K1 is free, so two snoop decisions are at
+  least two cycles apart. A local decision in cycle d+1 still sees the
+  losing thread as active, so it can refuse the other thread's access, or
+  abort the other thread, for a holder that aborts in the same cycle. No
+  property is broken by that, and the model has no cover for it.
 
 Properties
 ~~~~~~~~~~
@@ -497,7 +546,18 @@ Property                          Kind        Meaning
 ================================  ==========  ==============================================
 read set kept                     invariant   A line from which a running transaction's load
                                               returned data has that thread's R bit or is in
-                                              its signature.
+                                              its signature, unless the thread lost to a
+                                              snoop and aborts in the next cycle.
+snoop loser aborts                invariant   A thread that lost to a snoop is still active
+                                              only with its registered abort pending, so it
+                                              aborts in the next cycle.
+loser never commits               assertion   A COMMIT takes no effect for a thread that lost
+                                              to a snoop.
+no bits after the abort           invariant   An idle thread has no R or W bit and no
+                                              signature bit.
+snoop answer clean                assertion   A snoop is never answered from a line with
+                                              speculative data, and a loser's W line is never
+                                              dirty with committed data.
 read-set line taken               assertion   A SnpUnique that saw no conflict never takes
                                               such a line, including one whose load is in C2
                                               in the snoop's cycle.

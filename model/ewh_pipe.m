@@ -108,6 +108,10 @@ var
   -- the thread with the older stamp
   first: Thread;
 
+  -- the snoop's abort, registered in its decision cycle and applied in the
+  -- next one unless the thread has aborted in between
+  snoopAbort: array[Thread] of boolean;
+
   tracker: array[EntryIndex] of Entry;
 
   -- load pipes: C1 tag-copy read and tracker query, C2 compare and decision
@@ -124,6 +128,7 @@ var
   dirty: boolean;
   consumed: array[Thread] of array[Line] of boolean;
   owned: array[Thread] of array[Line] of boolean;
+  lost: array[Thread] of boolean;
 
 function Present(l: Line): boolean;
 begin
@@ -326,7 +331,11 @@ var
   ctlQuery: boolean;
   retry: boolean;
   refused: boolean;
-  lost: boolean;
+  beaten: boolean;
+  committing: array[Thread] of boolean;
+  loser: array[Thread] of boolean;
+  speculative: boolean;
+  meets: boolean;
 begin
   txAccept := tx;
   before := tracker;
@@ -338,7 +347,11 @@ begin
   end;
 
   for t: Thread do
-    abortNow[t] := abortIn = t & tx[t] = Active;
+    abortNow[t] := tx[t] = Active & (abortIn = t | snoopAbort[t]);
+
+    -- the snoop's decision sees the registered COMMIT of its cycle
+    committing[t] := ev.kind = CommitTx & ev.thread = t & tx[t] = Active;
+    loser[t] := false;
     setR[t] := false;
     setW[t] := false;
     for l: Line do
@@ -400,14 +413,16 @@ begin
         -- the fill takes the control port, and the snoop asks again
         snoopLine := false;
         Unpin(4, op.line, op.pinned);
-      elsif exists t: Thread do tx[t] = Committed & snoopPresent & way.w[t] end then
+      elsif exists t: Thread do
+              (tx[t] = Committed | committing[t]) & snoopPresent & way.w[t]
+            end then
         -- SnpRetry for a committed drain, no budget used
         Unpin(4, op.line, op.pinned);
       else
         refused := false;
-        lost := false;
+        beaten := false;
         for t: Thread do
-          if tx[t] = Active &
+          if tx[t] = Active & !committing[t] &
              ((snoopPresent & way.w[t]) |
               (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line]))) then
             if !op.queried then
@@ -420,7 +435,7 @@ begin
               if op.allowed then
                 refused := true;
               else
-                lost := true;
+                beaten := true;
               end;
             end;
           end;
@@ -428,26 +443,26 @@ begin
         if refused then
           -- SnpRetry, neither thread aborts
           for t: Thread do
-            if tx[t] = Active & op.older[t] &
+            if tx[t] = Active & !committing[t] & op.older[t] &
                ((snoopPresent & way.w[t]) |
                 (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line]))) then
               Take(4, op.line, t);
             end;
           end;
           Unpin(4, op.line, op.pinned);
-        elsif lost then
+        elsif beaten then
           -- SnpRefuse, a final answer
           Unpin(4, op.line, op.pinned);
           release[4][op.line] := true;
         else
           for t: Thread do
-            if tx[t] = Active &
+            if tx[t] = Active & !committing[t] &
                ((snoopPresent & way.w[t]) |
                 (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line]))) then
               if !op.age[t] then
                 error "older holder aborted by a younger transaction";
               end;
-              abortNow[t] := true;
+              loser[t] := true;
             end;
           end;
           snoopAnswers := true;
@@ -662,12 +677,24 @@ begin
     dirty := false;
   end;
 
-  -- snoop state change
+  -- snoop state change in the decision cycle, a loser's W line answered as
+  -- invalid and cleared at once
   if snoopAnswers & snoopPresent then
+    speculative := exists t: Thread do loser[t] & way.w[t] end;
+    if !speculative & way.data.spec then
+      error "speculative data answered to a snoop";
+    end;
+    if speculative & dirty then
+      error "committed data lost by a snoop";
+    end;
     dirty := false;
-    if snoopUnique then
+    if snoopUnique | speculative then
       way.state := I;
       undefine way.data;
+      for t: Thread do
+        way.r[t] := false;
+        way.w[t] := false;
+      end;
     elsif way.state = E | way.state = M then
       way.state := S;
     end;
@@ -766,7 +793,7 @@ begin
   -- a read-set line taken by a snoop that saw no conflict
   if snoopAnswers & snoopUnique then
     for t: Thread do
-      if tx[t] = Active & newConsumed[t][snoopAt] then
+      if tx[t] = Active & !committing[t] & !loser[t] & newConsumed[t][snoopAt] then
         error "read-set line taken without a conflict";
       end;
     end;
@@ -774,6 +801,9 @@ begin
   consumed := newConsumed;
 
   -- commands
+  if ev.kind = CommitTx & abortNow[ev.thread] then
+    -- the abort goes first, and the COMMIT is answered TxAborted
+  else
   switch ev.kind
   case BeginTx:
     tx[ev.thread] := Active;
@@ -787,6 +817,9 @@ begin
       k2.age[ev.thread] := true;
     end;
   case CommitTx:
+    if lost[ev.thread] then
+      error "thread that lost to a snoop committed";
+    end;
     way.r[ev.thread] := false;
     for l: Line do
       signature[ev.thread][l] := false;
@@ -820,6 +853,17 @@ begin
       owned[ev.thread][l] := false;
     end;
     tx[ev.thread] := Idle;
+  end;
+  end;
+
+  -- the snoop's abort leaves from a register
+  for t: Thread do
+    snoopAbort[t] := loser[t] & !abortNow[t];
+    if abortNow[t] then
+      lost[t] := false;
+    elsif loser[t] then
+      lost[t] := true;
+    end;
   end;
 
   -- pipeline registers
@@ -988,6 +1032,8 @@ begin
   dirty := false;
   first := 0;
   for t: Thread do
+    snoopAbort[t] := false;
+    lost[t] := false;
     way.r[t] := false;
     way.w[t] := false;
     tx[t] := Idle;
@@ -1178,14 +1224,25 @@ invariant "single writer"
 
 invariant "read set kept"
   forall t: Thread do forall l: Line do
-    (consumed[t][l] & tx[t] = Active) ->
+    (consumed[t][l] & tx[t] = Active & !lost[t]) ->
     ((Present(l) & way.r[t]) | signature[t][l])
   end end;
 
 invariant "owned entries pinned"
   forall t: Thread do forall l: Line do
-    owned[t][l] -> (Present(l) & way.w[t])
+    (owned[t][l] & !lost[t]) -> (Present(l) & way.w[t])
   end end;
+
+invariant "snoop loser aborted in the next cycle"
+  forall t: Thread do
+    lost[t] -> (snoopAbort[t] & tx[t] = Active)
+  end;
+
+invariant "no R or W bit after the abort cycle"
+  forall t: Thread do
+    tx[t] = Idle ->
+    (!way.r[t] & !way.w[t] & forall l: Line do !signature[t][l] end)
+  end;
 
 invariant "tracker entries held"
   forall i: EntryIndex do
