@@ -227,8 +227,8 @@ scenarios                       cover       Each is reached: two write-backs of 
 ==============================  ==========  =================================================
 
 Requester wins never refuses, so in its run the covers of refusal, Cancel
-and the tracker hold from the start state and the liveness property holds
-in every state.
+and the tracker hold from the start state and the progress bound is not
+followed.
 
 Decisions
 ~~~~~~~~~
