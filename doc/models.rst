@@ -59,15 +59,17 @@ Run                Configuration                                   States      R
 ``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      53 s
 ``msg-older``      as above, budget 2, tracker of one entry,       1,001,756   3,591,381    173 s
                    progress bound 6
-``pipe-local``     one set, one way, two lines, two threads, one   not run     not run      not run
-                   load pipe, tracker of one entry, no snoops
+``pipe-local``     one set, one way, two lines, two threads, one   1,220,000   5,816,813    300 s
+                   load pipe, tracker of one entry, no snoops      (stopped)   (stopped)
 ``pipe-remote``    as above with snoops, loads of thread 0 and     641,889     8,543,066    209 s
                    stores of thread 1, registered snoop abort
 =================  ==============================================  ==========  ===========  ======
 
 ``msg-requester``, ``msg-older`` and ``pipe-remote`` end with no error and
-every cover reached. ``pipe-local`` was not run after the change to the
-pipeline model, and ``make model`` was not run as a whole.
+every cover reached. ``pipe-local`` reached the limit of 300 seconds with
+about 20,000 states still queued and has not finished since the change to
+the pipeline model. It found no error in the states it explored, which is
+not a pass. ``make model`` was not run as a whole.
 
 Message model
 -------------
