@@ -126,6 +126,8 @@ class ewh_core_driver;
   int unsigned        outside_conflicts;
   int                 conflict_run          [            2];
   int                 conflict_run_max;
+  int                 thread_conflict_run_max [          2];
+  longint unsigned    aborted_cycles        [            2];
   ewh_abort_note      abort_log             [            $];
   longint unsigned    thread_bytes          [            2];
 
@@ -155,6 +157,8 @@ class ewh_core_driver;
     for (int t = 0; t < 2; t++) begin
       thread_commits[t] = 0;
       foreach (thread_aborts[t][c]) thread_aborts[t][c] = 0;
+      aborted_cycles[t] = 0;
+      thread_conflict_run_max[t] = 0;
       begin_cycles[t].delete();
       end_cycles[t].delete();
     end
@@ -205,6 +209,7 @@ class ewh_core_driver;
     flight.accepted = now;
     flight.port = port;
     flight.replay = 0;
+    flight.op.loaded_valid = 0;
     if (flight.index >= 0) st.done[flight.index] = 1;
     flight.index = -1;
     foreach (st.replays[i]) begin
@@ -343,7 +348,11 @@ class ewh_core_driver;
     end
 
     loads_ok++;
-    if (!flight.dead) thread_bytes[flight.thread] += size_bytes(flight.op.size);
+    if (!flight.dead) begin
+      thread_bytes[flight.thread] += size_bytes(flight.op.size);
+      flight.op.loaded = rsp.data;
+      flight.op.loaded_valid = 1;
+    end
     if (latency == HitLatency) begin
       hits++;
       if (port != flight.port)
@@ -734,8 +743,11 @@ class ewh_core_driver;
     if (rsp.cause == CauseConflict) begin
       conflict_run[st.thread]++;
       if (conflict_run[st.thread] > conflict_run_max) conflict_run_max = conflict_run[st.thread];
+      if (conflict_run[st.thread] > thread_conflict_run_max[st.thread])
+        thread_conflict_run_max[st.thread] = conflict_run[st.thread];
     end
     end_cycles[st.thread].push_back(now - CommandLatency);
+    aborted_cycles[st.thread] += longint'(now - st.tx.begin_accepted);
     if (abort_causes.exists(rsp.cause)) abort_causes[rsp.cause]++;
     else abort_causes[rsp.cause] = 1;
     st.tx.aborted = 1;
@@ -961,7 +973,8 @@ class ewh_core_driver;
           found++;
           continue;
         end
-        if (op.kind inside {OpStore, OpDeviceStore} && !store_blocked(st, op.addr, i))
+        if (op.kind inside {OpStore, OpDeviceStore} && !store_blocked(st, op.addr, i) &&
+            (op.source == null || op.source.loaded_valid))
           store_index[t] = i;
         break;
       end
@@ -1018,6 +1031,7 @@ class ewh_core_driver;
       store_req_t request = '0;
       if (store_thread >= 0) begin
         ewh_op op = threads[store_thread].ops[store_index[store_thread]];
+        if (op.source != null) op.data = op.increment_data();
         request.thread = thread_t'(store_thread);
         request.addr   = op.addr;
         request.data   = op.data;

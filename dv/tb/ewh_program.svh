@@ -14,6 +14,17 @@ class ewh_op;
   int                   latency     = -1;
   int                   replays;
 
+  // read-modify-write: a store of the value its source load returned, plus one
+  ewh_op                source;
+  logic         [ 63:0] loaded;
+  bit                   loaded_valid;
+
+  function logic [127:0] increment_data();
+    logic [127:0] lanes = '0;
+    lanes[64*source.addr[3]+:64] = source.loaded + 64'd1;
+    return lanes;
+  endfunction
+
   function string describe();
     case (kind)
       OpLoad, OpDeviceLoad: return $sformatf("%s %h size %0d", kind.name(), addr, size_bytes(size));
@@ -265,6 +276,17 @@ class ewh_script extends ewh_program;
     op.addr = chunk_of(addr);
     op.data = data;
     op.mask = mask;
+    ops.push_back(op);
+  endfunction
+
+  // load a 64-bit counter and store it back incremented, both in program order
+  function void increment(paddr_t addr);
+    ewh_op op = new();
+    load(addr, SizeDouble);
+    op.kind = OpStore;
+    op.addr = chunk_of(addr);
+    op.mask = addr[3] ? 16'hFF00 : 16'h00FF;
+    op.source = ops[$];
     ops.push_back(op);
   endfunction
 
