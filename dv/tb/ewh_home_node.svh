@@ -9,6 +9,7 @@ class ewh_home_request;
   bit         [Cores-1:0] released;
   longint                 snooped   = Never;
   bit         [Cores-1:0] forced;
+  longint                 arrival;
 endclass
 
 class ewh_age_entry;
@@ -36,6 +37,7 @@ class ewh_line_state;
   ewh_home_request             active;
   ewh_home_request             waiting   [    $];
   longint                      granted_at[Cores];
+  longint                      served              = -1;
 endclass
 
 class ewh_partial_line;
@@ -134,6 +136,10 @@ class ewh_home_node;
   longint                            write_back_open      [       Cores]      [line_addr_t];
   line_addr_t                        wb_ack_lines         [       Cores][int];
   bit                                open_reads           [       Cores]      [line_addr_t];
+
+  // order of service
+  longint                            arrivals;
+  fab_req_t                          sent_reqs            [       Cores]      [          $];
 
   bit                                trace;
   bit                                gapless;
@@ -234,6 +240,7 @@ class ewh_home_node;
     if (vif[c].dat_out_valid && vif[c].dat_out_ready) receive_data(c, vif[c].dat_out, now);
 
     if (snp_shown[c] && vif[c].snp_ready) begin
+      check_snoop(c, vif[c].snp);
       snoops_accepted++;
       if (open_reads[c].exists(out_snp[c][0].item.line)) begin
         snoops_on_pending++;
@@ -354,6 +361,7 @@ class ewh_home_node;
                 "%s reuses txn %0d before its request ended", req.op.name(), txn));
     txn_busy[c][txn] = 1;
     txn_cancelled[c].delete(txn);
+    if (req.op inside {ReqReadShared, ReqReadUnique}) sent_reqs[c].push_back(req);
     timed.item = req;
     timed.due  = delay(now);
     in_req[c].push_back(timed);
@@ -509,6 +517,15 @@ class ewh_home_node;
     request.req = req;
     request.line = line_of(req.addr);
     request.received = now;
+    request.arrival = arrivals++;
+    if (sent_reqs[c].size() == 0 || sent_reqs[c][0] != req)
+      env.error(unit(c, "request"), $sformatf(
+                "%s txn %0d of line %h reached the line queue out of the order it was sent",
+                req.op.name(),
+                req.txn,
+                request.line
+                ));
+    else void'(sent_reqs[c].pop_front());
     state = state_of(request.line);
     state.waiting.push_back(request);
     if (state.active == null) start_next(state, now);
@@ -526,6 +543,16 @@ class ewh_home_node;
   function void start_request(ewh_line_state state, ewh_home_request request, longint now);
     bit [Cores-1:0] targets = '0;
     bit unique_request = request.cache < 0 || request.req.op == ReqReadUnique;
+    if (request.cache >= 0) begin
+      if (request.arrival < state.served)
+        env.error(unit(request.cache, "request"), $sformatf(
+                  "%s txn %0d of line %h served after a request that arrived later",
+                  request.req.op.name(),
+                  request.req.txn,
+                  request.line
+                  ));
+      state.served = request.arrival;
+    end
     if (unique_request) begin
       targets = state.sharers;
       if (state.owner >= 0) targets[state.owner] = 1;
@@ -556,6 +583,36 @@ class ewh_home_node;
       end
     end
     if (request.pending == 0) complete_request(state, request, now);
+  endfunction
+
+  // a snoop, first sent or resent, carries the op, line, age and flag of its request
+  function void check_snoop(int c, fab_snp_t seen);
+    ewh_home_snoop snoop;
+    ewh_home_request request;
+    if (!snoops[c].exists(int'(seen.id))) begin
+      env.error(unit(c, "snoop"), $sformatf("snoop %0d sent with no request behind it", seen.id));
+      return;
+    end
+    snoop = snoops[c][int'(seen.id)];
+    request = snoop.request;
+    if (seen.line != request.line || seen.age != request.req.age || seen.tx != request.req.tx ||
+        seen.op != (request.cache < 0 || request.req.op == ReqReadUnique ? SnpUnique : SnpShared))
+      env.error(unit(c, "snoop"), $sformatf(
+                "snoop %0d %s line %h age %h.%0d.%0d tx %0d differs from its request %s line %h age %h.%0d.%0d tx %0d",
+                seen.id,
+                seen.op.name(),
+                seen.line,
+                seen.age.timestamp,
+                seen.age.core,
+                seen.age.thread,
+                seen.tx,
+                request.req.op.name(),
+                request.line,
+                request.req.age.timestamp,
+                request.req.age.core,
+                request.req.age.thread,
+                request.req.tx
+                ));
   endfunction
 
   function void push_snoop(ewh_home_snoop snoop, longint now);
@@ -939,6 +996,7 @@ class ewh_home_node;
         request.req.age.timestamp = env.time_now();
         request.req.age.core = '1;
         request.received = now;
+        request.arrival = arrivals++;
         flushing++;
         state.waiting.push_back(request);
         if (state.active == null) start_next(state, now);
@@ -960,6 +1018,7 @@ class ewh_home_node;
     request.req.age.timestamp = env.current_time;
     request.req.age.core = '1;
     request.received = now;
+    request.arrival = arrivals++;
     flushing++;
     state.waiting.push_back(request);
     if (state.active == null) start_next(state, now);
@@ -1011,6 +1070,7 @@ class ewh_home_node;
       device_stores[c][1].delete();
       write_back_open[c].delete();
       open_reads[c].delete();
+      sent_reqs[c].delete();
       in_flight[c] = 0;
       snp_shown[c] = 0;
       rsp_shown[c] = 0;
