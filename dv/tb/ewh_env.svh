@@ -13,6 +13,36 @@ class ewh_refusal_episode;
   bit              reported;
 endclass
 
+typedef enum int {
+  TrackerTake,
+  TrackerRelease,
+  TrackerCommit,
+  TrackerAbort
+} tracker_event_e;
+
+class ewh_tracker_event;
+  tracker_event_e   kind;
+  int               cache;
+  longint           cycle;
+  int               port;
+  refuse_query_t    query;
+  bit         [1:0] holders;
+  bit               holders_known;
+  int               thread;
+endclass
+
+// one refusal tracker entry as the ports show it
+class ewh_tracker_entry;
+  age_t           requester;
+  line_addr_t     line;
+  longint         first;
+  longint         last;
+  bit       [1:0] holders;
+  bit             holders_known;
+  int             refusals;
+  bit             reported;
+endclass
+
 class ewh_snoop_answer;
   int           cache;
   fab_snp_t     msg;
@@ -41,7 +71,6 @@ class ewh_refusal_monitor;
   longint             commit_cycle        [Cores]         [          2];
   bit                 empty_seen          [Cores]         [          2][longint];
   ewh_drain_span      drains              [Cores]         [          2]          [$];
-  longint             committed_at        [Cores];
 
   // ownership history per line, for the write-set invariant
   line_addr_t         read_lines          [Cores][int];
@@ -54,6 +83,20 @@ class ewh_refusal_monitor;
   longint             refused_at          [Cores]         [          $];
   longint unsigned    write_lines_checked;
 
+  // refusal tracker ports
+  virtual ewh_tracker_if tracker             [Cores];
+  refuse_query_t         query_seen          [Cores]         [TrackerPorts][longint];
+  ewh_tracker_event      tracker_events      [    $];
+  ewh_tracker_entry      entries             [Cores][string];
+  longint                freed_at            [Cores][string];
+  longint unsigned       local_refusals;
+  longint unsigned       remote_takes;
+  longint unsigned       unmatched_takes;
+  longint                longest_local;
+  int unsigned           given               [Agents];
+  int unsigned           received            [Agents];
+  int unsigned           refuse_received     [Agents];
+
   function new(ewh_env env);
     this.env = env;
     this.cfg = env.cfg;
@@ -65,7 +108,9 @@ class ewh_refusal_monitor;
       snoop_accepted[c].delete();
       open[c].delete();
       refused_at[c].delete();
-      committed_at[c] = -1;
+      entries[c].delete();
+      freed_at[c].delete();
+      for (int p = 0; p < TrackerPorts; p++) query_seen[c][p].delete();
       read_lines[c].delete();
       owned_at[c].delete();
       lost_at[c].delete();
@@ -76,6 +121,7 @@ class ewh_refusal_monitor;
       end
     end
     judging.delete();
+    tracker_events.delete();
   endfunction
 
   function string key(age_t requester, line_addr_t line);
@@ -134,12 +180,155 @@ class ewh_refusal_monitor;
       for (int t = 0; t < 2; t++) begin
         if (core.tx_rsp_valid[t] && core.tx_rsp[t].op == RspCommit &&
             core.tx_rsp[t].result == TxOk && core.tx_rsp[t].depth == 0 && commit_cycle[c][t] >= 0)
+        begin
           commit_seen(c, t, commit_cycle[c][t], now);
+          // the holder's commit pulse comes the cycle after the COMMIT is accepted, and a
+          // take one cycle later still is freed with it so that no false episode is kept
+          add_event(TrackerCommit, c, commit_cycle[c][t] + 2, t);
+        end
+        if (core.tx_rsp_valid[t] && core.tx_rsp[t].result == TxAborted)
+          add_event(TrackerAbort, c, now - 1, t);
       end
+      if (tracker[c] != null) sample_tracker(c, now);
     end
 
-    while (judging.size() > 0 && judging[0].cycle + CommandLatency + 2 <= now)
-    judge(judging.pop_front());
+    while (tracker_events.size() > 0 && tracker_events[0].cycle + 8 <= now)
+    tracker_event(tracker_events.pop_front());
+    while (judging.size() > 0 && judging[0].cycle + 12 <= now) judge(judging.pop_front());
+  endfunction
+
+  // refusal tracker
+
+  function string entry_key(age_t requester, line_addr_t line);
+    return $sformatf("%0d.%0d.%h", requester.core, requester.thread, line);
+  endfunction
+
+  // events kept in cycle order, takes ahead of frees of the same cycle
+  function void add_event(tracker_event_e kind, int c, longint cycle, int thread = 0,
+                          int port = 0, refuse_query_t query = '0, bit [1:0] holders = '0,
+                          bit holders_known = 1);
+    ewh_tracker_event event_seen = new();
+    int at = tracker_events.size();
+    event_seen.kind = kind;
+    event_seen.cache = c;
+    event_seen.cycle = cycle;
+    event_seen.thread = thread;
+    event_seen.port = port;
+    event_seen.query = query;
+    event_seen.holders = holders;
+    event_seen.holders_known = holders_known;
+    while (at > 0 && (tracker_events[at-1].cycle > cycle ||
+                      (tracker_events[at-1].cycle == cycle && tracker_events[at-1].kind > kind)))
+    at--;
+    tracker_events.insert(at, event_seen);
+  endfunction
+
+  function void sample_tracker(int c, longint now);
+    virtual ewh_tracker_if ports = tracker[c];
+    for (int p = 0; p < TrackerPorts; p++) begin
+      query_seen[c][p][now] = ports.query[p];
+      if (query_seen[c][p].exists(now - 3)) query_seen[c][p].delete(now - 3);
+      if (ports.freed[p].valid) add_event(TrackerRelease, c, now, 0, p, ports.freed[p]);
+      if (!ports.take[p]) continue;
+      if (p > 0) begin
+        refuse_query_t query = query_seen[c][p].exists(now - 1) ? query_seen[c][p][now-1] : '0;
+        if (!query.valid) begin
+          env.error($sformatf("core %0d refusal tracker", c), $sformatf(
+                    "take on port %0d without a query in the cycle before", p));
+          continue;
+        end
+        add_event(TrackerTake, c, now, 0, p, query, 2'b01 << query.holder);
+      end else begin
+        // the snoop unit's take follows its query by one cycle, or by two where the
+        // take is registered, so the key is taken from whichever of the two was made
+        refuse_query_t late = query_seen[c][0].exists(now - 2) ? query_seen[c][0][now-2] : '0;
+        refuse_query_t early = query_seen[c][0].exists(now - 1) ? query_seen[c][0][now-1] : '0;
+        refuse_query_t query = early.valid ? early : late;
+        bit known = !(early.valid && late.valid &&
+                      entry_key(early.requester, early.line) != entry_key(late.requester, late.line));
+        if (!query.valid) begin
+          env.error($sformatf("core %0d refusal tracker", c),
+                    "snoop take without a query in the two cycles before");
+          continue;
+        end
+        if (!known) unmatched_takes++;
+        add_event(TrackerTake, c, now, 0, 0, query, ports.snoop_refused_by, known);
+      end
+    end
+  endfunction
+
+  function void free_entry(int c, string id, longint cycle);
+    entries[c].delete(id);
+    freed_at[c][id] = cycle;
+  endfunction
+
+  function void tracker_event(ewh_tracker_event event_seen);
+    int c = event_seen.cache;
+    string unit = $sformatf("core %0d refusal monitor", c);
+    string freed[$];
+    case (event_seen.kind)
+      TrackerTake: begin
+        refuse_query_t query = event_seen.query;
+        string id = entry_key(query.requester, query.line);
+        int requester = 2 * int'(query.requester.core) + int'(query.requester.thread);
+        ewh_tracker_entry entry;
+        if (int'(query.requester.core) >= Cores) return;
+        received[requester]++;
+        for (int t = 0; t < 2; t++) if (event_seen.holders[t]) given[2*c+t]++;
+        if (event_seen.port > 0) local_refusals++;
+        else remote_takes++;
+        if (!entries[c].exists(id)) begin
+          entry = new();
+          entry.requester = query.requester;
+          entry.line = query.line;
+          entry.first = event_seen.cycle;
+          entry.holders_known = 1;
+          entries[c][id] = entry;
+        end
+        entry = entries[c][id];
+        entry.last = event_seen.cycle;
+        entry.refusals++;
+        entry.holders |= event_seen.holders;
+        if (!event_seen.holders_known) entry.holders_known = 0;
+        if (event_seen.port > 0 && entry.last - entry.first > longest_local)
+          longest_local = entry.last - entry.first;
+        if (entry.last - entry.first > longint'(cfg.budget) + 2 && event_seen.holders_known &&
+            !entry.reported) begin
+          entry.reported = 1;
+          env.error(unit, $sformatf(
+                    "%s refusal of core %0d thread %0d on line %h in cycle %0d, %0d cycles after its first in cycle %0d with budget %0d",
+                    event_seen.port > 0 ? "local" : "remote",
+                    query.requester.core,
+                    query.requester.thread,
+                    query.line,
+                    entry.last,
+                    entry.last - entry.first,
+                    entry.first,
+                    cfg.budget
+                    ));
+        end
+      end
+      TrackerRelease: begin
+        string id = entry_key(event_seen.query.requester, event_seen.query.line);
+        if (entries[c].exists(id)) free_entry(c, id, event_seen.cycle);
+      end
+      TrackerCommit: begin
+        foreach (entries[c][id]) begin
+          ewh_tracker_entry entry = entries[c][id];
+          entry.holders[event_seen.thread] = 0;
+          if (entry.holders == 0 || !entry.holders_known) freed.push_back(id);
+        end
+      end
+      TrackerAbort: begin
+        // a local transactional requester gives up its entry when it aborts
+        foreach (entries[c][id])
+        if (int'(entries[c][id].requester.core) == c &&
+            int'(entries[c][id].requester.thread) == event_seen.thread)
+          freed.push_back(id);
+      end
+      default: ;
+    endcase
+    foreach (freed[i]) free_entry(c, freed[i], event_seen.cycle);
   endfunction
 
   // the drain runs from the commit point until the store buffer is seen empty
@@ -154,7 +343,6 @@ class ewh_refusal_monitor;
     end
     drains[c][t].push_back(span);
     if (drains[c][t].size() > 8) void'(drains[c][t].pop_front());
-    committed_at[c] = commit;
     check_write_set(c, t, commit);
   endfunction
 
@@ -179,13 +367,13 @@ class ewh_refusal_monitor;
         return;
       end
       refusals_given++;
-      // a commit of the holder cache frees its tracker entries, and a snoop
-      // accepted after it starts a new budget. A retry of a snoop accepted
-      // before the commit and answered after it may belong to either budget
-      // and is not timed.
-      if (open[c].exists(id) && committed_at[c] > open[c][id].first) begin
-        if (committed_at[c] > answer.accepted) return;
-        open[c][id].answered = committed_at[c];
+      // the commit of every holder frees the entry, and a snoop accepted after it
+      // starts a new budget. A retry of a snoop accepted before the free and
+      // answered after it may belong to either budget and is not timed.
+      if (open[c].exists(id) && freed_at[c].exists(id) && freed_at[c][id] > open[c][id].first)
+      begin
+        if (freed_at[c][id] > answer.accepted) return;
+        open[c][id].answered = freed_at[c][id];
         open[c].delete(id);
       end
       if (!cfg.older_wins) begin
@@ -231,6 +419,7 @@ class ewh_refusal_monitor;
 
     if (answer.rsp.op == RspSnpRefuse) begin
       refuse_answers++;
+      refuse_received[2*int'(answer.msg.age.core)+int'(answer.msg.age.thread)]++;
       refused_at[c].push_back(answer.cycle);
       if (!cfg.older_wins)
         env.error(unit, $sformatf("SnpRefuse of line %h under requester-wins", answer.msg.line));

@@ -78,3 +78,14 @@ interface ewh_sys_if (
   logic       time_load;
   timestamp_t time_value;
 endinterface
+
+// refusal tracker ports of one core, driven by hierarchical reference
+interface ewh_tracker_if;
+  import ewh_pkg::*;
+
+  refuse_query_t [TrackerPorts-1:0] query;
+  logic          [TrackerPorts-1:0] allowed;
+  logic          [TrackerPorts-1:0] take;
+  logic          [     Threads-1:0] snoop_refused_by;
+  refuse_query_t [TrackerPorts-1:0] freed;
+endinterface

@@ -19,6 +19,7 @@ module ewh_tb_top;
       .clk  (clk),
       .rst_n(sys.rst_n)
   );
+  ewh_tracker_if tracker_if[Cores] ();
 
   always_ff @(posedge clk) begin
     if (sys.time_load) sys.time_base <= sys.time_value;
@@ -73,6 +74,11 @@ module ewh_tb_top;
         .fab_dat_in_ready_o  (fabric_if[c].dat_in_ready),
         .fab_dat_in_i        (fabric_if[c].dat_in)
     );
+    assign tracker_if[c].query = dut.u_age_fair.refuse_query_i;
+    assign tracker_if[c].allowed = dut.u_age_fair.refuse_allowed_o;
+    assign tracker_if[c].take = dut.u_age_fair.refuse_take_i;
+    assign tracker_if[c].snoop_refused_by = dut.u_age_fair.snoop_refused_by_i;
+    assign tracker_if[c].freed = dut.u_age_fair.refuse_release_i;
   end
 
   bind ewh_l1d ewh_cover #(
@@ -155,6 +161,10 @@ module ewh_tb_top;
     env.apb[1].vif = apb_if[1];
     env.apb[2].vif = apb_if[2];
     env.apb[3].vif = apb_if[3];
+    env.refusal.tracker[0] = tracker_if[0];
+    env.refusal.tracker[1] = tracker_if[1];
+    env.refusal.tracker[2] = tracker_if[2];
+    env.refusal.tracker[3] = tracker_if[3];
     for (int c = 0; c < Cores; c++) begin
       env.cores[c].idle();
       env.apb[c].idle();
