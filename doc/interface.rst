@@ -1393,6 +1393,36 @@ BUDGET or WAY_MASK that takes effect is a mode write, and no outer BEGIN
 takes effect in its access cycle (section Transaction commands). A mode write
 therefore always sees both threads outside transactions.
 
+Performance targets
+-------------------
+
+Fairness under older wins is measured on one workload. Four cores, and so
+eight threads, share 8 counters of 64 bits, each on a line of its own. Every
+thread runs the same program, a transaction followed by a think time drawn
+uniformly from 0 to 20 cycles, over and over. The transaction has one of
+two shapes:
+
+===============  ============================================================
+Shape            Transaction
+===============  ============================================================
+one counter      one of the 8 counters, chosen at random, is loaded, stored
+                 back plus one, and the transaction commits
+every counter    each of the 8 counters, in a random order, is loaded and
+                 stored back plus one, and the transaction commits
+===============  ============================================================
+
+Both shapes run under older wins with budgets of 16 and 1,024 cycles,
+against the testbench's home node with fabric latencies of 2 to 10 cycles.
+Commit counts are compared over a fixed window that follows a warm-up of
+5,000 cycles. The window is 60,000 cycles for one counter and 200,000 cycles
+for every counter, and a run in which the lowest thread commits fewer than
+200 transactions in it is not a measurement. Each combination runs on five
+seeds, and its figure is that of the worst seed. The targets are met when,
+in every run, the lowest thread's commit count is at least 80% of the
+highest and no transaction takes more than 16 conflict aborts. At the end of
+a run every counter holds its starting value plus the number of committed
+transactions that incremented it.
+
 Reset
 -----
 

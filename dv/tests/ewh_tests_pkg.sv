@@ -151,6 +151,31 @@ package ewh_tests_pkg;
         test_reset_first_cycle test = new(env);
         return test;
       end
+      "fairness_single_16_1",
+      "fairness_single_16_2",
+      "fairness_single_16_3",
+      "fairness_single_16_4",
+      "fairness_single_16_5",
+      "fairness_single_1024_1",
+      "fairness_single_1024_2",
+      "fairness_single_1024_3",
+      "fairness_single_1024_4",
+      "fairness_single_1024_5",
+      "fairness_single_requester_wins",
+      "fairness_all_16_1",
+      "fairness_all_16_2",
+      "fairness_all_16_3",
+      "fairness_all_16_4",
+      "fairness_all_16_5",
+      "fairness_all_1024_1",
+      "fairness_all_1024_2",
+      "fairness_all_1024_3",
+      "fairness_all_1024_4",
+      "fairness_all_1024_5",
+      "fairness_all_requester_wins": begin
+        test_fairness_older_wins test = new(env);
+        return test;
+      end
       "fairness_older_wins", "fairness_older_wins_1024": begin
         test_fairness_older_wins test = new(env);
         return test;

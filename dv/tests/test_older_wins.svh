@@ -205,13 +205,38 @@ virtual class ewh_older_wins_test extends ewh_test;
   endfunction
 endclass
 
-// four cores and eight threads increment 8 shared counters in older-wins mode
+// per-thread counts at the edges of the fairness window
+class ewh_thread_counts;
+  int unsigned     commits;
+  int unsigned     aborts        [8];
+  longint unsigned aborted_cycles;
+  int unsigned     given;
+  int unsigned     received;
+  int unsigned     refuse_received;
+endclass
+
+// eight threads increment 8 shared counters, one counter or all 8 per transaction
 class test_fairness_older_wins extends ewh_older_wins_test;
-  int unsigned budget;
+  int unsigned      budget;
+  bit               every_counter;
+  bit               requester_wins;
+  longint           warmup;
+  longint           window;
+  int unsigned      think_max = 20;
+  int unsigned      chunk = 8;
+  paddr_t           counters     [8];
+  logic      [63:0] start_values [8];
+  ewh_thread_counts opening      [Agents];
+  ewh_thread_counts closing      [Agents];
 
   function new(ewh_env env);
     super.new(env);
     if (!$value$plusargs("budget=%d", budget)) budget = 16;
+    every_counter = $test$plusargs("every_counter");
+    requester_wins = $test$plusargs("requester_wins");
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 5000;
+    if (!$value$plusargs("window=%d", window)) window = every_counter ? 200000 : 60000;
+    for (int k = 0; k < 8; k++) counters[k] = line_address(2 * k, 2400) + 8 * (k % 2);
   endfunction
 
   virtual function void configure();
@@ -220,48 +245,120 @@ class test_fairness_older_wins extends ewh_older_wins_test;
     cfg.latency_max = 10;
   endfunction
 
-  virtual task body();
-    int iterations = 40;
-    int unsigned low = '1, high = 0;
-    int worst;
-    older_wins(budget);
-    for (int agent = 0; agent < Agents; agent++) begin
-      ewh_script thread = script(agent);
-      for (int i = 0; i < iterations; i++) begin
-        paddr_t counter = line_address(2 * $urandom_range(7), 2400);
-        thread.tx_begin();
-        thread.load(counter);
-        thread.delay($urandom_range(6));
-        thread.store_random(counter, 16'h00FF);
-        thread.tx_commit();
-        thread.delay($urandom_range(10));
-      end
-      submit(thread);
+  function ewh_script program_of(int agent);
+    ewh_script thread = script(agent);
+    for (int i = 0; i < chunk; i++) begin
+      thread.tx_begin();
+      if (every_counter) begin
+        int order[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+        order.shuffle();
+        foreach (order[k]) thread.increment(counters[order[k]]);
+      end else thread.increment(counters[$urandom_range(7)]);
+      thread.tx_commit();
+      thread.delay($urandom_range(think_max));
     end
-    while (!env.stopped) begin
-      bit any_done = 0;
+    return thread;
+  endfunction
+
+  function ewh_thread_counts counts_of(int agent);
+    ewh_thread_counts counts = new();
+    ewh_core_driver core = env.cores[agent/2];
+    counts.commits = core.thread_commits[agent%2];
+    foreach (counts.aborts[cause]) counts.aborts[cause] = core.thread_aborts[agent%2][cause];
+    counts.aborted_cycles = core.aborted_cycles[agent%2];
+    counts.given = env.refusal.given[agent];
+    counts.received = env.refusal.received[agent];
+    counts.refuse_received = env.refusal.refuse_received[agent];
+    return counts;
+  endfunction
+
+  // keeps two programs queued on every thread, so that none runs dry in the window
+  task feed_until(longint last);
+    while (env.cycle < last && !env.stopped) begin
       for (int agent = 0; agent < Agents; agent++)
-      if (env.cores[agent/2].threads[agent%2].finished()) any_done = 1;
-      if (any_done) break;
-      env.wait_cycles(1);
+      if (env.cores[agent/2].threads[agent%2].programs.size() < 2) submit(program_of(agent));
+      env.wait_cycles(16);
     end
+  endtask
+
+  function void report_threads();
+    int unsigned low = '1, high = 0;
     for (int agent = 0; agent < Agents; agent++) begin
-      int unsigned commits = env.cores[agent/2].thread_commits[agent%2];
-      if (commits < low) low = commits;
-      if (commits > high) high = commits;
+      ewh_thread_counts first = opening[agent], last = closing[agent];
+      string causes = "";
+      for (int cause = 1; cause < 8; cause++) begin
+        abort_cause_e named = abort_cause_e'(cause);
+        if (last.aborts[cause] != first.aborts[cause])
+          causes = {causes, $sformatf(" %s %0d", named.name(),
+                                      last.aborts[cause] - first.aborts[cause])};
+      end
+      if (causes == "") causes = " none";
+      $display(
+          "thread %0d (core %0d thread %0d): commits %0d, aborts%s, most conflict aborts of one transaction %0d, cycles in aborted attempts %0d, refusals given %0d received %0d, SnpRefuse received %0d",
+          agent, agent / 2, agent % 2, last.commits - first.commits, causes,
+          env.cores[agent/2].thread_conflict_run_max[agent%2],
+          last.aborted_cycles - first.aborted_cycles, last.given - first.given,
+          last.received - first.received, last.refuse_received - first.refuse_received);
+      if (last.commits - first.commits < low) low = last.commits - first.commits;
+      if (last.commits - first.commits > high) high = last.commits - first.commits;
     end
-    env.note($sformatf(
-             "budget %0d, commits when the first thread finished: lowest %0d, highest %0d",
-             budget,
-             low,
-             high
-             ));
-    figure("lowest over highest commit count", real'(low) / real'(high), 0.8, 1);
+    env.note($sformatf("%s, %s, commits in %0d cycles after %0d of warm-up: lowest %0d, highest %0d",
+                       requester_wins ? "requester wins" : $sformatf("older wins budget %0d", budget),
+                       every_counter ? "all 8 counters per transaction" : "one counter per transaction",
+                       window, warmup, low, high));
+    if (low < 200)
+      env.error("test", $sformatf(
+                "lowest thread committed %0d transactions in the window, fewer than the 200 the measurement needs",
+                low));
+    if (requester_wins) measured("lowest over highest commit count", real'(low) / real'(high));
+    else figure("lowest over highest commit count", real'(low) / real'(high), 0.8, 1);
+  endfunction
+
+  // every counter ends at its start value plus the increments committed to it
+  function void check_counters();
+    int unsigned increments[8];
+    foreach (env.model.committed[i]) begin
+      foreach (env.model.committed[i].writes[w])
+      for (int k = 0; k < 8; k++)
+      if (env.model.committed[i].writes[w].chunk == chunk_of(counters[k])) increments[k]++;
+    end
+    for (int k = 0; k < 8; k++) begin
+      logic [63:0] value = env.home.line_data(line_of(counters[k]))[64*counters[k][5:3]+:64];
+      if (value != start_values[k] + 64'(increments[k]))
+        env.error("test", $sformatf(
+                  "counter %0d at %h holds %0d increments, %0d were committed",
+                  k,
+                  counters[k],
+                  value - start_values[k],
+                  increments[k]
+                  ));
+    end
+    env.note($sformatf("counters checked against %0d committed transactions",
+                       env.model.committed.size()));
+  endfunction
+
+  virtual task body();
+    int worst;
+    for (int k = 0; k < 8; k++)
+    start_values[k] = env.home.line_data(line_of(counters[k]))[64*counters[k][5:3]+:64];
+    if (requester_wins) set_modes(0, 0, 0);
+    else older_wins(budget);
+    feed_until(env.cycle + warmup);
+    for (int agent = 0; agent < Agents; agent++) opening[agent] = counts_of(agent);
+    feed_until(env.cycle + window);
+    for (int agent = 0; agent < Agents; agent++) closing[agent] = counts_of(agent);
+    report_threads();
     run_programs(400000);
     finish();
+    if (!env.stopped) check_counters();
     worst = worst_conflict_run();
-    figure("conflict aborts of one transaction", real'(worst), 16.0, 0);
-    refusals_figure();
+    if (requester_wins) measured("conflict aborts of one transaction", real'(worst));
+    else figure("conflict aborts of one transaction", real'(worst), 16.0, 0);
+    env.note($sformatf(
+             "refusal tracker: %0d local refusals (longest episode %0d cycles), %0d snoop takes, %0d with an ambiguous query",
+             env.refusal.local_refusals, env.refusal.longest_local, env.refusal.remote_takes,
+             env.refusal.unmatched_takes));
+    if (!requester_wins) refusals_figure();
   endtask
 endclass
 
