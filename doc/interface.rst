@@ -1309,6 +1309,11 @@ ignore writes.
      - RO
      - 0x4557_4801
      - identification
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0000_0100
+     - [15:8] major release, [7:0] minor release (release 1.0)
    * - 0x008
      - CONTROL
      - RW
@@ -1381,8 +1386,8 @@ An access is answered with PSLVERR, and changes nothing, in these cases:
 
 * a write to a read-only register;
 * a read or write of an offset not in the table, which includes every offset
-  with bits [1:0] nonzero and the gaps at 0x004, 0x01C to 0x03C, 0x05C and
-  0x07C to 0xFFC;
+  with bits [1:0] nonzero and the gaps at 0x01C to 0x03C, 0x05C and 0x07C
+  to 0xFFC;
 * a write to CONTROL, BUDGET or WAY_MASK while either thread is active;
 * a write to BUDGET whose bits [10:0] are below 16 or above 1,024;
 * a write to WAY_MASK with bits [7:0] or bits [15:8] zero.

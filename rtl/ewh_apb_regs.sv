@@ -36,6 +36,7 @@ module ewh_apb_regs
   typedef logic [31:0] apb_data_t;
 
   localparam apb_addr_t AddrId = 12'h000;
+  localparam apb_addr_t AddrVersion = 12'h004;
   localparam apb_addr_t AddrControl = 12'h008;
   localparam apb_addr_t AddrBudget = 12'h00C;
   localparam apb_addr_t AddrWayMask = 12'h010;
@@ -48,6 +49,11 @@ module ewh_apb_regs
   localparam int unsigned CounterWidth = Cfg.CounterWidth;
   localparam apb_addr_t CounterBase = 12'h040;
   localparam apb_data_t IdValue = 32'h4557_4801;
+
+  // release 1.0
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam apb_data_t VersionValue = {16'h0000, VersionMajor, VersionMinor};
 
   localparam int unsigned StatusStride = 16;
   localparam logic [BudgetWidth-1:0] BudgetReset = BudgetWidth'(256);
@@ -128,6 +134,7 @@ module ewh_apb_regs
   logic access;
   logic aligned;
   logic sel_id;
+  logic sel_version;
   logic sel_control;
   logic sel_budget;
   logic sel_way_mask;
@@ -142,6 +149,7 @@ module ewh_apb_regs
   assign access = psel_i && penable_i && ready_q;
   assign aligned = paddr_i[1:0] == 2'b00;
   assign sel_id = paddr_i == AddrId;
+  assign sel_version = paddr_i == AddrVersion;
   assign sel_control = paddr_i == AddrControl;
   assign sel_budget = paddr_i == AddrBudget;
   assign sel_way_mask = paddr_i == AddrWayMask;
@@ -187,7 +195,7 @@ module ewh_apb_regs
   end
 
   assign writable = sel_control || sel_budget || sel_way_mask;
-  assign mapped   = sel_id || writable || sel_status || sel_abort_run || sel_counter;
+  assign mapped   = sel_id || sel_version || writable || sel_status || sel_abort_run || sel_counter;
 
   always_comb begin
     error = 1'b0;
@@ -270,6 +278,7 @@ module ewh_apb_regs
     read_data = '0;
     case (1'b1)
       sel_id: read_data = IdValue;
+      sel_version: read_data = VersionValue;
       sel_control: read_data = 32'({overflow_q, capacity_q, policy_q});
       sel_budget: read_data = 32'(budget_q);
       sel_way_mask: read_data = 32'(way_mask_q);
@@ -295,11 +304,18 @@ module ewh_apb_regs
   end
 
 `ifndef SYNTHESIS
-  logic [6:0] selects;
+  logic [7:0] selects;
   logic [$bits(mode_o)-1:0] mode_q;
 
   assign selects = {
-    sel_id, sel_control, sel_budget, sel_way_mask, sel_status, sel_abort_run, sel_counter
+    sel_id,
+    sel_version,
+    sel_control,
+    sel_budget,
+    sel_way_mask,
+    sel_status,
+    sel_abort_run,
+    sel_counter
   };
   assign mode_q = mode_o;
 

@@ -20,7 +20,6 @@ class test_apb_registers extends ewh_test;
   virtual task body();
     ewh_apb_driver apb = env.apb[0];
     logic [11:0] gaps[$] = '{
-        12'h004,
         12'h01C,
         12'h020,
         12'h03C,
@@ -40,6 +39,7 @@ class test_apb_registers extends ewh_test;
     };
     logic [11:0] read_only[$] = '{
         12'h000,
+        12'h004,
         12'h014,
         12'h018,
         12'h040,
@@ -61,6 +61,7 @@ class test_apb_registers extends ewh_test;
     // reset values on every core
     for (int c = 0; c < Cores; c++) begin
       env.apb[c].read_expect(12'h000, 32'h4557_4801);
+      env.apb[c].read_expect(12'h004, 32'h0000_0100);
       env.apb[c].read_expect(12'h008, 32'h0);
       env.apb[c].read_expect(12'h00C, 32'd256);
       env.apb[c].read_expect(12'h010, 32'h0000_FFFF);

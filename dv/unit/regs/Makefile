@@ -1,4 +1,5 @@
 SHELL     := /bin/bash
+JOBS      ?= 2
 ROOT      := $(abspath $(CURDIR)/../../..)
 BUILD     ?= $(ROOT)/build/unit/regs
 VERILATOR ?= verilator
@@ -22,7 +23,7 @@ build: $(BINARY)
 
 $(BINARY): $(SOURCES)
 	@mkdir -p $(BUILD)
-	$(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal --top-module tb_regs \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal --top-module tb_regs \
 	  -Mdir $(BUILD)/obj -o $(BINARY) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
 	  { cat $(BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
 

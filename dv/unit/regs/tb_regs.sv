@@ -8,12 +8,14 @@ module tb_regs;
 
   // register map
   localparam logic [11:0] OffsetId = 12'h000;
+  localparam logic [11:0] OffsetVersion = 12'h004;
   localparam logic [11:0] OffsetControl = 12'h008;
   localparam logic [11:0] OffsetBudget = 12'h00C;
   localparam logic [11:0] OffsetWayMask = 12'h010;
   localparam logic [11:0] OffsetStatus = 12'h014;
   localparam logic [11:0] OffsetAbortRun = 12'h018;
   localparam logic [31:0] IdValue = 32'h4557_4801;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
   localparam int unsigned CounterKinds = 7;
 
   typedef enum int {
@@ -211,8 +213,8 @@ module tb_regs;
   endtask
 
   function automatic bit mapped(logic [11:0] offset);
-    if (offset inside {OffsetId, OffsetControl, OffsetBudget, OffsetWayMask, OffsetStatus,
-                       OffsetAbortRun}) begin
+    if (offset inside {OffsetId, OffsetVersion, OffsetControl, OffsetBudget, OffsetWayMask,
+                       OffsetStatus, OffsetAbortRun}) begin
       return 1;
     end
     for (int thread = 0; thread < Threads; thread++) begin
@@ -244,6 +246,7 @@ module tb_regs;
   function automatic logic [31:0] model_read(logic [11:0] offset);
     case (offset)
       OffsetId: return IdValue;
+      OffsetVersion: return VersionValue;
       OffsetControl: return {29'd0, model_control};
       OffsetBudget: return {21'd0, model_budget};
       OffsetWayMask: return {16'd0, model_way_mask};
@@ -356,6 +359,7 @@ module tb_regs;
 
   task automatic check_all_registers();
     apb_read_check(OffsetId);
+    apb_read_check(OffsetVersion);
     apb_read_check(OffsetControl);
     apb_read_check(OffsetBudget);
     apb_read_check(OffsetWayMask);
