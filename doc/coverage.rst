@@ -81,8 +81,8 @@ merge_refused_cover  2     such a miss that is refused, by kind (load or ownersh
 mshr_full_cover      2     a cycle with every MSHR request outstanding, and a miss
                            refused in such a cycle
 store_full_cover     2     a store held because its thread's buffer is full
-wb_full_cover        2     a cycle with all write-back entries busy, and a WriteClean
-                           push of the drain that is held
+wb_full_cover        1     a cycle with all write-back entries busy (a held WriteClean
+                           push of the drain is an unreachable bin)
 victim_cover         11    C2 of a fill that misses in its set: invalid way, PLRU
                            choice or no evictable way, with and without masked ways
 signature_cover      11    a spill insert, a snoop query hit and a drain query hit,
@@ -135,11 +135,36 @@ the snoop unit is counted in the cycle of its write-back lookup, which is
 its decision cycle, and one of the drain in the cycle after the drain's
 control-port lookup.
 
+Unreachable bins
+----------------
+
+A bin that the design cannot reach is declared as an ``ignore_bins`` in its
+covergroup, with the reason in the comment lines right above it. Verilator
+writes such a bin to the data files with the bin type ``ignore``. The report
+takes it out of the cover points, so it is counted neither as hit nor as
+missed, and lists it with its hit count and the reason read from the
+source. A declared bin fails the coverage check when it is hit, because the
+reason is then wrong, and when no comment gives a reason. Illegal bins are
+treated the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - wb_full_cover ``full.drain_push_held``
+     - The drain pushes a WriteClean only while two entries stay free after
+       the pushes of its cycle (Microarchitecture, section Write-back
+       buffer), so its push is never held. coverage_writeback_full keeps all
+       eight entries busy and does not reach it.
+
 Verdicts
 --------
 
-Each of the two RTL measures is one check. Every bin of the cover points
-must be hit, and each bin is a check of its own. The report lists every
+Each of the two RTL measures is one check. Every reachable bin of the cover
+points must be hit, and each bin is a check of its own. The cover-point
+figure is the share of reachable bins that were hit. The report lists every
 bin with its hit count by group, then every bin never hit on a line of its
 own. An uncovered bin fails unless ``dv/coverage/known.txt`` names it with
 a reason, in which case it is reported as KNOWN. The same file can name the
@@ -157,7 +182,8 @@ lines are a range (``N`` or ``N-M``) or a preprocessor condition
 (``ifndef:SYNTHESIS``). A range carries a word after a slash that its first
 line must contain, so a range left behind by an edit of the file is reported
 as stale and not applied. Code is excluded only when it cannot be reached by
-design, never to reach the target. Cover-point bins are never excluded.
+design, never to reach the target. Cover-point bins are excluded only as
+unreachable bins in their covergroup (section Unreachable bins).
 
 ==========================  ==============================  ==========================================
 File                        Lines                           Reason
@@ -191,6 +217,9 @@ Branch            651      660    98.6     pass
 Cover-point bins  101      102    99.0     1 bin known
 ================  =======  =====  =======  ==================
 
+These figures predate the declaration of ``full.drain_push_held`` as an
+unreachable bin, when the report still counted it as a known bin not hit.
+
 ===================  ====  =====
 Group                Hit   Total
 ===================  ====  =====
@@ -206,20 +235,8 @@ victim_cover         11    11
 signature_cover      11    11
 ===================  ====  =====
 
-The one bin not hit is named in ``dv/coverage/known.txt``, so the coverage
-check passes with 1 known bin.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Bin not hit
-     - Reason
-   * - wb_full_cover ``full.drain_push_held``
-     - The drain pushes a WriteClean only while two entries stay free after
-       the pushes of its cycle (Microarchitecture, section Write-back
-       buffer), so its push is never held. coverage_writeback_full keeps all
-       eight entries busy and does not reach it.
+The one bin not hit in that run is ``full.drain_push_held``, now declared
+unreachable (section Unreachable bins).
 
 The least covered files, lines and branches together:
 

@@ -171,6 +171,21 @@ def excluded_by(exclusions, name, line):
     return None
 
 
+# the reason of an ignore or illegal bin is the comment right above its declaration
+def bin_reason(path, line):
+    try:
+        with open(path) as handle:
+            text = handle.read().split("\n")
+    except OSError:
+        return ""
+    comment = []
+    number = line - 1
+    while number >= 1 and text[number - 1].strip().startswith("//"):
+        comment.insert(0, text[number - 1].strip()[2:].strip())
+        number -= 1
+    return " ".join(comment)
+
+
 def kind_of(fields):
     page = fields.get("page", "")
     if page.startswith("v_branch/"):
@@ -207,6 +222,7 @@ def report(args):
 
     # a source point is covered when any instance of its module reached it
     counts = {}
+    excluded_bins = {}
     for fields, count in (read_points(merged) if data else []):
         kind = kind_of(fields)
         name = os.path.normpath(fields.get("f", ""))
@@ -221,6 +237,14 @@ def report(args):
         comment = fields.get("o", "")
         if kind == "cover":
             comment = fields.get("h") or "%s:%d %s" % (name, line, comment)
+
+            # ignore and illegal bins are declared unreachable and are neither hit nor missed
+            if fields.get("bin_type") in ("ignore", "illegal"):
+                entry = excluded_bins.setdefault(comment, {
+                    "count": 0, "type": fields["bin_type"], "where": "%s:%d" % (name, line),
+                    "reason": bin_reason(os.path.join(args.root, name), line)})
+                entry["count"] += count
+                continue
         key = (kind, name, line, fields.get("n", ""), comment)
         counts[key] = counts.get(key, 0) + count
 
@@ -298,9 +322,24 @@ def report(args):
             print("note: known.txt lists %s, which is now covered" % name)
         elif name not in bins and name not in dict(measures):
             print("note: known.txt lists %s, which is no bin" % name)
+
+    # a bin declared unreachable must carry its reason and must stay unhit
+    print("bins excluded as unreachable (hits, bin, reason):")
+    for name in sorted(excluded_bins):
+        entry = excluded_bins[name]
+        print("    %9d  %s  %s" % (entry["count"], name, entry["reason"] or "no reason given"))
+        if not entry["reason"]:
+            failed += 1
+            print("%s bin %s (%s) has no reason in a comment above it  FAIL" %
+                  (entry["type"], name, entry["where"]))
+        if entry["count"] > 0:
+            failed += 1
+            print("%s bin %s (%s) was hit although declared unreachable  FAIL" %
+                  (entry["type"], name, entry["where"]))
     if bins:
         hit = sum(1 for count in bins.values() if count > 0)
-        print("cover points: %.1f%% (%d of %d bins)" % (100.0 * hit / len(bins), hit, len(bins)))
+        print("cover points: %.1f%% (%d of %d reachable bins, %d excluded as unreachable)" %
+              (100.0 * hit / len(bins), hit, len(bins), len(excluded_bins)))
     else:
         failed += 1
         print("cover points: cannot be computed, no bins found  FAIL")

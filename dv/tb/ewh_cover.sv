@@ -204,7 +204,9 @@ module ewh_cover
     option.per_instance = 0;
     full: coverpoint wb_drain_held {
       bins all_entries_busy = {1'b0};
-      bins drain_push_held = {1'b1};
+      // unreachable: the drain pushes a WriteClean only while two entries stay free after
+      // the pushes of its cycle, so its push is never held
+      ignore_bins drain_push_held = {1'b1};
     }
   endgroup
 
