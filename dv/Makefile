@@ -1,6 +1,7 @@
 BUILD     ?= $(abspath $(CURDIR)/..)/build/dv
 VERILATOR ?= verilator
 BUILD_JOBS ?= 8
+JOBS      ?= $(shell nproc)
 ROOT      := $(abspath $(CURDIR)/..)
 REDUCED   ?= 0
 OBJ       := $(BUILD)/rtl$(if $(filter 1,$(REDUCED)),_reduced)
@@ -32,7 +33,7 @@ $(SIM): $(wildcard $(CURDIR)/tb/* $(CURDIR)/tests/*.sv $(CURDIR)/tests/*.svh $(R
 	  > $(OBJ)/build.log 2>&1 || (tail -40 $(OBJ)/build.log; exit 1)
 
 test: build
-	@$(CURDIR)/tests/run_tests.sh $(SIM) $(TESTS) $(KNOWN) $(OBJ)/logs
+	@JOBS=$(JOBS) $(CURDIR)/tests/run_tests.sh $(SIM) $(TESTS) $(KNOWN) $(OBJ)/logs
 
 clean:
 	rm -rf $(OBJ)
