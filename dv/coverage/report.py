@@ -330,11 +330,11 @@ def report(args):
         print("    %9d  %s  %s" % (entry["count"], name, entry["reason"] or "no reason given"))
         if not entry["reason"]:
             failed += 1
-            print("%s bin %s (%s) has no reason in a comment above it  FAIL" %
+            print("cover points: %s bin %s (%s) has no reason in a comment above it  FAIL" %
                   (entry["type"], name, entry["where"]))
         if entry["count"] > 0:
             failed += 1
-            print("%s bin %s (%s) was hit although declared unreachable  FAIL" %
+            print("cover points: %s bin %s (%s) was hit although declared unreachable  FAIL" %
                   (entry["type"], name, entry["where"]))
     if bins:
         hit = sum(1 for count in bins.values() if count > 0)

@@ -25,8 +25,11 @@ run_one() {
   log="$logs/$name.log"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout 300 "$sim" +test="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 $args > "$log" 2>&1
+  timeout 300 "$sim" +test="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 $args > "$log" 2>&1 &
+  echo $! > "$logs/$name.pid"
+  wait $!
   status=$?
+  rm -f "$logs/$name.pid"
   seconds=$(($(date +%s) - start))
   if [[ $status -eq 0 ]] && grep -q "^TEST PASSED $name\$" "$log" && ! grep -q "%Error" "$log"; then
     echo "PASS  $name (seed $seed, ${seconds}s)" > "$logs/$name.result"
@@ -42,7 +45,7 @@ run_one() {
 }
 
 for name in "${names[@]}"; do
-  rm -f "$logs/$name.result"
+  rm -f "$logs/$name.result" "$logs/$name.pid"
 done
 
 # a planted fault needs only one failing test, so EWH_STOP_ON_FAIL=1 ends the run at the
@@ -69,9 +72,8 @@ while [[ $next -lt ${#names[@]} || ${#running[@]} -gt 0 ]]; do
   if [[ $stopped -eq 1 ]]; then
     # the shell of a test goes first, so that a stopped test writes no result
     for pid in "${!running[@]}"; do
-      children=$(pgrep -P "$pid")
       kill "$pid" 2> /dev/null
-      [[ -n $children ]] && kill $children 2> /dev/null
+      kill "$(cat "$logs/${running[$pid]}.pid" 2> /dev/null)" 2> /dev/null
       wait "$pid" 2> /dev/null
       unset "running[$pid]"
     done
