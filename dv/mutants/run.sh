@@ -4,12 +4,16 @@
 # Applies each row of TABLE (default dv/mutants/mutants.tsv) to its own copy of
 # the repository in BUILD/ID and runs the row's test there. A row is killed when
 # the test fails, survived when it passes, 'no build' when the test does not
-# build and 'time-out' past MINUTES of wall clock. Every test is first run once
+# build and 'time-out' past MINUTES of wall clock. Every test is also run once
 # on an unchanged copy, and a row whose test fails there is reported as
 # 'test fails unchanged'. A killed row passes. Any other outcome fails unless
 # waived.txt names the row with a reason (at most two rows). A survivor that
 # equivalent.txt names is run through eqy against the unchanged RTL, and passes
 # only when eqy proves the two designs equivalent.
+#
+# JOBS (default 4) is the number of processes in all. Each row and each
+# unchanged run builds and tests with two of them, and the runs of the
+# top-level testbench, the longest builds, start first.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -17,6 +21,7 @@ root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
 build=${BUILD:-$root/build/mutants}
 jobs=${JOBS:-4}
+row_jobs=2
 minutes=20
 
 while getopts "t:b:j:m:" option; do
@@ -30,6 +35,8 @@ while getopts "t:b:j:m:" option; do
 done
 shift $((OPTIND - 1))
 table=$(cd "$(dirname "$table")" && pwd)/$(basename "$table")
+slots=$((jobs / row_jobs))
+[ $slots -ge 1 ] || slots=1
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -46,6 +53,7 @@ copy_tree() {
 # build and test in a copy; prints passes, fails, 'no build' or 'time-out'
 run_test() {
   local tree=$1 test=$2 log=$3 status
+  export JOBS=$row_jobs BUILD_JOBS=$row_jobs
   timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" build > "$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
@@ -88,22 +96,38 @@ apply_row() {
     mv "$file.mutant" "$file"
 }
 
-# sequential equivalence of the mutated unit and the unchanged one; prints the outcome
+# Sequential equivalence of the mutated unit and the unchanged one; prints the outcome.
+# The file lists name their sources relative to the repository, so each side gets a list
+# with absolute paths into its own tree. The nets that the row changes are left unmatched,
+# because eqy would otherwise compare them by name and fail on them.
 prove_equivalent() {
-  local tree=$1 file=$2 top dir
+  local tree=$1 file=$2 nets=$3 top dir net
   top=$(basename "$file" .sv)
   dir=$tree/eqy
   mkdir -p "$dir"
+  if cmp -s "$root/$file" "$tree/$file"; then
+    echo "not proved, the mutated file equals the unchanged one"
+    return
+  fi
+  sed -E "s|^([^-+#/ ].*)$|$root/\1|" "$root/rtl/ewh_l1d.f" > "$dir/gold.f"
+  sed -E "s|^([^-+#/ ].*)$|$tree/\1|" "$tree/rtl/ewh_l1d.f" > "$dir/gate.f"
   cat > "$dir/row.eqy" <<EOT
 [gold]
-read_slang -DSYNTHESIS -f $root/rtl/ewh_l1d.f --top $top
+read_slang -DSYNTHESIS -f $dir/gold.f --top $top
 prep -top $top
 async2sync
 
 [gate]
-read_slang -DSYNTHESIS -f $tree/rtl/ewh_l1d.f --top $top
+read_slang -DSYNTHESIS -f $dir/gate.f --top $top
 prep -top $top
 async2sync
+
+[match $top]
+EOT
+  for net in ${nets//,/ }; do
+    [ "$net" = - ] || echo "gold-nomatch $net" >> "$dir/row.eqy"
+  done
+  cat >> "$dir/row.eqy" <<EOT
 
 [strategy sat]
 use sat
@@ -114,7 +138,11 @@ use sby
 depth 4
 engine smtbmc yices
 EOT
-  (cd "$root" && timeout -k 30 $((minutes * 60)) eqy -f "$dir/row.eqy" -d "$dir/run") > "$dir/eqy.log" 2>&1
+  if ! grep -q "$tree/$file" "$dir/gate.f"; then
+    echo "not proved, $file is not in the gate's file list"
+    return
+  fi
+  (cd "$root" && timeout -k 30 $((minutes * 60)) eqy -j "$row_jobs" -f "$dir/row.eqy" -d "$dir/run") > "$dir/eqy.log" 2>&1
   if grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
     echo "equivalent (eqy)"
   else
@@ -122,24 +150,24 @@ EOT
   fi
 }
 
+# the unchanged run of the row's test is judged when every run has ended
 run_row() {
-  local id=$1 file line class old new test tree start outcome
+  local id=$1 file line class old new test tree start outcome nets
   IFS=$'\t' read -r _ file line class old new test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
   tree=$build/$id
   start=$(date +%s)
   copy_tree "$tree"
   if ! apply_row "$tree/$file" "$line" "$old" "$new"; then
     outcome="line gone"
-  elif [ "$(cat "$build/baseline/$(echo "$test" | tr / _)")" != "passes" ]; then
-    outcome="test fails unchanged"
   else
     outcome=$(run_test "$tree" "$test" "$tree/test.log")
     case $outcome in
       fails) outcome="killed" ;;
       passes) outcome="survived" ;;
     esac
-    if [ "$outcome" = survived ] && grep -q "^$id " "$here/equivalent.txt" 2> /dev/null; then
-      outcome=$(prove_equivalent "$tree" "$file")
+    nets=$(awk -v id="$id" '$1 == id { print $2 }' "$here/equivalent.txt" 2> /dev/null)
+    if [ "$outcome" = survived ] && [ -n "$nets" ]; then
+      outcome=$(prove_equivalent "$tree" "$file" "$nets")
     fi
   fi
   printf '%s\t%s\t%s\n' "$outcome" "$test" "$(($(date +%s) - start))" > "$build/$id.result"
@@ -149,7 +177,7 @@ run_row() {
 }
 
 export -f copy_tree run_test apply_row prove_equivalent run_row
-export root table build minutes here
+export root table build minutes here row_jobs
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
@@ -166,13 +194,46 @@ run_baseline() {
 }
 export -f run_baseline
 
-mkdir -p "$build/baseline"
-for id in "${ids[@]}"; do
-  awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table"
-done | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
+# One queue of unchanged runs and rows. The top-level testbench takes the longest to build
+# and to run, so its runs go first, to avoid a long build at the tail.
+run_job() {
+  case $1 in
+    baseline:*) run_baseline "${1#baseline:}" ;;
+    *) run_row "$1" ;;
+  esac
+}
+export -f run_job
 
-rm -f "$build"/*.result
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_row "$1"' _ {}
+rm -rf "$build"/*.result "$build/baseline"
+mkdir -p "$build/baseline"
+tests=$(for id in "${ids[@]}"; do
+  awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table"
+done | sort -u)
+{
+  for test in $tests; do
+    [ "$test" = dv ] && echo "baseline:$test"
+  done
+  for id in "${ids[@]}"; do
+    awk -F '\t' -v id="$id" '$1 == id && $7 == "dv" { print $1 }' "$table"
+  done
+  for test in $tests; do
+    [ "$test" = dv ] || echo "baseline:$test"
+  done
+  for id in "${ids[@]}"; do
+    awk -F '\t' -v id="$id" '$1 == id && $7 != "dv" { print $1 }' "$table"
+  done
+} | xargs -P "$slots" -I{} bash -c 'run_job "$1"' _ {}
+
+# a row whose test fails unchanged has no verdict of its own
+for id in "${ids[@]}"; do
+  test=$(awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table")
+  [ -f "$build/$id.result" ] || printf 'no result\t%s\t0\n' "$test" > "$build/$id.result"
+  IFS=$'\t' read -r outcome _ seconds < "$build/$id.result"
+  if [ "$outcome" != "line gone" ] &&
+    [ "$(cat "$build/baseline/$(echo "$test" | tr / _)" 2> /dev/null)" != "passes" ]; then
+    printf 'test fails unchanged\t%s\t%s\n' "$test" "$seconds" > "$build/$id.result"
+  fi
+done
 
 # waivers: ID and reason, at most two
 declare -A waived
