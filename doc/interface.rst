@@ -578,9 +578,11 @@ nesting depth before the command.
      - depth minus one, ``TxOk``
    * - COMMIT
      - active, depth 1
-     - once every transactional store of the thread is owned and no
-       transactional load of the thread awaits its response, or in an abort
-       cycle of the thread
+     - once every transactional store of the thread is owned, no
+       transactional load of the thread is in a load pipe in this or the
+       previous cycle or awaits its response from the MSHR file, and no load
+       of the thread is presented at a load port, or in an abort cycle of
+       the thread
      - commit point in the effect cycle, depth 0, ``TxOk``
    * - COMMIT
      - idle
@@ -693,6 +695,24 @@ An abort that no command caused is reported by an ``RspAbortEvent`` with
 result ``TxAborted``, within the same bound after the abort cycle as a
 command response after acceptance. The abort counter of its cause and the
 consecutive-abort count of the thread count it in the abort cycle.
+
+A snoop raises its conflict cause in the cycle after its decision, so the
+holder's abort cycle is the cycle after the snoop's decision. The snoop
+changes the line's state and gives its answer as decided, and the holder is
+still active in the decision cycle. Operations of the holder that complete in
+the decision cycle stand as if the snoop came after them: a load response of
+that cycle reaches the core, and an R or W bit, a signature entry or a fill
+installed in that cycle is removed by the abort in the next cycle. A holder
+that another cause aborted in the decision cycle keeps that abort, and the
+snoop's conflict is ignored. The abort is answered on ``tx_rsp_o`` two
+cycles after the decision (an ``RspAbortEvent``, or the answer of a command).
+The snoop's own answer leaves on ``fab_rsp_out_o`` two cycles after the
+decision at the earliest, so the holder's abort response appears no later
+than the snoop's answer, and in the same cycle when the response channel
+does not hold the answer back. A snoop accepted on ``fab_snp_valid_i`` is
+decided four cycles after its acceptance at the earliest, so the abort
+response of its holder comes six cycles after that acceptance at the
+earliest.
 
 From the abort cycle until its ACK is accepted the thread is in the aborted
 state. Its loads and stores are accepted and discarded and every command
@@ -1065,7 +1085,9 @@ Snoop answers
 ~~~~~~~~~~~~~
 
 A snoop is decided in one cycle on the live state of its line, the R and W
-bits and signatures of both threads and the write-back buffer. When it meets
+bits and signatures of both threads and the write-back buffer. A thread whose
+outer COMMIT takes effect in the decision cycle counts as committed (section
+Requests that meet). When it meets
 no transaction, or the transactions it meets lose (section Conflicts), it is
 answered as follows. A line whose holder lost with its W bit on the line is
 answered as invalid, because the cache copy holds speculative data.
@@ -1215,6 +1237,11 @@ A refusal after the entry was freed is a first refusal again. The tracker
 is looked up one cycle before the decision, so an entry freed in that cycle
 is not yet free for a new requester, and a requester whose own entry is
 freed in that cycle is handled as if its budget were spent.
+
+The snoop unit records its refusal in the cycle after the decision, and the
+entry's count still starts at the decision. A snoop refusal decided in the
+cycle in which the requester's entry is freed is not recorded, so the
+requester's next refusal on the line is a first refusal again.
 
 For snoops the budget is met at the ports as follows. From the first refusal
 of a requester on a line, its snoops of the line are answered SnpRetry only
@@ -1488,13 +1515,31 @@ accept both.
    * - Miss and a waiting write-back of its line
      - The entry is allocated and its request held until every write-back
        of the line has its WbAck.
-   * - Snoop and commit
-     - A snoop decided in the cycle of the commit point sees the thread
-       active. If it aborts the thread, the commit does not happen and the
-       COMMIT is answered ``TxAborted``. A snoop after the commit point to a
-       line with the committed W bit gets SnpRetry until the last committed
+   * - Snoop decided before the commit point (up to the cycle in which the
+       outer COMMIT is accepted)
+     - The thread is active. A snoop that the thread loses aborts it in the
+       cycle after the decision, at the latest in the COMMIT's effect cycle.
+       The commit does not happen and the COMMIT is answered ``TxAborted``
+       with cause conflict and the snoop's line.
+   * - Snoop decided in the commit-point cycle (the outer COMMIT's effect
+       cycle)
+     - The thread counts as committed. A line with its W bit is answered
+       SnpRetry. A line with its R bit, or a signature hit, is no conflict
+       and is answered from the line's state, and SnpUnique invalidates the
+       line. No abort and no refusal come from the thread. The commit happens
+       unless another cause aborts the thread in that cycle, and the answer
+       is the same either way.
+   * - Snoop decided after the commit point
+     - A line with the committed W bit gets SnpRetry until the last committed
        store is written. Each committed store takes at most two data-macro
-       slots, so the wait is bounded by the store-buffer depth.
+       slots, so the wait is bounded by the store-buffer depth. The read set
+       and signature were cleared at the commit point.
+   * - Snoop conflict and another abort cause
+     - A cause raised for the holder in the snoop's decision cycle aborts it
+       in that cycle with that cause, and the snoop's conflict is ignored. A
+       cause raised in the cycle after the decision, the abort cycle, ranks
+       with the snoop's conflict. Conflict ranks first, so the abort reports
+       cause conflict with the snoop's line.
    * - Other thread's access and a committed drain
      - The load replays and the store retries until the drain ends.
    * - Abort and transactional loads in flight
@@ -1514,8 +1559,9 @@ accept both.
      - The mode write takes effect and the BEGIN waits for the next cycle.
        A mode write while a thread is active gets PSLVERR.
    * - Abort causes in one cycle
-     - The highest-ranked cause wins. Causes after the abort cycle are
-       ignored until the thread's next transaction.
+     - The highest-ranked cause wins. A snoop's conflict counts in the cycle
+       after its decision. Causes after the abort cycle are ignored until the
+       thread's next transaction.
    * - Abort cause and a command of the thread in one cycle
      - The abort wins and answers the command.
    * - Fill with no evictable way

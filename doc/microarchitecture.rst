@@ -419,7 +419,8 @@ Snoops enter a queue of 4 entries, each holding the op, ID, line, requester
 age and transactional flag, and are processed in order. Each runs one
 control-port operation that reads the four line macros in C2. The age
 compares and the refusal tracker lookup sit in C1, so the C2 decision only
-combines registered results with the tag compare.
+combines registered results with the tag compare. The decision's aborts and
+tracker take are registered and act in C3.
 
 =========  ===================================================================
 Cycle      Work
@@ -434,17 +435,21 @@ C1 (t+1)   set lookup on the control tag copy. For each thread, active and
            transactional miss of the line is in the MSHR file registered
            into C2
 C2 (t+2)   tag compare, live state and R and W bits of the hit way, both
-           signature answers, write-back lookup, live transaction state,
-           tracker answer for the C1 query, decision, state update, aborts,
-           tracker take, first read of the four line macros
-C3 (t+3)   line data from the macros, tracker release of a final answer
-           decided in C2
+           signature answers, write-back lookup, live transaction state and
+           committing flags, tracker answer for the C1 query, decision, state
+           update, first read of the four line macros. Aborts, take and
+           release registered
+C3 (t+3)   aborts of the losing threads, tracker take or release, line data
+           from the macros
 =========  ===================================================================
 
 The decision in C2 is made in this order.
 
-* A W bit of a thread that is not active (a committed drain) makes the
-  answer SnpRetry. Nothing changes and the tracker is not touched.
+* A W bit of a thread that is not active (a committed drain), or of a
+  thread whose outer COMMIT takes effect in C2 (``committing_o`` of its
+  manager), makes the answer SnpRetry. Nothing changes and the tracker is
+  not touched. A committing thread is never met, so its R bits and
+  signature hits count for nothing.
 * A thread defends when it is active, the snoop meets it (W on the line, or
   R or a signature hit for SnpUnique) and it was a candidate in C1. When a
   thread defends and the tracker allows the refusal, the answer is SnpRetry
@@ -466,6 +471,20 @@ The decision in C2 is made in this order.
 Every answer other than SnpRetry releases the requester's tracker entry from
 a register in C3. Answers and data beats leave in snoop order, and the two
 beats of one snoop are not separated.
+
+The abort of a losing thread is registered in C2 with the thread's epoch and
+raised in C3 only while the thread is active in that epoch, so a thread that
+another cause aborted in C2 never sees it. The abort therefore reaches the
+transaction manager, the MSHR file, the tracker, the drain, the load pipes and
+the flash clear one cycle after the decision. In C3 the losing thread is
+still active. Its C3 is its abort cycle, which drops every operation of the
+thread in flight, and whatever the thread completed in C2 (an R or W bit, a
+fill install, a signature entry, a drained store) is state that the flash
+clear of C3 removes. A load response sent in C2 read the line before the
+snoop changed it. The outer COMMIT is ordered against the decision by
+registered signals only. A COMMIT that takes effect in C2 counts as
+committed, and one that takes effect in C3 meets the abort and is answered
+``TxAborted``. Neither side waits for the other's late logic.
 
 A thread's age register changes only at an outer BEGIN, and the new age is
 seen from the next cycle, together with the active state. A thread that
@@ -493,6 +512,17 @@ outer COMMIT is accepted, and the release pulse when no committed store
 remains. Responses are registered and leave in the
 cycle after the command or abort.
 
+``committing_o`` is high while the registered command is an outer COMMIT of
+an active thread. It comes from flops, and the cycle ends either in the
+commit point or in an abort. The snoop unit treats such a thread as
+committed.
+
+The load-pipe part of the COMMIT condition is registered so that the command
+ready does not wait for the load acceptance of the same cycle, which depends
+on the macro scheduler and the drain. A load of the thread presented at a
+port stands in for its acceptance, so the condition stays conservative. The
+COMMIT is accepted one cycle later than with the live signal.
+
 Age and fairness
 ----------------
 
@@ -508,6 +538,7 @@ each with a holder mask and an elapsed-cycle count that starts at 1 in the
 cycle after the entry is taken and saturates. It has four ports (snoop unit,
 load pipe 0, load pipe 1, drain). A user that may refuse in cycle k+1
 queries in cycle k with the requester age, the line and the holder thread.
+The snoop unit takes in k+2 from a register.
 
 =========  ===================================================================
 Cycle      Work
@@ -533,6 +564,14 @@ or a valid entry is answered as if the budget were spent. This is
 conservative in two cases: an entry freed in cycle k leaves its key
 without an answer in k+1, and a reservation that was not taken keeps its
 entry from the ranking in the cycle after.
+
+The snoop port's candidate entry (the hit entry, else the reservation) is
+registered in k+1 with its key and stays reserved in k+2. A query in k+1 of
+that key inherits it when it was a reservation. A take in k+2 allocates a
+reservation with a count of 2, because the decision was a cycle earlier, and
+joins an entry that is still valid. A take whose hit entry was freed in k+1
+is dropped, so a refusal decided in the cycle of the entry's release or of
+its holders' commit is not recorded.
 
 The load pipes and the drain record the query's holder at a take. The snoop
 unit instead names the threads that refused in C2 beside its take
