@@ -114,11 +114,19 @@ module ewh_age_fair
   logic [TrackerPorts-1:0] stage_granted_q;
   logic [TrackerPorts-1:0][Entries-1:0] stage_reserved_q;
 
+  // The snoop unit takes one cycle after its decision. Its candidate entry stays reserved for
+  // that cycle, and a query of its key inherits it while the entry is not yet valid.
+  logic late_valid_q;
+  logic [Entries-1:0] late_entry_q;
+  logic late_live_q;
+  tracker_key_t late_key_q;
+
   // key compares
   tracker_key_t [TrackerPorts-1:0] query_key;
   logic [TrackerPorts-1:0][Entries-1:0] query_match;
   logic [TrackerPorts-1:0][TrackerPorts-1:0] query_same;
   logic [TrackerPorts-1:0][TrackerPorts-1:0] query_follows;
+  logic [TrackerPorts-1:0] query_follows_late;
   logic [TrackerPorts-1:0][Entries-1:0] release_match;
 
   always_comb begin
@@ -136,6 +144,7 @@ module ewh_age_fair
         query_follows[port][other] = stage_granted_q[other] &&
             (stage_key_q[other] == query_key[port]);
       end
+      query_follows_late[port] = late_valid_q && !late_live_q && (late_key_q == query_key[port]);
     end
   end
 
@@ -168,6 +177,7 @@ module ewh_age_fair
     for (int port = 0; port < TrackerPorts; port++) begin
       reserved = reserved | stage_reserved_q[port];
     end
+    reserved  = reserved | late_entry_q;
     available = ~entry_valid_q & ~reserved;
 
     // a key still reserved from the last cycle keeps that entry, whether or not it was taken
@@ -177,6 +187,9 @@ module ewh_age_fair
         if (query_follows[port][other]) begin
           pending_entry[port] = pending_entry[port] | stage_reserved_q[other];
         end
+      end
+      if (query_follows_late[port]) begin
+        pending_entry[port] = pending_entry[port] | late_entry_q;
       end
       query_inherits[port] = pending_entry[port] != '0;
     end
@@ -270,24 +283,45 @@ module ewh_age_fair
   end
 
   // entry each taking port refuses through
+  logic [TrackerPorts-1:0][Entries-1:0] candidate_entry;
   logic [TrackerPorts-1:0][Entries-1:0] take_entry;
+  logic late_dropped;
 
   always_comb begin
     for (int port = 0; port < TrackerPorts; port++) begin
       if (hit_live[port]) begin
-        take_entry[port] = stage_hit_q[port];
+        candidate_entry[port] = stage_hit_q[port];
       end else begin
-        take_entry[port] = stage_reserved_q[port];
+        candidate_entry[port] = stage_reserved_q[port];
       end
-      if (!refuse_take_i[port]) begin
-        take_entry[port] = '0;
-      end
+      take_entry[port] = refuse_take_i[port] ? candidate_entry[port] : '0;
     end
+
+    // a late take whose entry was valid at the decision and has been freed since is dropped
+    late_dropped = late_live_q && ((late_entry_q & entry_valid_q) == '0);
+    take_entry[TrackerSnoop] = (refuse_take_i[TrackerSnoop] && !late_dropped) ? late_entry_q : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_entry_q <= '0;
+      late_live_q  <= 1'b0;
+    end else begin
+      late_valid_q <= refuse_allowed_o[TrackerSnoop];
+      late_entry_q <= refuse_allowed_o[TrackerSnoop] ? candidate_entry[TrackerSnoop] : '0;
+      late_live_q  <= |(candidate_entry[TrackerSnoop] & entry_valid_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    late_key_q <= stage_key_q[TrackerSnoop];
   end
 
   // entry update
   logic [Entries-1:0] entry_release;
   logic [Entries-1:0] entry_allocate;
+  logic [Entries-1:0] entry_allocate_late;
   logic [Entries-1:0][NumThreads-1:0] entry_refused_by;
   tracker_key_t [Entries-1:0] entry_new_key;
 
@@ -303,15 +337,17 @@ module ewh_age_fair
         if (take_entry[port][entry]) begin
           if (port == TrackerSnoop) begin
             entry_refused_by[entry] = entry_refused_by[entry] | snoop_refused_by_i;
+            entry_new_key[entry] = late_key_q;
           end else begin
             entry_refused_by[entry][stage_holder_q[port]] = 1'b1;
+            entry_new_key[entry] = stage_key_q[port];
           end
-          entry_new_key[entry] = stage_key_q[port];
         end
       end
     end
     for (int entry = 0; entry < Entries; entry++) begin
       entry_allocate[entry] = (entry_refused_by[entry] != '0) && !entry_valid_q[entry];
+      entry_allocate_late[entry] = entry_allocate[entry] && take_entry[TrackerSnoop][entry];
     end
   end
 
@@ -341,7 +377,10 @@ module ewh_age_fair
           entry_holder_q[entry] <= entry_holder_next[entry];
         end
 
-        if (entry_allocate[entry]) begin
+        // a snoop's refusal was decided a cycle before its take
+        if (entry_allocate_late[entry]) begin
+          entry_elapsed_q[entry] <= elapsed_t'(2);
+        end else if (entry_allocate[entry]) begin
           entry_elapsed_q[entry] <= elapsed_t'(1);
         end else if (entry_valid_q[entry] && (entry_elapsed_q[entry] != '1)) begin
           entry_elapsed_q[entry] <= entry_elapsed_q[entry] + elapsed_t'(1);
@@ -380,9 +419,29 @@ module ewh_age_fair
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refuse_take_i[TrackerSnoop] |-> (snoop_refused_by_i != '0));
 
-  for (genvar port = 0; port < TrackerPorts; port++) begin : g_port_assert
+  // the snoop takes in the cycle after an allowed answer, through the entry kept for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_take_i[TrackerSnoop] |-> late_valid_q && $past(refuse_allowed_o[TrackerSnoop]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(late_entry_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_q == (late_entry_q != '0));
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_late_entry
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        refuse_take_i[port] |-> refuse_allowed_o[port]);
+        late_entry_q[entry] && entry_valid_q[entry] |-> entry_key_q[entry] == late_key_q);
+  end
+
+  // a following query of the kept key finds the entry or inherits it
+  for (genvar port = 0; port < TrackerPorts; port++) begin : g_late_follow
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        refuse_query_i[port].valid && late_valid_q && !late_live_q &&
+        (query_key[port] == late_key_q) |->
+        query_hit[port] || (group_entry[port] == late_entry_q));
+  end
+
+  for (genvar port = 0; port < TrackerPorts; port++) begin : g_port_assert
+    if (port != TrackerSnoop) begin : g_now
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          refuse_take_i[port] |-> refuse_allowed_o[port]);
+    end
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         refuse_allowed_o[port] |-> stage_valid_q[port]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -393,7 +452,8 @@ module ewh_age_fair
     for (genvar entry = 0; entry < Entries; entry++) begin : g_reserved
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           stage_valid_q[port] && stage_reserved_q[port][entry] && entry_valid_q[entry] |->
-          (entry_key_q[entry] == stage_key_q[port]) && (entry_elapsed_q[entry] == elapsed_t'(1)));
+          (entry_key_q[entry] == stage_key_q[port]) &&
+          (entry_elapsed_q[entry] inside {elapsed_t'(1), elapsed_t'(2)}));
     end
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_reserved_q[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_hit_q[port]));

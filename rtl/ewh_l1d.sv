@@ -87,6 +87,8 @@ module ewh_l1d
   tx_state_t [NumThreads-1:0] tx_state;
   logic [NumThreads-1:0] tx_begin;
   logic [NumThreads-1:0] tx_commit;
+  logic [NumThreads-1:0] tx_committing;
+  logic [NumThreads-1:0] load_presented;
   logic [NumThreads-1:0] tx_abort;
   logic [NumThreads-1:0] tx_release;
   abort_cause_e [NumThreads-1:0] tx_abort_cause;
@@ -255,6 +257,16 @@ module ewh_l1d
       abort_req[thread][SourceDrain] = drain_abort[thread];
       abort_req[thread][SourceMshr]  = mshr_abort[thread];
       abort_req[thread][SourceStore] = store_abort[thread];
+    end
+  end
+
+  // loads presented per thread, for the COMMIT condition
+  always_comb begin
+    load_presented = '0;
+    for (int port = 0; port < LoadPorts; port++) begin
+      if (load_req_valid_i[port]) begin
+        load_presented[load_req_i[port].thread] = 1'b1;
+      end
     end
   end
 
@@ -498,11 +510,14 @@ module ewh_l1d
         .sb_empty_i(sb_empty[thread]),
         .sb_tx_owned_i(sb_tx_owned[thread]),
         .sb_committed_i(sb_committed[thread]),
-        .tx_loads_busy_i(tx_loads_in_pipe[thread] | tx_loads_pending[thread]),
+        .tx_loads_busy_i(tx_loads_pending[thread]),
+        .pipe_loads_busy_i(tx_loads_in_pipe[thread]),
+        .load_presented_i(load_presented[thread]),
         .mode_write_i(mode_write),
         .consecutive_aborts_i(consecutive_aborts[thread]),
         .state_o(tx_state[thread]),
         .begin_o(tx_begin[thread]),
+        .committing_o(tx_committing[thread]),
         .commit_o(tx_commit[thread]),
         .abort_o(tx_abort[thread]),
         .release_o(tx_release[thread]),
@@ -613,6 +628,7 @@ module ewh_l1d
       .sig_query_line_o(sig_snoop_line),
       .sig_query_hit_i(sig_snoop_hit),
       .tx_state_i(tx_state),
+      .committing_i(tx_committing),
       .tx_age_i(tx_age),
       .mode_i(mode),
       .abort_o(snoop_abort),

@@ -53,6 +53,7 @@ module ewh_snoop
     input  logic       [NumThreads-1:0] sig_query_hit_i,
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
+    input logic      [NumThreads-1:0] committing_i,
     input age_t      [NumThreads-1:0] tx_age_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the policy is used here
@@ -249,13 +250,16 @@ module ewh_snoop
     for (int thread = 0; thread < NumThreads; thread++) begin
       holds_read[thread] = ctrl_result_i.hit && ctrl_result_i.read[thread];
       holds_write[thread] = ctrl_result_i.hit && ctrl_result_i.write[thread];
-      committed_write[thread] = holds_write[thread] && !tx_state_i[thread].active;
-      meets[thread] = tx_state_i[thread].active && (holds_write[thread] ||
-          (c2_unique && (holds_read[thread] || sig_query_hit_i[thread])));
+      committed_write[thread] = holds_write[thread] &&
+          (!tx_state_i[thread].active || committing_i[thread]);
+      meets[thread] = tx_state_i[thread].active && !committing_i[thread] &&
+          (holds_write[thread] || (c2_unique && (holds_read[thread] || sig_query_hit_i[thread])));
     end
   end
 
-  // a W line left by a committed transaction is held until its drain ends
+  // A W line left by a committed transaction is held until its drain ends. A thread whose outer
+  // COMMIT executes in this cycle counts as committed, so the abort, which leaves a cycle late,
+  // never meets a commit point.
   assign retry = |committed_write;
 
   // an older holder refuses within the budget, and past it refuses only a transactional requester
@@ -304,13 +308,35 @@ module ewh_snoop
     end
   end
 
+  // Aborts leave from flops in C3. Each is tied to the epoch it was decided in, and a thread
+  // that another cause aborted in C2 is no longer active in C3 and ignores it.
+  logic [NumThreads-1:0] abort_valid_q;
+  epoch_t [NumThreads-1:0] abort_epoch_q;
+  line_addr_t abort_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= '0;
+    end else begin
+      abort_valid_q <= c2_valid_q ? loses : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    abort_line_q <= c2_line;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      abort_epoch_q[thread] <= tx_state_i[thread].epoch;
+    end
+  end
+
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       abort_o[thread] = '0;
-      if (c2_valid_q && loses[thread]) begin
+      if (abort_valid_q[thread] && tx_state_i[thread].active &&
+          (tx_state_i[thread].epoch == abort_epoch_q[thread])) begin
         abort_o[thread].valid = 1'b1;
         abort_o[thread].cause = CauseConflict;
-        abort_o[thread].line  = c2_line;
+        abort_o[thread].line  = abort_line_q;
       end
     end
   end
@@ -480,16 +506,22 @@ module ewh_snoop
     end
   end
 
-  // tracker take and release
+  // tracker take and release, both from flops in C3
+  logic take;
+  logic take_q;
+  logic [NumThreads-1:0] refused_by_q;
   refuse_query_t release_q;
 
-  assign refuse_take_o = c2_valid_q && refused && budget_left && !refuse_now;
-  assign refused_by_o  = refuse_take_o ? defends : '0;
+  assign take = c2_valid_q && refused && budget_left && !refuse_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_q <= 1'b0;
+      refused_by_q <= '0;
       release_q <= '0;
     end else begin
+      take_q <= take;
+      refused_by_q <= take ? defends : '0;
       release_q.valid <= c2_valid_q && (answer != RspSnpRetry);
       release_q.requester <= age_q[c2_entry_q];
       release_q.line <= c2_line;
@@ -497,6 +529,8 @@ module ewh_snoop
     end
   end
 
+  assign refuse_take_o = take_q;
+  assign refused_by_o = refused_by_q;
   assign refuse_release_o = release_q;
 
 `ifndef SYNTHESIS
@@ -570,7 +604,9 @@ module ewh_snoop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_valid_q && refused |-> $past(mode_i.policy) == PolicyOlderWins);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      refuse_take_o |-> refuse_allowed_i && (answer == RspSnpRetry) && !retry);
+      take |-> refuse_allowed_i && (answer == RspSnpRetry) && !retry);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refuse_take_o |-> $past(take) && (refused_by_o != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_valid_q && (answer == RspSnpRefuse) |->
       refused && (!budget_left || refuse_now) && tx_q[c2_entry_q]);
@@ -602,8 +638,19 @@ module ewh_snoop
         (tx_age_i[thread] == c2_age_q[thread]));
   end
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_abort_check
+    // a committing thread is never met
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        abort_o[thread].valid |-> tx_state_i[thread].active);
+        c2_valid_q && committing_i[thread] |-> !meets[thread] && !loses[thread]);
+
+    // the registered abort reaches only the thread's transaction of its decision
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        abort_o[thread].valid |-> tx_state_i[thread].active &&
+        $past(c2_valid_q && loses[thread] && tx_state_i[thread].active) &&
+        (tx_state_i[thread].epoch == $past(tx_state_i[thread].epoch)));
+
+    // the decision cycle cannot have been the commit point of the losing thread
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c2_valid_q && loses[thread] |-> !committing_i[thread]);
   end
 `endif
 

@@ -25,11 +25,14 @@ module ewh_tx_mgr
     input logic                       sb_tx_owned_i,
     input logic                       sb_committed_i,
     input logic                       tx_loads_busy_i,
+    input logic                       pipe_loads_busy_i,
+    input logic                       load_presented_i,
     input logic                       mode_write_i,
     input logic [AbortCountWidth-1:0] consecutive_aborts_i,
 
     output tx_state_t    state_o,
     output logic         begin_o,
+    output logic         committing_o,
     output logic         commit_o,
     output logic         abort_o,
     output logic         release_o,
@@ -119,10 +122,24 @@ module ewh_tx_mgr
 
   assign event_valid = active && (raised != '0);
 
+  // The load pipes' busy flags are taken a cycle late, because this cycle's load acceptance
+  // hangs on the macro scheduler. A load presented for the thread stands in for that acceptance.
+  logic pipe_loads_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_loads_busy_q <= 1'b0;
+    end else begin
+      pipe_loads_busy_q <= pipe_loads_busy_i;
+    end
+  end
+
   // acceptance of the presented command
+  logic loads_busy;
+
+  assign loads_busy = tx_loads_busy_i || pipe_loads_busy_q || load_presented_i;
   assign outer_commit_presented = cmd_i.op == TxCommit && depth_q == depth_t'(1);
-  assign commit_ready = !outer_commit_presented || (sb_tx_owned_i && !tx_loads_busy_i) ||
-      event_valid;
+  assign commit_ready = !outer_commit_presented || (sb_tx_owned_i && !loads_busy) || event_valid;
   assign begin_ready = cmd_i.op != TxBegin || (sb_empty_i && !draining_q && !sb_committed_i);
 
   always_comb begin
@@ -194,6 +211,9 @@ module ewh_tx_mgr
       end
     end
   end
+
+  // the registered outer COMMIT ends this cycle in the commit point or in an abort
+  assign committing_o = pending_q && is_commit && depth_q == depth_t'(1);
 
   assign abort_o = event_valid || command_abort;
   assign abort_cause_o = cause;
@@ -427,6 +447,14 @@ module ewh_tx_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(release_o && commit_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_o && !sb_empty_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_o && !sb_tx_owned_i));
+
+  // committing comes from flops and ends in the commit point or an abort
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committing_o |-> commit_o || abort_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> committing_o);
+
+  // no commit point while the snoop's registered abort is raised
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   abort_req_i[SourceSnoop].valid && active |-> !commit_o);
 `endif
 
 endmodule

@@ -18,6 +18,8 @@ module tb_tx_mgr;
   logic sb_tx_owned;
   logic sb_committed;
   logic loads_busy;
+  logic pipe_busy;
+  logic load_presented;
   logic mode_write;
   logic [AbortCountWidth-1:0] consecutive_aborts;
 
@@ -27,6 +29,7 @@ module tb_tx_mgr;
   tx_rsp_t rsp;
   tx_state_t state;
   logic begin_pulse;
+  logic committing;
   logic commit_pulse;
   logic abort_pulse;
   logic release_pulse;
@@ -47,10 +50,13 @@ module tb_tx_mgr;
       .sb_tx_owned_i(sb_tx_owned),
       .sb_committed_i(sb_committed),
       .tx_loads_busy_i(loads_busy),
+      .pipe_loads_busy_i(pipe_busy),
+      .load_presented_i(load_presented),
       .mode_write_i(mode_write),
       .consecutive_aborts_i(consecutive_aborts),
       .state_o(state),
       .begin_o(begin_pulse),
+      .committing_o(committing),
       .commit_o(commit_pulse),
       .abort_o(abort_pulse),
       .release_o(release_pulse),
@@ -81,6 +87,7 @@ module tb_tx_mgr;
   tx_op_e model_pending_op;
   logic [CodeWidth-1:0] model_pending_code;
   longint model_pending_cycle;
+  bit model_pipe_busy;
   int unsigned committed_left;
   int unsigned cycles_out_of_reset;
   longint cycle;
@@ -101,6 +108,8 @@ module tb_tx_mgr;
   int unsigned seen_rank;
   int unsigned seen_begin_held;
   int unsigned seen_begin_waited;
+  int unsigned seen_commit_aborted;
+  int unsigned seen_pipe_wait;
 
   function automatic tx_rsp_op_e op_answer(tx_op_e op);
     case (op)
@@ -237,8 +246,14 @@ module tb_tx_mgr;
       end else if (model_aborted) begin
         ready_expected = 1;
       end else if (active) begin
+        // the load pipes count with their flags of the previous cycle
         ready_expected = !(cmd.op == TxCommit && model_depth == 1) ||
-            (sb_tx_owned && !loads_busy) || cause != CauseNone;
+            (sb_tx_owned && !loads_busy && !model_pipe_busy && !load_presented) ||
+            cause != CauseNone;
+        if (cmd_valid && cmd.op == TxCommit && model_depth == 1 && sb_tx_owned && !loads_busy &&
+            !load_presented && model_pipe_busy && !pipe_busy && cause == CauseNone) begin
+          seen_pipe_wait++;
+        end
       end else if (cmd.op == TxBegin) begin
         ready_expected = sb_empty && !model_draining && !sb_committed;
       end else begin
@@ -287,6 +302,12 @@ module tb_tx_mgr;
           !abort_expected;
       begin_expected = execute && !active && !model_aborted && model_pending_op == TxBegin;
       release_expected = model_draining && !sb_committed;
+
+      // an outer COMMIT in its effect cycle, which ends in the commit point or an abort
+      if (committing != (execute && active && model_pending_op == TxCommit && model_depth == 1)) begin
+        fail($sformatf("committing %0b", committing));
+      end
+      if (committing && abort_expected) seen_commit_aborted++;
 
       if (abort_pulse != abort_expected) fail($sformatf("abort %0b", abort_pulse));
       if (abort_expected && abort_cause != cause) begin
@@ -355,6 +376,7 @@ module tb_tx_mgr;
         end
       end
       if (release_expected) model_draining = 0;
+      model_pipe_busy = pipe_busy;
 
       // command register
       if (fire && !abort_expected) begin
@@ -400,6 +422,8 @@ module tb_tx_mgr;
     sb_empty = 1;
     sb_tx_owned = 1;
     loads_busy = 0;
+    pipe_busy = 0;
+    load_presented = 0;
     mode_write = 0;
   endtask
 
@@ -428,6 +452,8 @@ module tb_tx_mgr;
     end
     sb_tx_owned = $urandom_range(0, 99) < p_owned;
     loads_busy = $urandom_range(0, 99) < 20;
+    pipe_busy = $urandom_range(0, 99) < 20;
+    load_presented = $urandom_range(0, 99) < 20;
     sb_empty = committed_left == 0 && $urandom_range(0, 99) < 70;
     mode_write = !mode_write && $urandom_range(0, 99) < 5;
 
@@ -435,7 +461,9 @@ module tb_tx_mgr;
     if (model_pending && model_pending_op == TxBegin) sb_empty = 1;
     if (model_pending && model_pending_op == TxCommit) begin
       sb_tx_owned = 1;
-      loads_busy  = 0;
+      loads_busy = 0;
+      pipe_busy = 0;
+      load_presented = 0;
     end
   endtask
 
@@ -493,6 +521,7 @@ module tb_tx_mgr;
     model_epoch = '0;
     model_count = 0;
     model_pending = 0;
+    model_pipe_busy = 0;
     committed_left = 0;
     consecutive_aborts = '0;
     expected.delete();
@@ -571,6 +600,49 @@ module tb_tx_mgr;
     command(TxAck);
     finish_scenario("abort meets a held commit");
 
+    // the pipe flags count a cycle late, a presented load at once
+    command(TxBegin);
+    pipe_busy = 1;
+    load_presented = 1;
+    fork
+      command(TxCommit);
+      begin
+        step(2);
+        load_presented = 0;
+        step(2);
+        pipe_busy = 0;
+      end
+    join
+    step(4);
+    finish_scenario("commit waits for the load pipes");
+
+    // A snoop's abort arrives a cycle after its decision. In the COMMIT's effect cycle it
+    // wins over the commit point, and a second cause of that cycle ranks with it.
+    command(TxBegin);
+    command(TxCommit);
+    if (!committing) fail("no committing flag in the commit effect cycle");
+    abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h5};
+    @(negedge clk);
+    abort_req = '0;
+    command(TxAck);
+    command(TxBegin);
+    command(TxAbort, 8'h3c);
+    abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h6};
+    abort_req[SourceLoad] = '{valid: 1, cause: CauseConflict, line: 34'h7};
+    interrupt = 1;
+    @(negedge clk);
+    abort_req = '0;
+    interrupt = 0;
+    command(TxAck);
+    command(TxBegin);
+    command(TxAbort, 8'h3d);
+    @(negedge clk);
+    abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h8};
+    @(negedge clk);
+    abort_req = '0;
+    command(TxAck);
+    finish_scenario("snoop abort after its decision");
+
     // ranking within one cycle and first cause across cycles
     command(TxBegin);
     @(negedge clk);
@@ -640,17 +712,20 @@ module tb_tx_mgr;
 
     if (seen_nesting == 0 || seen_aborted_answer == 0 || seen_abort_cycle_command == 0 ||
         seen_commit_wait == 0 || seen_commit == 0 || seen_event == 0 || seen_rank == 0 ||
-        seen_begin_held == 0 || seen_begin_waited == 0) begin
+        seen_begin_held == 0 || seen_begin_waited == 0 || seen_commit_aborted == 0 ||
+        seen_pipe_wait == 0) begin
       $display(
-          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d",
+          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
-          seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited);
+          seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited,
+          seen_commit_aborted, seen_pipe_wait);
       failed++;
     end else begin
       $display(
-          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d",
+          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
-          seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited);
+          seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited,
+          seen_commit_aborted, seen_pipe_wait);
       passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
