@@ -15,6 +15,8 @@ module ewh_tx_mgr_formal
     input logic                       sb_tx_owned_i,
     input logic                       sb_committed_i,
     input logic                       tx_loads_busy_i,
+    input logic                       pipe_loads_busy_i,
+    input logic                       load_presented_i,
     input logic                       mode_write_i,
     input logic [AbortCountWidth-1:0] consecutive_aborts_i
 );
@@ -48,6 +50,7 @@ module ewh_tx_mgr_formal
   tx_rsp_t      rsp;
   tx_state_t    state;
   logic         begin_pulse;
+  logic         committing;
   logic         commit_pulse;
   logic         abort_pulse;
   logic         release_pulse;
@@ -68,10 +71,13 @@ module ewh_tx_mgr_formal
       .sb_tx_owned_i       (sb_tx_owned_i),
       .sb_committed_i      (sb_committed_i),
       .tx_loads_busy_i     (tx_loads_busy_i),
+      .pipe_loads_busy_i   (pipe_loads_busy_i),
+      .load_presented_i    (load_presented_i),
       .mode_write_i        (mode_write_i),
       .consecutive_aborts_i(consecutive_aborts_i),
       .state_o             (state),
       .begin_o             (begin_pulse),
+      .committing_o        (committing),
       .commit_o            (commit_pulse),
       .abort_o             (abort_pulse),
       .release_o           (release_pulse),

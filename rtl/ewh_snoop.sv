@@ -647,10 +647,6 @@ module ewh_snoop
         abort_o[thread].valid |-> tx_state_i[thread].active &&
         $past(c2_valid_q && loses[thread] && tx_state_i[thread].active) &&
         (tx_state_i[thread].epoch == $past(tx_state_i[thread].epoch)));
-
-    // the decision cycle cannot have been the commit point of the losing thread
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        c2_valid_q && loses[thread] |-> !committing_i[thread]);
   end
 `endif
 

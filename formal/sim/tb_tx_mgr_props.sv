@@ -20,9 +20,12 @@ module tb_tx_mgr_props;
   logic                            sb_tx_owned;
   logic                            sb_committed;
   logic                            tx_loads_busy;
+  logic                            pipe_loads_busy;
+  logic                            load_presented;
   logic                            mode_write;
   tx_state_t                       state;
   logic                            begin_pulse;
+  logic                            committing;
   logic                            commit_pulse;
   logic                            abort_pulse;
   logic                            release_pulse;
@@ -43,10 +46,13 @@ module tb_tx_mgr_props;
       .sb_tx_owned_i       (sb_tx_owned),
       .sb_committed_i      (sb_committed),
       .tx_loads_busy_i     (tx_loads_busy),
+      .pipe_loads_busy_i   (pipe_loads_busy),
+      .load_presented_i    (load_presented),
       .mode_write_i        (mode_write),
       .consecutive_aborts_i('0),
       .state_o             (state),
       .begin_o             (begin_pulse),
+      .committing_o        (committing),
       .commit_o            (commit_pulse),
       .abort_o             (abort_pulse),
       .release_o           (release_pulse),
@@ -115,6 +121,8 @@ module tb_tx_mgr_props;
     sb_tx_owned = chance(70);
     sb_committed = chance(30);
     tx_loads_busy = chance(20);
+    pipe_loads_busy = chance(20);
+    load_presented = chance(20);
     mode_write = !mode_write && chance(5);
 
     // the core sends no load or store while its command awaits the response
@@ -122,6 +130,8 @@ module tb_tx_mgr_props;
       sb_empty = 1'b1;
       sb_tx_owned = 1'b1;
       tx_loads_busy = 1'b0;
+      pipe_loads_busy = 1'b0;
+      load_presented = 1'b0;
     end
   endtask
 
@@ -137,6 +147,8 @@ module tb_tx_mgr_props;
     sb_tx_owned = 1'b1;
     sb_committed = 1'b0;
     tx_loads_busy = 1'b0;
+    pipe_loads_busy = 1'b0;
+    load_presented = 1'b0;
     mode_write = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
