@@ -96,7 +96,11 @@ module ewh_age_fair_formal
       .stage_hit_i       (u_dut.stage_hit_q),
       .stage_in_budget_i (u_dut.stage_in_budget_q),
       .stage_granted_i   (u_dut.stage_granted_q),
-      .stage_reserved_i  (u_dut.stage_reserved_q)
+      .stage_reserved_i  (u_dut.stage_reserved_q),
+      .late_valid_i      (u_dut.late_valid_q),
+      .late_entry_i      (u_dut.late_entry_q),
+      .late_live_i       (u_dut.late_live_q),
+      .late_key_i        (u_dut.late_key_q)
   );
 
 endmodule

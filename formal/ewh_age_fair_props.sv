@@ -35,7 +35,13 @@ module ewh_age_fair_props
     input logic    [TrackerPorts-1:0][ Entries-1:0] stage_hit_i,
     input logic    [TrackerPorts-1:0]               stage_in_budget_i,
     input logic    [TrackerPorts-1:0]               stage_granted_i,
-    input logic    [TrackerPorts-1:0][ Entries-1:0] stage_reserved_i
+    input logic    [TrackerPorts-1:0][ Entries-1:0] stage_reserved_i,
+
+    // entry kept for the snoop unit's take one cycle after its decision
+    input logic                late_valid_i,
+    input logic [Entries-1:0]  late_entry_i,
+    input logic                late_live_i,
+    input logic [KeyWidth-1:0] late_key_i
 );
 
   typedef logic [NumThreads-1:0] threads_t;
@@ -76,23 +82,57 @@ module ewh_age_fair_props
     end
   end
 
+  // The snoop unit takes one cycle after its decision, for the query of two cycles before.
+  logic snoop_asked_q;
+  key_t snoop_key_q;
+  logic snoop_allowed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_asked_q <= 1'b0;
+      snoop_key_q <= '0;
+      snoop_allowed_q <= 1'b0;
+    end else begin
+      snoop_asked_q <= asked_q[TrackerSnoop];
+      snoop_key_q <= asked_key_q[TrackerSnoop];
+      snoop_allowed_q <= refuse_allowed_i[TrackerSnoop];
+    end
+  end
+
   // refusals and final answers of the selected requester in this cycle
+  logic     tracked_q;
+  logic     tracked_d_q;
+  elapsed_t elapsed_q;
+  elapsed_t elapsed_d_q;
   logic     refused;
+  logic     snoop_refused;
+  logic     snoop_counted;
   threads_t refused_by;
   logic     released;
 
+  // A snoop refusal decided in the cycle that freed the requester's entry is not recorded.
+  assign snoop_refused = refuse_take_i[TrackerSnoop] && (snoop_key_q == select_key);
+  assign snoop_counted = snoop_refused && (tracked_q || !tracked_d_q);
+
+  logic refused_now;
+
   always_comb begin
-    refused = 1'b0;
-    refused_by = '0;
+    refused_now = 1'b0;
+    for (int port = 0; port < TrackerPorts; port++) begin
+      if (port != TrackerSnoop && refuse_take_i[port] && (asked_key_q[port] == select_key)) begin
+        refused_now = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    refused = snoop_counted;
+    refused_by = snoop_counted ? snoop_refused_by_i : '0;
     released = 1'b0;
     for (int port = 0; port < TrackerPorts; port++) begin
-      if (refuse_take_i[port] && (asked_key_q[port] == select_key)) begin
+      if (port != TrackerSnoop && refuse_take_i[port] && (asked_key_q[port] == select_key)) begin
         refused = 1'b1;
-        if (port == TrackerSnoop) begin
-          refused_by = refused_by | snoop_refused_by_i;
-        end else begin
-          refused_by[asked_holder_q[port]] = 1'b1;
-        end
+        refused_by[asked_holder_q[port]] = 1'b1;
       end
       if (refuse_release_i[port].valid && (key_of(refuse_release_i[port]) == select_key)) begin
         released = 1'b1;
@@ -102,8 +142,6 @@ module ewh_age_fair_props
 
   // reference entry: starts at the first refusal, ends at the final answer or when every
   // holder that refused has committed
-  logic     tracked_q;
-  elapsed_t elapsed_q;
   threads_t holders_q;
   threads_t holders_next;
 
@@ -112,7 +150,9 @@ module ewh_age_fair_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracked_q <= 1'b0;
+      tracked_d_q <= 1'b0;
       elapsed_q <= '0;
+      elapsed_d_q <= '0;
       holders_q <= '0;
     end else begin
       if (tracked_q) begin
@@ -122,9 +162,11 @@ module ewh_age_fair_props
         end
       end else begin
         tracked_q <= refused && (holders_next != '0);
-        elapsed_q <= elapsed_t'(1);
+        elapsed_q <= snoop_counted ? elapsed_t'(2) : elapsed_t'(1);
       end
       holders_q <= holders_next;
+      tracked_d_q <= tracked_q;
+      elapsed_d_q <= elapsed_q;
     end
   end
 
@@ -147,8 +189,13 @@ module ewh_age_fair_props
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    (budget_i >= elapsed_t'(Cfg.BudgetMin)) && (budget_i <= elapsed_t'(Cfg.BudgetMax)));
   for (genvar port = 0; port < TrackerPorts; port++) begin : g_take
-    assume property (@(posedge clk_i) disable iff (!rst_ni)
-                     !refuse_take_i[port] || refuse_allowed_i[port]);
+    if (port == TrackerSnoop) begin : g_late
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+                       !refuse_take_i[port] || snoop_allowed_q);
+    end else begin : g_now
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+                       !refuse_take_i[port] || refuse_allowed_i[port]);
+    end
   end
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    !refuse_take_i[TrackerSnoop] || (snoop_refused_by_i != '0));
@@ -159,9 +206,12 @@ module ewh_age_fair_props
                      !refuse_allowed_i[port] || asked_q[port]);
   end
 
-  // never refused once budget cycles have passed since the first refusal
+  // never refused once budget cycles have passed since the first refusal, the snoop unit's
+  // refusal counted at its decision
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(refused && tracked_q && (elapsed_q >= budget_i)));
+                   !(refused_now && tracked_q && (elapsed_q >= budget_i)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(snoop_refused && tracked_d_q && (elapsed_d_q >= budget_i)));
 
   // a first refusal needs a free entry, else the query is answered as budget spent
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -198,6 +248,8 @@ module ewh_age_fair_props
                      at_most_one(stage_reserved_i[port]) && at_most_one(stage_hit_i[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !stage_granted_i[port] || stage_valid_i[port]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (stage_hit_i[port] == '0) || (stage_reserved_i[port] == '0));
     for (genvar entry = 0; entry < Entries; entry++) begin : g_staged_entry
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        !(stage_valid_i[port] && entry_valid_i[entry] &&
@@ -210,7 +262,8 @@ module ewh_age_fair_props
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        !(stage_reserved_i[port][entry] && entry_valid_i[entry]) ||
                        ((entry_key_i[entry] == stage_key_i[port]) &&
-                        (entry_elapsed_i[entry] == elapsed_t'(1))));
+                        ((entry_elapsed_i[entry] == elapsed_t'(1)) ||
+                         (entry_elapsed_i[entry] == elapsed_t'(2)))));
     end
     for (genvar other = 0; other < TrackerPorts; other++) begin : g_group
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -223,6 +276,37 @@ module ewh_age_fair_props
                        ((stage_hit_i[port] == stage_hit_i[other]) &&
                         (stage_reserved_i[port] == stage_reserved_i[other])));
     end
+  end
+
+  // the entry kept for the snoop unit's take
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (late_valid_i == snoop_allowed_q) && (late_valid_i == (late_entry_i != '0)) &&
+                   at_most_one(late_entry_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !late_valid_i || (snoop_asked_q && (late_key_i == snoop_key_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(late_valid_i && (late_key_i == select_key)) || (late_live_i == tracked_d_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(late_valid_i && (late_key_i == select_key) && tracked_d_q) ||
+                   (elapsed_d_q < budget_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(late_valid_i && (late_key_i == select_key) && tracked_q) ||
+                   (late_entry_i == holds));
+  for (genvar port = 0; port < TrackerPorts; port++) begin : g_late_stage
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(late_valid_i && stage_valid_i[port] && (stage_key_i[port] == late_key_i)) ||
+                     ((stage_hit_i[port] | stage_reserved_i[port]) == late_entry_i));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ((stage_reserved_i[port] & late_entry_i) == '0) ||
+                     (stage_key_i[port] == late_key_i));
+  end
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_late
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(late_entry_i[entry] && entry_valid_i[entry]) ||
+                     (entry_key_i[entry] == late_key_i));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(late_valid_i && entry_valid_i[entry] && (entry_key_i[entry] == late_key_i)) ||
+                     late_entry_i[entry]);
   end
 
 endmodule

@@ -86,7 +86,11 @@ module tb_age_fair_props;
         .stage_hit_i       (u_dut.stage_hit_q),
         .stage_in_budget_i (u_dut.stage_in_budget_q),
         .stage_granted_i   (u_dut.stage_granted_q),
-        .stage_reserved_i  (u_dut.stage_reserved_q)
+        .stage_reserved_i  (u_dut.stage_reserved_q),
+        .late_valid_i      (u_dut.late_valid_q),
+        .late_entry_i      (u_dut.late_entry_q),
+        .late_live_i       (u_dut.late_live_q),
+        .late_key_i        (u_dut.late_key_q)
     );
   end
 
@@ -119,10 +123,18 @@ module tb_age_fair_props;
     end
   end
 
+  // the snoop unit takes in the cycle after its allowed answer
+  logic snoop_allowed_last = 1'b0;
+
   task automatic drive();
     snoop_refused_by = threads_t'(1 + ($urandom % ((1 << Threads) - 1)));
     for (int port = 0; port < TrackerPorts; port++) begin
-      refuse_take[port]    = refuse_allowed[port] && chance(80);
+      if (port == TrackerSnoop) begin
+        refuse_take[port] = snoop_allowed_last && chance(80);
+        snoop_allowed_last = refuse_allowed[port];
+      end else begin
+        refuse_take[port] = refuse_allowed[port] && chance(80);
+      end
       refuse_query[port]   = random_query(60);
       refuse_release[port] = random_query(5);
     end
