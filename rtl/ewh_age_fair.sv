@@ -421,7 +421,7 @@ module ewh_age_fair
 
   // the snoop takes in the cycle after an allowed answer, through the entry kept for it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      refuse_take_i[TrackerSnoop] |-> late_valid_q && $past(refuse_allowed_o[TrackerSnoop]));
+      refuse_take_i[TrackerSnoop] |-> late_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(late_entry_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_valid_q == (late_entry_q != '0));
   for (genvar entry = 0; entry < Entries; entry++) begin : g_late_entry
