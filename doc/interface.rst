@@ -1528,7 +1528,11 @@ accept both.
        and is answered from the line's state, and SnpUnique invalidates the
        line. No abort and no refusal come from the thread. The commit happens
        unless another cause aborts the thread in that cycle, and the answer
-       is the same either way.
+       is the same either way, so such a SnpRetry can come without a commit,
+       under either policy. The one exception is a thread that a snoop
+       decided in the cycle before has lost to (the previous row). It counts
+       as active and is decided as in any other cycle, and it is already
+       aborting, so the snoop's own conflict is ignored.
    * - Snoop decided after the commit point
      - A line with the committed W bit gets SnpRetry until the last committed
        store is written. Each committed store takes at most two data-macro

@@ -449,7 +449,9 @@ The decision in C2 is made in this order.
   thread whose outer COMMIT takes effect in C2 (``committing_o`` of its
   manager), makes the answer SnpRetry. Nothing changes and the tracker is
   not touched. A committing thread is never met, so its R bits and
-  signature hits count for nothing.
+  signature hits count for nothing. A committing thread that the previous
+  snoop's registered abort reaches in this cycle does not commit, and is
+  decided as an active thread.
 * A thread defends when it is active, the snoop meets it (W on the line, or
   R or a signature hit for SnpUnique) and it was a candidate in C1. When a
   thread defends and the tracker allows the refusal, the answer is SnpRetry

@@ -415,6 +415,14 @@ module ewh_age_fair
     end
   end
 
+  // key of each port's take, the snoop's from the kept entry
+  tracker_key_t [TrackerPorts-1:0] take_key;
+
+  always_comb begin
+    take_key = stage_key_q;
+    take_key[TrackerSnoop] = late_key_q;
+  end
+
   // a snoop can be refused by both threads, and names them beside its take
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refuse_take_i[TrackerSnoop] |-> (snoop_refused_by_i != '0));
@@ -468,8 +476,7 @@ module ewh_age_fair
            (stage_reserved_q[port] == stage_reserved_q[other])));
       // every port that takes one entry in a cycle has its key
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          ((take_entry[port] & take_entry[other]) != '0) |->
-          (stage_key_q[port] == stage_key_q[other]));
+          ((take_entry[port] & take_entry[other]) != '0) |-> (take_key[port] == take_key[other]));
     end
   end
 

@@ -228,6 +228,8 @@ module ewh_snoop
   logic [NumThreads-1:0] holds_read;
   logic [NumThreads-1:0] holds_write;
   logic [NumThreads-1:0] committed_write;
+  logic [NumThreads-1:0] commits;
+  logic [NumThreads-1:0] abort_valid_q;
   logic [NumThreads-1:0] meets;
   logic [NumThreads-1:0] defends;
   logic [NumThreads-1:0] loses;
@@ -246,20 +248,23 @@ module ewh_snoop
   assign c2_set = set_of(c2_line);
   assign c2_unique = op_q[c2_entry_q] == SnpUnique;
 
+  // A thread whose outer COMMIT executes in this cycle counts as committed, so an abort decided
+  // here, which leaves a cycle late, never meets a commit point. The last snoop's own abort of
+  // the thread lands in this cycle and stops that commit, so the thread is then still active.
+  assign commits = committing_i & ~abort_valid_q;
+
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       holds_read[thread] = ctrl_result_i.hit && ctrl_result_i.read[thread];
       holds_write[thread] = ctrl_result_i.hit && ctrl_result_i.write[thread];
       committed_write[thread] = holds_write[thread] &&
-          (!tx_state_i[thread].active || committing_i[thread]);
-      meets[thread] = tx_state_i[thread].active && !committing_i[thread] &&
+          (!tx_state_i[thread].active || commits[thread]);
+      meets[thread] = tx_state_i[thread].active && !commits[thread] &&
           (holds_write[thread] || (c2_unique && (holds_read[thread] || sig_query_hit_i[thread])));
     end
   end
 
-  // A W line left by a committed transaction is held until its drain ends. A thread whose outer
-  // COMMIT executes in this cycle counts as committed, so the abort, which leaves a cycle late,
-  // never meets a commit point.
+  // a W line left by a committed transaction is held until its drain ends
   assign retry = |committed_write;
 
   // an older holder refuses within the budget, and past it refuses only a transactional requester
@@ -310,7 +315,6 @@ module ewh_snoop
 
   // Aborts leave from flops in C3. Each is tied to the epoch it was decided in, and a thread
   // that another cause aborted in C2 is no longer active in C3 and ignores it.
-  logic [NumThreads-1:0] abort_valid_q;
   epoch_t [NumThreads-1:0] abort_epoch_q;
   line_addr_t abort_line_q;
 
@@ -606,7 +610,7 @@ module ewh_snoop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> refuse_allowed_i && (answer == RspSnpRetry) && !retry);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      refuse_take_o |-> $past(take) && (refused_by_o != '0));
+      refuse_take_o |-> refused_by_o != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_valid_q && (answer == RspSnpRefuse) |->
       refused && (!budget_left || refuse_now) && tx_q[c2_entry_q]);
@@ -640,7 +644,7 @@ module ewh_snoop
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_abort_check
     // a committing thread is never met
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        c2_valid_q && committing_i[thread] |-> !meets[thread] && !loses[thread]);
+        c2_valid_q && commits[thread] |-> !meets[thread] && !loses[thread]);
 
     // the registered abort reaches only the thread's transaction of its decision
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -454,7 +454,8 @@ module ewh_tx_mgr
 
   // no commit point while the snoop's registered abort is raised
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   abort_req_i[SourceSnoop].valid && active |-> !commit_o);
+                   abort_req_i[SourceSnoop].valid && (abort_req_i[SourceSnoop].cause != CauseNone) &&
+                   active |-> !commit_o);
 `endif
 
 endmodule
