@@ -1211,7 +1211,12 @@ when its request is finally answered (any snoop answer other than SnpRetry,
 or the local access performed) or when every recorded holder has committed,
 never when a holder aborts. A refused requester is therefore refused for at
 most the budget, however often the holder aborts and reads the line again.
-A refusal after the entry was freed is a first refusal again. The tracker
+The entry of a local requester whose every refusal on the line was of a
+transactional access is also freed in the cycle after the requester's
+transaction aborts, so that a transaction that gives up keeps no entry. The
+entries of remote requesters and those with a refusal of a non-transactional
+local access are kept. A refusal after the entry was freed is a first
+refusal again. The tracker
 is looked up one cycle before the decision, so an entry freed in that cycle
 is not yet free for a new requester, and a requester whose own entry is
 freed in that cycle is handled as if its budget were spent.

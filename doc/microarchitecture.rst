@@ -44,7 +44,8 @@ Units
    * - ewh_tx_mgr
      - one per thread, nesting, commit point, abort, command responses
    * - ewh_age_fair
-     - transaction timestamps, consecutive-abort counts, refusal tracker
+     - transaction timestamps and their registered order, consecutive-abort
+       counts, refusal tracker
    * - ewh_signature
      - one per thread, two H3-hashed filters of 1,024 bits
    * - ewh_fabric
@@ -196,12 +197,9 @@ of a store of the thread that may be refused there.
 
 The C2 decision reads the live state flops of the hit way, as every
 decision does, and otherwise only flops: the policy, the holder's draining
-flag, the tracker answer and a flop that holds the age order of the two
-threads. The 55-bit age compare therefore never follows the tag compare in
-one cycle. The age-order flop is loaded every cycle from ``age_older`` of the
-two transaction ages. A transaction age changes only at an outer BEGIN, and
-no load or store of that transaction reaches a C2 decision within two
-cycles of it, so the flop is current whenever it is read.
+flag, the tracker answer and the age order of the two threads that
+ewh_age_fair registers (section Age and fairness). The 55-bit age compare
+therefore never follows the tag compare in one cycle.
 
 Control port
 ------------
@@ -329,10 +327,10 @@ uses no budget. Under requester wins the holder aborts. Under older wins the
 outcome is that of the load pipes (section Local conflicts), with a retried
 operation in place of the replay. A plain lookup or store write is younger
 than every holder. A transactional lookup or copy compares ages through the
-drain's own age-order flop. The refusal query is made in C1 with the thread,
-line and other thread as holder, and the answer is read in C2, where the
-take strobe and the abort requests are driven without a register. An
-operation that is performed (an owned mark, an accepted ownership miss, a
+registered age order of ewh_age_fair. The refusal query is made in C1 with
+the thread, line and other thread as holder, and the answer is read in C2,
+where the take strobe and the abort requests are driven without a register.
+An operation that is performed (an owned mark, an accepted ownership miss, a
 store write or a decided copy) releases its thread's tracker entry on the
 line.
 
@@ -385,9 +383,9 @@ Behind the tag read, C2 holds one wide compare (the tag compare), which runs
 beside the PLRU pick on the live state row. Three things are kept off that
 path:
 
-* The age order of the two threads is registered. A thread's age changes
-  only at its outer BEGIN, and it holds no R, W or signature bit in the
-  cycle after.
+* The age order of the two threads comes registered from ewh_age_fair. A
+  thread's age changes only at its outer BEGIN, and it holds no R, W or
+  signature bit in the cycle after.
 * The signature query is made in C1. Its answer in C2 comes from a register
   of the filter bits and a compare of two flops (the held insert line and
   the query line), so it counts the inserts and clears of the C1 cycle.
@@ -503,6 +501,15 @@ according to its cause. The transaction age is {timestamp, core ID, thread}.
 A 16-bit consecutive-abort count per thread saturates and is cleared by a
 commit.
 
+The order of the two transaction ages (``thread0_older_o``, thread 0 older)
+is a flop loaded every cycle from ``age_older`` and set by reset. The load
+pipes, the drain and the fill path read it in their C2 decisions, so the
+55-bit compare never follows a tag compare in one cycle. A transaction age
+changes only at an outer BEGIN, and no access of that transaction reaches a
+C2 decision within two cycles of it, so the order is current wherever it is
+read. Two ages never compare equal, because the thread is part of the age,
+so the one bit gives both directions.
+
 The refusal tracker has 8 entries keyed by requester core, thread and line,
 each with a holder mask and an elapsed-cycle count that starts at 1 in the
 cycle after the entry is taken and saturates. It has four ports (snoop unit,
@@ -534,13 +541,21 @@ conservative in two cases: an entry freed in cycle k leaves its key
 without an answer in k+1, and a reservation that was not taken keeps its
 entry from the ranking in the cycle after.
 
-The load pipes and the drain record the query's holder at a take. The snoop
-unit instead names the threads that refused in C2 beside its take
+The load pipes and the drain record the query's holder at a take, and flag
+a take of a transactional access (``refuse_tx_i``). The snoop unit instead
+names the threads that refused in C2 beside its take
 (``snoop_refused_by_i``), because either or both threads can refuse one
 snoop and only the tag compare in C2 tells which. An entry is freed by a
 release with its key (any cycle), or when every recorded holder has
-committed, and never by an abort. A take and a commit of its holder in one
-cycle leave no holder, so no entry is kept.
+committed. A take and a commit of its holder in one cycle leave no holder,
+so no entry is kept.
+
+An entry also keeps a flag that is set when it is taken by a transactional
+local access and cleared by any other take, including every snoop take. A
+flagged entry is freed in the cycle after the abort of its requester thread.
+The abort is registered to keep it off the entry update, which is safe
+because the thread's next transaction cannot reach a decision in that
+cycle. A holder's abort frees no entry.
 
 Signatures
 ----------

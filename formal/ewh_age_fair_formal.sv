@@ -17,6 +17,7 @@ module ewh_age_fair_formal
 
     input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     input logic          [TrackerPorts-1:0] refuse_take_i,
+    input logic          [TrackerPorts-1:0] refuse_tx_i,
     input logic          [  NumThreads-1:0] snoop_refused_by_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_release_i,
 
@@ -51,6 +52,7 @@ module ewh_age_fair_formal
   end
 
   age_t [  NumThreads-1:0]                      tx_age;
+  logic                                         thread0_older;
   logic [  NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts;
   logic [TrackerPorts-1:0]                      refuse_allowed;
 
@@ -65,10 +67,12 @@ module ewh_age_fair_formal
       .tx_abort_i          (tx_abort_i),
       .tx_abort_cause_i    (tx_abort_cause_i),
       .tx_age_o            (tx_age),
+      .thread0_older_o     (thread0_older),
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i      (refuse_query_i),
       .refuse_allowed_o    (refuse_allowed),
       .refuse_take_i       (refuse_take_i),
+      .refuse_tx_i         (refuse_tx_i),
       .snoop_refused_by_i  (snoop_refused_by_i),
       .refuse_release_i    (refuse_release_i)
   );
@@ -81,15 +85,19 @@ module ewh_age_fair_formal
       .select_line_i     (select_line_i),
       .budget_i          (mode_i.budget),
       .tx_commit_i       (tx_commit_i),
+      .tx_abort_i        (tx_abort_i),
       .refuse_query_i    (refuse_query_i),
       .refuse_allowed_i  (refuse_allowed),
       .refuse_take_i     (refuse_take_i),
+      .refuse_tx_i       (refuse_tx_i),
       .snoop_refused_by_i(snoop_refused_by_i),
       .refuse_release_i  (refuse_release_i),
       .entry_valid_i     (u_dut.entry_valid_q),
       .entry_key_i       (u_dut.entry_key_q),
       .entry_elapsed_i   (u_dut.entry_elapsed_q),
       .entry_holder_i    (u_dut.entry_holder_q),
+      .entry_tx_i        (u_dut.entry_tx_q),
+      .requester_abort_i (u_dut.requester_abort_q),
       .stage_valid_i     (u_dut.stage_valid_q),
       .stage_key_i       (u_dut.stage_key_q),
       .stage_holder_i    (u_dut.stage_holder_q),

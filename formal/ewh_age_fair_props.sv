@@ -16,17 +16,21 @@ module ewh_age_fair_props
 
     input logic          [ BudgetWidth-1:0] budget_i,
     input logic          [  NumThreads-1:0] tx_commit_i,
+    input logic          [  NumThreads-1:0] tx_abort_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     input logic          [TrackerPorts-1:0] refuse_allowed_i,
     input logic          [TrackerPorts-1:0] refuse_take_i,
+    input logic          [TrackerPorts-1:0] refuse_tx_i,
     input logic          [  NumThreads-1:0] snoop_refused_by_i,
     input refuse_query_t [TrackerPorts-1:0] refuse_release_i,
 
     // tracker contents
-    input logic [Entries-1:0]                  entry_valid_i,
-    input logic [Entries-1:0][   KeyWidth-1:0] entry_key_i,
-    input logic [Entries-1:0][BudgetWidth-1:0] entry_elapsed_i,
-    input logic [Entries-1:0][ NumThreads-1:0] entry_holder_i,
+    input logic [   Entries-1:0]                  entry_valid_i,
+    input logic [   Entries-1:0][   KeyWidth-1:0] entry_key_i,
+    input logic [   Entries-1:0][BudgetWidth-1:0] entry_elapsed_i,
+    input logic [   Entries-1:0][ NumThreads-1:0] entry_holder_i,
+    input logic [   Entries-1:0]                  entry_tx_i,
+    input logic [NumThreads-1:0]                  requester_abort_i,
 
     // staged queries
     input logic    [TrackerPorts-1:0]               stage_valid_i,
@@ -78,11 +82,13 @@ module ewh_age_fair_props
 
   // refusals and final answers of the selected requester in this cycle
   logic     refused;
+  logic     refused_plain;
   threads_t refused_by;
   logic     released;
 
   always_comb begin
     refused = 1'b0;
+    refused_plain = 1'b0;
     refused_by = '0;
     released = 1'b0;
     for (int port = 0; port < TrackerPorts; port++) begin
@@ -90,8 +96,10 @@ module ewh_age_fair_props
         refused = 1'b1;
         if (port == TrackerSnoop) begin
           refused_by = refused_by | snoop_refused_by_i;
+          refused_plain = 1'b1;
         end else begin
           refused_by[asked_holder_q[port]] = 1'b1;
+          refused_plain = refused_plain || !refuse_tx_i[port];
         end
       end
       if (refuse_release_i[port].valid && (key_of(refuse_release_i[port]) == select_key)) begin
@@ -100,31 +108,42 @@ module ewh_age_fair_props
     end
   end
 
-  // reference entry: starts at the first refusal, ends at the final answer or when every
-  // holder that refused has committed
+  // reference entry: starts at the first refusal, ends at the final answer, when every
+  // holder that refused has committed, or in the cycle after the abort of the requester's
+  // thread when every refusal was of a transactional access of a local requester
   logic     tracked_q;
   elapsed_t elapsed_q;
   threads_t holders_q;
   threads_t holders_next;
+  logic     local_tx_q;
+  logic     local_tx_next;
+  logic     requester_abort_q;
+  logic     dropped;
 
   assign holders_next = ((tracked_q ? holders_q : '0) | refused_by) & ~tx_commit_i;
+  assign local_tx_next = (!tracked_q || local_tx_q) && !refused_plain;
+  assign dropped = local_tx_next && requester_abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracked_q <= 1'b0;
       elapsed_q <= '0;
       holders_q <= '0;
+      local_tx_q <= 1'b0;
+      requester_abort_q <= 1'b0;
     end else begin
       if (tracked_q) begin
-        tracked_q <= !released && (holders_next != '0);
+        tracked_q <= !released && (holders_next != '0) && !dropped;
         if (elapsed_q != '1) begin
           elapsed_q <= elapsed_q + elapsed_t'(1);
         end
       end else begin
-        tracked_q <= refused && (holders_next != '0);
+        tracked_q <= refused && (holders_next != '0) && !dropped;
         elapsed_q <= elapsed_t'(1);
       end
       holders_q <= holders_next;
+      local_tx_q <= local_tx_next;
+      requester_abort_q <= tx_abort_i[select_thread_i];
     end
   end
 
@@ -168,15 +187,20 @@ module ewh_age_fair_props
                    !(refused && (held_count == 0) && (occupied == Entries)));
 
   // a followed requester holds exactly one of the entries, so at most Entries are followed,
-  // and its entry is freed only at its final answer or its holders' commits, never at an abort
+  // and its entry is freed only at its final answer, its holders' commits or the abort of a
+  // local transactional requester, never at a holder's abort
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_count == int'(tracked_q));
 
   // implementation invariants that close the induction
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   requester_abort_i[select_thread_i] == requester_abort_q);
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !holds[entry] || (entry_elapsed_i[entry] == elapsed_q));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !holds[entry] || (entry_holder_i[entry] == holders_q));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !holds[entry] || (entry_tx_i[entry] == local_tx_q));
   end
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_unique

@@ -23,11 +23,16 @@ module ewh_age_fair
     input abort_cause_e [NumThreads-1:0] tx_abort_cause_i,
 
     output age_t [NumThreads-1:0]                      tx_age_o,
+    output logic                                       thread0_older_o,
     output logic [NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts_o,
 
     input  refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     output logic          [TrackerPorts-1:0] refuse_allowed_o,
     input  logic          [TrackerPorts-1:0] refuse_take_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // a snoop's requester is remote, whatever its flag
+    input  logic          [TrackerPorts-1:0] refuse_tx_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic          [  NumThreads-1:0] snoop_refused_by_i,
     input  refuse_query_t [TrackerPorts-1:0] refuse_release_i
 );
@@ -98,6 +103,25 @@ module ewh_age_fair
   end
 
   assign consecutive_aborts_o = abort_run_q;
+
+  // Age order of the two threads, registered for the C2 decisions of the load pipes, the
+  // drain and the fill path. An age changes only at an outer BEGIN, and no access of that
+  // transaction reaches a decision within two cycles of it, so the order is current there.
+  logic thread0_older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thread0_older_q <= 1'b1;
+    end else begin
+      thread0_older_q <= age_older(tx_age_o[0], tx_age_o[1]);
+    end
+  end
+
+  assign thread0_older_o = thread0_older_q;
+
+  if (NumThreads != 2) begin : g_thread_check
+    $error("the age order is kept for exactly two threads");
+  end
 
   // refusal tracker
   logic [Entries-1:0] entry_valid_q;
@@ -289,11 +313,13 @@ module ewh_age_fair
   logic [Entries-1:0] entry_release;
   logic [Entries-1:0] entry_allocate;
   logic [Entries-1:0][NumThreads-1:0] entry_refused_by;
+  logic [Entries-1:0] entry_plain_take;
   tracker_key_t [Entries-1:0] entry_new_key;
 
   always_comb begin
     entry_release = '0;
     entry_refused_by = '0;
+    entry_plain_take = '0;
     entry_new_key = entry_key_q;
     for (int entry = 0; entry < Entries; entry++) begin
       for (int port = 0; port < TrackerPorts; port++) begin
@@ -303,8 +329,10 @@ module ewh_age_fair
         if (take_entry[port][entry]) begin
           if (port == TrackerSnoop) begin
             entry_refused_by[entry] = entry_refused_by[entry] | snoop_refused_by_i;
+            entry_plain_take[entry] = 1'b1;
           end else begin
             entry_refused_by[entry][stage_holder_q[port]] = 1'b1;
+            entry_plain_take[entry] = entry_plain_take[entry] || !refuse_tx_i[port];
           end
           entry_new_key[entry] = stage_key_q[port];
         end
@@ -326,19 +354,48 @@ module ewh_age_fair
     end
   end
 
+  // An entry whose every take was by a transactional access of this core is freed by the
+  // abort of its requester's thread. The abort is registered to keep it off the entry
+  // update, and no access of the thread's next transaction is decided in that cycle.
+  logic [NumThreads-1:0] requester_abort_q;
+  logic [Entries-1:0] entry_tx_q;
+  logic [Entries-1:0] entry_tx_next;
+  logic [Entries-1:0] entry_requester_abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requester_abort_q <= '0;
+    end else begin
+      requester_abort_q <= tx_abort_i;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_tx_next[entry] = (!entry_valid_q[entry] || entry_tx_q[entry]) &&
+          !entry_plain_take[entry];
+      entry_requester_abort[entry] = entry_tx_next[entry] &&
+          requester_abort_q[entry_new_key[entry].thread];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q   <= '0;
       entry_holder_q  <= '0;
+      entry_tx_q      <= '0;
       entry_elapsed_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (entry_release[entry] || (entry_holder_next[entry] == '0)) begin
+        if (entry_release[entry] || (entry_holder_next[entry] == '0) ||
+            entry_requester_abort[entry]) begin
           entry_valid_q[entry]  <= 1'b0;
           entry_holder_q[entry] <= '0;
+          entry_tx_q[entry]     <= 1'b0;
         end else if (entry_allocate[entry] || entry_valid_q[entry]) begin
           entry_valid_q[entry]  <= 1'b1;
           entry_holder_q[entry] <= entry_holder_next[entry];
+          entry_tx_q[entry]     <= entry_tx_next[entry];
         end
 
         if (entry_allocate[entry]) begin
@@ -413,9 +470,29 @@ module ewh_age_fair
     end
   end
 
+  // no entry of a local transactional requester outlives its thread's abort by two cycles
+  logic [NumThreads-1:0] tx_entry_held;
+
+  always_comb begin
+    tx_entry_held = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_valid_q[entry] && entry_tx_q[entry]) begin
+        tx_entry_held[entry_key_q[entry].thread] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tx_abort_i[thread] |=> ##1 !tx_entry_held[thread]);
+  end
+
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         entry_valid_q[entry] |-> (entry_holder_q[entry] != '0));
+    // a remote requester's entry is never taken as transactional
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        take_entry[TrackerSnoop][entry] |=> !entry_tx_q[entry]);
     for (genvar other = entry + 1; other < Entries; other++) begin : g_unique
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           !(entry_valid_q[entry] && entry_valid_q[other] &&

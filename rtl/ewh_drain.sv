@@ -46,6 +46,7 @@ module ewh_drain
     input  tx_state_t  [NumThreads-1:0] tx_state_i,
     input  logic       [NumThreads-1:0] tx_abort_i,
     input  age_t       [NumThreads-1:0] tx_age_i,
+    input  logic                        thread0_older_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the conflict policy is read here
     input  mode_cfg_t                   mode_i,
@@ -55,6 +56,7 @@ module ewh_drain
     output refuse_query_t refuse_query_o,
     input  logic          refuse_allowed_i,
     output logic          refuse_take_o,
+    output logic          refuse_tx_o,
     output refuse_query_t refuse_release_o,
 
     output logic                          device_req_valid_o,
@@ -298,21 +300,9 @@ module ewh_drain
     end
   end
 
-  // transaction age order of the two threads
-  // Ages change only at an outer BEGIN, and a thread holds no line until cycles
-  // after it, so the compare is registered to keep it off the c2 decision.
   logic older_wins;
-  logic thread0_older_q;
 
   assign older_wins = mode_i.policy == PolicyOlderWins;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      thread0_older_q <= 1'b1;
-    end else begin
-      thread0_older_q <= age_older(tx_age_i[0], tx_age_i[1]);
-    end
-  end
 
   // stage C1: tag read and refusal query
   thread_t thread1;
@@ -381,12 +371,13 @@ module ewh_drain
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
 
   // conflict decision, the conflicting operation is always retried
-  assign holder_older = !c2_q.tx || ((other2 == thread_t'(0)) == thread0_older_q);
+  assign holder_older = !c2_q.tx || ((other2 == thread_t'(0)) == thread0_older_i);
   assign refuse = older_wins && holder_older && refuse_allowed_i;
   assign self_abort = older_wins && holder_older && !refuse_allowed_i && c2_q.tx;
   assign holder_abort = !refuse && !self_abort;
 
   assign refuse_take_o = conflict && !tx_state_i[other2].draining && refuse;
+  assign refuse_tx_o = refuse_take_o && c2_q.tx;
 
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
   assign sig_query_line_o = c1_q.valid ? op_line(c1_q) : '0;

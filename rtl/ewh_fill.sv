@@ -55,6 +55,7 @@ module ewh_fill
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input age_t      [NumThreads-1:0] tx_age_i,
+    input logic                       thread0_older_i,
     // verilator lint_off UNUSEDSIGNAL
     // the budget is read by the agents that own a refusal tracker port
     input mode_cfg_t                  mode_i,
@@ -138,26 +139,6 @@ module ewh_fill
   assign ctrl_set_o = c1_q.valid ? set_of(c1_q.line) : '0;
   assign sig_query_line_o = c1_q.valid ? c1_q.line : '0;
 
-  // ages of the threads against each other, registered off the C2 path. A thread's age
-  // changes only at its outer BEGIN, and it holds no R, W or signature bit in the next cycle.
-  logic [NumThreads-1:0][NumThreads-1:0] older_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else begin
-      for (int first = 0; first < NumThreads; first++) begin
-        for (int second = 0; second < NumThreads; second++) begin
-          if (first < second) begin
-            older_q[first][second] <= age_older(tx_age_i[first], tx_age_i[second]);
-          end else if (first > second) begin
-            older_q[first][second] <= !age_older(tx_age_i[second], tx_age_i[first]);
-          end
-        end
-      end
-    end
-  end
-
   // C2 decision on the live state
   set_t c2_set;
   logic [EntryWidth-1:0] c2_entry;
@@ -173,6 +154,7 @@ module ewh_fill
   way_t c2_way;
   line_addr_t c2_victim_line;
   logic c2_wants_write;
+  logic c2_requester_older;
   logic [NumThreads-1:0] c2_holder;
   logic [NumThreads-1:0] c2_holder_wins;
   logic c2_lost;
@@ -206,6 +188,9 @@ module ewh_fill
   // without W.
   assign c2_wants_write = c2_q.tx && c2_live && c2_own[c2_q.thread];
 
+  // two ages never compare equal, so one order bit serves both directions
+  assign c2_requester_older = (c2_q.thread == thread_t'(0)) == thread0_older_i;
+
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       c2_holder[thread] = c2_wants_write && (thread_t'(thread) != c2_q.thread) &&
@@ -213,7 +198,7 @@ module ewh_fill
           (sig_query_hit_i[thread] ||
            (c2_hit && (ctrl_result_i.read[thread] || ctrl_result_i.write[thread])));
       c2_holder_wins[thread] = c2_holder[thread] && (tx_state_i[thread].draining ||
-          ((mode_i.policy == PolicyOlderWins) && !older_q[c2_q.thread][thread]));
+          ((mode_i.policy == PolicyOlderWins) && !c2_requester_older));
     end
   end
 
@@ -422,14 +407,12 @@ module ewh_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_q.valid && c2_wants_write |-> (c2_holder_wins & ~c2_holder) == '0);
 
-  // the registered age order matches the live ages wherever a decision reads it
-  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_age_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        c2_q.valid && c2_holder[thread] |->
-        older_q[c2_q.thread][thread] == age_older(
-        tx_age_i[c2_q.thread], tx_age_i[thread]
-    ));
-  end
+  // the age order read by a decision is that of the ages one cycle earlier
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_q.valid && (c2_holder != '0) |->
+      thread0_older_i == age_older(
+      $past(tx_age_i[0]), $past(tx_age_i[1])
+  ));
 
   // a plain fill with no evictable way finds a W line in every candidate way
   assert property (@(posedge clk_i) disable iff (!rst_ni)

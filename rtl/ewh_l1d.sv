@@ -91,6 +91,7 @@ module ewh_l1d
   logic [NumThreads-1:0] tx_release;
   abort_cause_e [NumThreads-1:0] tx_abort_cause;
   age_t [NumThreads-1:0] tx_age;
+  logic thread0_older;
   logic [NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts;
   abort_req_t [NumThreads-1:0][AbortSources-1:0] abort_req;
   abort_req_t [NumThreads-1:0] snoop_abort;
@@ -192,6 +193,7 @@ module ewh_l1d
   refuse_query_t [TrackerPorts-1:0] refuse_query;
   logic [TrackerPorts-1:0] refuse_allowed;
   logic [TrackerPorts-1:0] refuse_take;
+  logic [TrackerPorts-1:0] refuse_tx;
   logic [NumThreads-1:0] snoop_refused_by;
   refuse_query_t [TrackerPorts-1:0] refuse_release;
 
@@ -299,12 +301,14 @@ module ewh_l1d
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
       .tx_age_i(tx_age),
+      .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(lsu_abort),
       .tx_loads_busy_o(tx_loads_in_pipe),
       .refuse_query_o(refuse_query[TrackerLoad1:TrackerLoad0]),
       .refuse_allowed_i(refuse_allowed[TrackerLoad1:TrackerLoad0]),
       .refuse_take_o(refuse_take[TrackerLoad1:TrackerLoad0]),
+      .refuse_tx_o(refuse_tx[TrackerLoad1:TrackerLoad0]),
       .refuse_release_o(refuse_release[TrackerLoad1:TrackerLoad0])
   );
 
@@ -401,6 +405,7 @@ module ewh_l1d
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
       .tx_age_i(tx_age),
+      .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(mshr_abort),
       .sig_insert_o(sig_insert),
@@ -559,11 +564,13 @@ module ewh_l1d
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
       .tx_age_i(tx_age),
+      .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(drain_abort),
       .refuse_query_o(refuse_query[TrackerDrain]),
       .refuse_allowed_i(refuse_allowed[TrackerDrain]),
       .refuse_take_o(refuse_take[TrackerDrain]),
+      .refuse_tx_o(refuse_tx[TrackerDrain]),
       .refuse_release_o(refuse_release[TrackerDrain]),
       .device_req_valid_o(device_fab_req_valid),
       .device_req_ready_i(device_fab_req_ready),
@@ -623,6 +630,9 @@ module ewh_l1d
       .refuse_release_o(refuse_release[TrackerSnoop])
   );
 
+  // snoop requesters are remote, and their entries outlive any abort
+  assign refuse_tx[TrackerSnoop] = 1'b0;
+
   // age and fairness
   ewh_age_fair #(
       .Cfg(Cfg)
@@ -637,10 +647,12 @@ module ewh_l1d
       .tx_abort_i(tx_abort),
       .tx_abort_cause_i(tx_abort_cause),
       .tx_age_o(tx_age),
+      .thread0_older_o(thread0_older),
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i(refuse_query),
       .refuse_allowed_o(refuse_allowed),
       .refuse_take_i(refuse_take),
+      .refuse_tx_i(refuse_tx),
       .snoop_refused_by_i(snoop_refused_by),
       .refuse_release_i(refuse_release)
   );

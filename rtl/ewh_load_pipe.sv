@@ -64,6 +64,7 @@ module ewh_load_pipe
     output refuse_query_t refuse_query_o,
     input  logic          refuse_allowed_i,
     output logic          refuse_take_o,
+    output logic          refuse_tx_o,
     output refuse_query_t refuse_release_o,
 
     output logic      rsp_valid_o,
@@ -267,6 +268,7 @@ module ewh_load_pipe
   assign c2_holder_abort = !c2_refuse && !c2_self_abort;
 
   assign refuse_take_o = c2_met && c2_refuse;
+  assign refuse_tx_o = refuse_take_o && c2_tx_q;
 
   assign macro_read_o = c2_hit;
   assign macro_select_o = c2_select_q;

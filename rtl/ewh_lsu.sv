@@ -58,6 +58,7 @@ module ewh_lsu
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input logic      [NumThreads-1:0] tx_abort_i,
     input age_t      [NumThreads-1:0] tx_age_i,
+    input logic                       thread0_older_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the conflict policy is read here
     input mode_cfg_t                  mode_i,
@@ -69,6 +70,7 @@ module ewh_lsu
     output refuse_query_t [LoadPorts-1:0] refuse_query_o,
     input  logic          [LoadPorts-1:0] refuse_allowed_i,
     output logic          [LoadPorts-1:0] refuse_take_o,
+    output logic          [LoadPorts-1:0] refuse_tx_o,
     output refuse_query_t [LoadPorts-1:0] refuse_release_o
 );
 
@@ -82,22 +84,9 @@ module ewh_lsu
   logic [LoadPorts-1:0][NumThreads-1:0] port_busy;
   forward_t [LoadPorts-1:0][NumThreads-1:0] port_forward;
 
-  // transaction age order of the two threads
-  // Ages change only at an outer BEGIN, and a thread holds no line until cycles
-  // after it, so the compare is registered to keep it off the c2 decision.
   logic older_wins;
-  logic thread0_older_q;
 
-  assign older_wins = mode_i.policy == PolicyOlderWins;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      thread0_older_q <= 1'b1;
-    end else begin
-      thread0_older_q <= age_older(tx_age_i[0], tx_age_i[1]);
-    end
-  end
-
+  assign older_wins  = mode_i.policy == PolicyOlderWins;
   assign load_accept = load_req_valid_i & load_req_ready_o;
 
   always_comb begin
@@ -151,7 +140,7 @@ module ewh_lsu
         .tx_abort_i(tx_abort_i),
         .tx_age_i(tx_age_i),
         .older_wins_i(older_wins),
-        .thread0_older_i(thread0_older_q),
+        .thread0_older_i(thread0_older_i),
         .tag_lookup_o(tag_lookup_o[port]),
         .tag_set_o(tag_set_o[port]),
         .tag_tag_o(tag_tag_o[port]),
@@ -177,6 +166,7 @@ module ewh_lsu
         .refuse_query_o(refuse_query_o[port]),
         .refuse_allowed_i(refuse_allowed_i[port]),
         .refuse_take_o(refuse_take_o[port]),
+        .refuse_tx_o(refuse_tx_o[port]),
         .refuse_release_o(refuse_release_o[port]),
         .rsp_valid_o(load_rsp_valid_o[port]),
         .rsp_o(load_rsp_o[port])

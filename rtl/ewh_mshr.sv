@@ -64,6 +64,7 @@ module ewh_mshr
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input logic      [NumThreads-1:0] tx_abort_i,
     input age_t      [NumThreads-1:0] tx_age_i,
+    input logic                       thread0_older_i,
     input mode_cfg_t                  mode_i,
 
     output abort_req_t [NumThreads-1:0] abort_o,
@@ -494,6 +495,7 @@ module ewh_mshr
       .own_grant_line_o(own_grant_line_o),
       .tx_state_i(tx_state_i),
       .tx_age_i(tx_age_i),
+      .thread0_older_i(thread0_older_i),
       .mode_i(mode_i),
       .abort_o(fill_abort),
       .sig_insert_o(sig_insert_o),

@@ -27,6 +27,8 @@ module tb_age_fair_props;
   refuse_query_t [TrackerPorts-1:0]                      refuse_query;
   logic          [TrackerPorts-1:0]                      refuse_allowed;
   logic          [TrackerPorts-1:0]                      refuse_take;
+  logic          [TrackerPorts-1:0]                      refuse_tx;
+  logic                                                  thread0_older;
   threads_t                                              snoop_refused_by;
   refuse_query_t [TrackerPorts-1:0]                      refuse_release;
 
@@ -41,10 +43,12 @@ module tb_age_fair_props;
       .tx_abort_i          (tx_abort),
       .tx_abort_cause_i    (tx_abort_cause),
       .tx_age_o            (tx_age),
+      .thread0_older_o     (thread0_older),
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i      (refuse_query),
       .refuse_allowed_o    (refuse_allowed),
       .refuse_take_i       (refuse_take),
+      .refuse_tx_i         (refuse_tx),
       .snoop_refused_by_i  (snoop_refused_by),
       .refuse_release_i    (refuse_release)
   );
@@ -71,15 +75,19 @@ module tb_age_fair_props;
         .select_line_i     (key_line(key)),
         .budget_i          (mode.budget),
         .tx_commit_i       (tx_commit),
+        .tx_abort_i        (tx_abort),
         .refuse_query_i    (refuse_query),
         .refuse_allowed_i  (refuse_allowed),
         .refuse_take_i     (refuse_take),
+        .refuse_tx_i       (refuse_tx),
         .snoop_refused_by_i(snoop_refused_by),
         .refuse_release_i  (refuse_release),
         .entry_valid_i     (u_dut.entry_valid_q),
         .entry_key_i       (u_dut.entry_key_q),
         .entry_elapsed_i   (u_dut.entry_elapsed_q),
         .entry_holder_i    (u_dut.entry_holder_q),
+        .entry_tx_i        (u_dut.entry_tx_q),
+        .requester_abort_i (u_dut.requester_abort_q),
         .stage_valid_i     (u_dut.stage_valid_q),
         .stage_key_i       (u_dut.stage_key_q),
         .stage_holder_i    (u_dut.stage_holder_q),
@@ -110,12 +118,14 @@ module tb_age_fair_props;
   int unsigned refusals;
   int unsigned spent;
   int unsigned full;
+  int unsigned aborted;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
       refusals <= refusals + $countones(refuse_take);
       spent <= spent + $countones(u_dut.stage_valid_q & ~refuse_allowed);
       full <= full + 32'(&u_dut.entry_valid_q);
+      aborted <= aborted + $countones(u_dut.entry_valid_q & u_dut.entry_requester_abort);
     end
   end
 
@@ -123,6 +133,7 @@ module tb_age_fair_props;
     snoop_refused_by = threads_t'(1 + ($urandom % ((1 << Threads) - 1)));
     for (int port = 0; port < TrackerPorts; port++) begin
       refuse_take[port]    = refuse_allowed[port] && chance(80);
+      refuse_tx[port]      = chance(70);
       refuse_query[port]   = random_query(60);
       refuse_release[port] = random_query(5);
     end
@@ -149,6 +160,7 @@ module tb_age_fair_props;
     tx_abort_cause = '0;
     refuse_query = '0;
     refuse_take = '0;
+    refuse_tx = '0;
     snoop_refused_by = '0;
     refuse_release = '0;
     repeat (3) @(posedge clk);
@@ -166,9 +178,9 @@ module tb_age_fair_props;
     @(negedge clk);
 
     $display(
-        "age_fair: %0d cycles, %0d refusals, %0d answered as budget spent, %0d cycles with the tracker full",
-        cycles, refusals, spent, full);
-    if (refusals == 0 || spent == 0 || full == 0) begin
+        "age_fair: %0d cycles, %0d refusals, %0d answered as budget spent, %0d cycles with the tracker full, %0d entries freed by a requester abort",
+        cycles, refusals, spent, full, aborted);
+    if (refusals == 0 || spent == 0 || full == 0 || aborted == 0) begin
       $display("age_fair: stimulus missed a case");
       $fatal(1);
     end

@@ -55,12 +55,23 @@ module tb_lsu;
   tx_state_t [NumThreads-1:0] tx_state;
   logic [NumThreads-1:0] tx_abort;
   age_t [NumThreads-1:0] tx_age;
+  logic thread0_older;
+
+  // age order of the two threads as the age unit registers it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thread0_older <= 1'b1;
+    end else begin
+      thread0_older <= older_than(tx_age[0].timestamp, 0, tx_age[1].timestamp, 1);
+    end
+  end
   mode_cfg_t mode;
   abort_req_t [NumThreads-1:0] abort;
   logic [NumThreads-1:0] tx_loads_busy;
   refuse_query_t [1:0] refuse_query;
   logic [1:0] refuse_allowed;
   logic [1:0] refuse_take;
+  logic [1:0] refuse_tx;
   refuse_query_t [1:0] refuse_release;
   timestamp_t time_now;
 
@@ -102,12 +113,14 @@ module tb_lsu;
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
       .tx_age_i(tx_age),
+      .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(abort),
       .tx_loads_busy_o(tx_loads_busy),
       .refuse_query_o(refuse_query),
       .refuse_allowed_i(refuse_allowed),
       .refuse_take_o(refuse_take),
+      .refuse_tx_o(refuse_tx),
       .refuse_release_o(refuse_release)
   );
 
@@ -1427,6 +1440,9 @@ module tb_lsu;
         check(tag_touch[port] == expect_touch, $sformatf("port %0d touch", port));
         check(refuse_take[port] == expect_take, $sformatf(
               "port %0d refusal take %0d, expected %0d", port, refuse_take[port], expect_take));
+        check(refuse_tx[port] == (expect_take && rec.tx), $sformatf(
+              "port %0d transactional take %0d, expected %0d", port, refuse_tx[port],
+              expect_take && rec.tx));
         check(refuse_release[port].valid == expect_release, $sformatf(
               "port %0d release %0d, expected %0d", port, refuse_release[port].valid,
               expect_release));

@@ -65,6 +65,16 @@ module tb_mshr;
   tx_state_t [NumThreads-1:0] tx_state;
   logic [NumThreads-1:0] tx_abort;
   age_t [NumThreads-1:0] tx_age;
+  logic thread0_older;
+
+  // age order of the two threads as the age unit registers it, ties to thread 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thread0_older <= 1'b1;
+    end else begin
+      thread0_older <= tx_age[0].timestamp <= tx_age[1].timestamp;
+    end
+  end
   mode_cfg_t mode;
   abort_req_t [NumThreads-1:0] abort_req;
   logic [NumThreads-1:0] sig_insert;
@@ -133,6 +143,7 @@ module tb_mshr;
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
       .tx_age_i(tx_age),
+      .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(abort_req),
       .sig_insert_o(sig_insert),

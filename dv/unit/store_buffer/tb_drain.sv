@@ -58,7 +58,18 @@ module tb_drain;
   refuse_query_t refuse_release;
   logic refuse_allowed;
   logic refuse_take;
+  logic refuse_tx;
   age_t [T-1:0] tx_age;
+  logic thread0_older;
+
+  // age order of the two threads as the age unit registers it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thread0_older <= 1'b1;
+    end else begin
+      thread0_older <= older_than(tx_age[0].timestamp, 0, tx_age[1].timestamp, 1);
+    end
+  end
   mode_cfg_t mode;
   logic device_req_valid;
   logic device_req_ready;
@@ -127,11 +138,13 @@ module tb_drain;
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
       .tx_age_i(tx_age),
+      .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(drain_abort),
       .refuse_query_o(refuse_query),
       .refuse_allowed_i(refuse_allowed),
       .refuse_take_o(refuse_take),
+      .refuse_tx_o(refuse_tx),
       .refuse_release_o(refuse_release),
       .device_req_valid_o(device_req_valid),
       .device_req_ready_i(device_req_ready),
@@ -872,6 +885,10 @@ module tb_drain;
     end
     if (refuse_take != expect_take) begin
       fail($sformatf("refusal take %0d, expected %0d", refuse_take, expect_take));
+    end
+    if (refuse_tx != (expect_take && u_drain.c2_q.tx)) begin
+      fail($sformatf("transactional take %0d, expected %0d", refuse_tx,
+                     expect_take && u_drain.c2_q.tx));
     end
     if (conflict && (ctrl_update.valid || miss_req.valid)) begin
       fail("a conflicting operation changed the line");
