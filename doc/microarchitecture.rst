@@ -36,7 +36,7 @@ Units
        ownership marks, transactional and committed marks
    * - ewh_drain
      - ownership lookups, store writes and WriteClean copies for both store
-       buffers, and device writes
+       buffers, with the device writes (ewh_device_write)
    * - ewh_wb_buffer
      - 8 line entries for WriteBack and WriteClean, snoop lookup
    * - ewh_snoop
@@ -286,9 +286,10 @@ bit already keeps the other thread out. Every operation carries its
 thread's abort epoch, and a write of an older epoch or in an abort cycle is
 dropped.
 
-Device stores leave the head of a buffer on a separate path, one at a time,
-as a WriteDevice with ID 24 plus the thread and one data beat, and pop at
-DeviceAck.
+Device stores leave the head of a buffer through ewh_device_write, one at
+a time, as a WriteDevice with ID 24 plus the thread and one data beat, and
+pop at DeviceAck. When both heads are device stores that are not waiting for
+a DeviceAck, the thread that did not send last goes first.
 
 WriteClean copies
 ~~~~~~~~~~~~~~~~~

@@ -19,6 +19,7 @@ rtl/ewh_mshr_respond.sv
 rtl/ewh_mshr.sv
 rtl/ewh_wb_buffer.sv
 rtl/ewh_store_buffer.sv
+rtl/ewh_device_write.sv
 rtl/ewh_drain.sv
 rtl/ewh_tx_mgr.sv
 rtl/ewh_age_fair.sv
