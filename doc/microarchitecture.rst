@@ -302,12 +302,13 @@ the copy waits, so the copies of one transaction overlap with each other and
 with its lookups and misses. A second lookup of the same line, after a
 requested entry has been asked again, finds the slot and takes no other.
 
-The lowest waiting slot is requested when the write-back buffer reports room
-and no copy is in C1, which allows one copy every other cycle. A copy in C2
-that finds no room leaves its slot waiting. A copy that finds the line in E
-or already with the thread's W bit marks the entries owned without a push,
-and one that finds the line in S or absent sends them back to a lookup. A
-slot is freed when its copy is decided, and dropped in the abort cycle of
+Waiting slots are requested round-robin when the write-back buffer reports
+room and no copy is in C1, which allows one copy every other cycle. A thread's
+copy therefore never waits behind a stream of the other thread's copies in
+lower slots. A copy in C2 that finds no room leaves its slot waiting. A copy
+that finds the line in E or already with the thread's W bit marks the
+entries owned without a push, and one that finds the line in S or absent
+sends them back to a lookup. A slot is freed when its copy is decided, and dropped in the abort cycle of
 its thread or once its epoch is no longer current. A thread with a waiting
 copy has transactional entries that are not owned, so its outer COMMIT
 waits for the copy.

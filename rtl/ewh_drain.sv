@@ -133,17 +133,6 @@ module ewh_drain
     return value & (~value + 1'b1);
   endfunction
 
-  function automatic slot_t slot_index(slot_mask_t onehot);
-    slot_t index;
-    index = '0;
-    for (int slot = 0; slot < CopySlots; slot++) begin
-      if (onehot[slot]) begin
-        index = index | slot_t'(slot);
-      end
-    end
-    return index;
-  endfunction
-
   op_t c1_q;
   op_t c2_q;
   late_t c3_q;
@@ -242,7 +231,8 @@ module ewh_drain
     end
   end
 
-  // copy requests, ahead of everything else
+  // copy requests, ahead of everything else and round-robin over the slots, so that
+  // neither thread's copies wait behind a stream of the other's in lower slots
   slot_mask_t copy_waiting;
   slot_mask_t copy_pick;
   slot_t copy_slot;
@@ -258,11 +248,20 @@ module ewh_drain
     end
   end
 
-  assign copy_pick = lowest_slot(copy_waiting);
-  assign copy_slot = slot_index(copy_pick);
-  assign copy_in_c1 = c1_q.valid && c1_q.kind == OpCopy;
-  assign copy_request = (copy_waiting != '0) && wb_push_room_i && !copy_in_c1 &&
-      !read_merge_in_c1;
+  assign copy_in_c1   = c1_q.valid && c1_q.kind == OpCopy;
+  assign copy_request = (copy_waiting != '0) && wb_push_room_i && !copy_in_c1 && !read_merge_in_c1;
+
+  ewh_rr_arb #(
+      .Cfg(Cfg),
+      .N  (CopySlots)
+  ) u_copy_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(copy_waiting),
+      .accept_i(ctrl_gnt_i && copy_request),
+      .gnt_o(copy_pick),
+      .gnt_index_o(copy_slot)
+  );
 
   always_comb begin
     copy_op.valid = 1'b1;
