@@ -46,6 +46,7 @@ module ewh_drain
     input  tx_state_t  [NumThreads-1:0] tx_state_i,
     input  logic       [NumThreads-1:0] tx_abort_i,
     input  age_t       [NumThreads-1:0] tx_age_i,
+    input  logic                        thread0_older_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the conflict policy is read here
     input  mode_cfg_t                   mode_i,
@@ -55,6 +56,7 @@ module ewh_drain
     output refuse_query_t refuse_query_o,
     input  logic          refuse_allowed_i,
     output logic          refuse_take_o,
+    output logic          refuse_tx_o,
     output refuse_query_t refuse_release_o,
 
     output logic                          device_req_valid_o,
@@ -129,17 +131,6 @@ module ewh_drain
 
   function automatic slot_mask_t lowest_slot(slot_mask_t value);
     return value & (~value + 1'b1);
-  endfunction
-
-  function automatic slot_t slot_index(slot_mask_t onehot);
-    slot_t index;
-    index = '0;
-    for (int slot = 0; slot < CopySlots; slot++) begin
-      if (onehot[slot]) begin
-        index = index | slot_t'(slot);
-      end
-    end
-    return index;
   endfunction
 
   op_t c1_q;
@@ -240,7 +231,8 @@ module ewh_drain
     end
   end
 
-  // copy requests, ahead of everything else
+  // copy requests, ahead of everything else and round-robin over the slots, so that
+  // neither thread's copies wait behind a stream of the other's in lower slots
   slot_mask_t copy_waiting;
   slot_mask_t copy_pick;
   slot_t copy_slot;
@@ -256,11 +248,20 @@ module ewh_drain
     end
   end
 
-  assign copy_pick = lowest_slot(copy_waiting);
-  assign copy_slot = slot_index(copy_pick);
-  assign copy_in_c1 = c1_q.valid && c1_q.kind == OpCopy;
-  assign copy_request = (copy_waiting != '0) && wb_push_room_i && !copy_in_c1 &&
-      !read_merge_in_c1;
+  assign copy_in_c1   = c1_q.valid && c1_q.kind == OpCopy;
+  assign copy_request = (copy_waiting != '0) && wb_push_room_i && !copy_in_c1 && !read_merge_in_c1;
+
+  ewh_rr_arb #(
+      .Cfg(Cfg),
+      .N  (CopySlots)
+  ) u_copy_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(copy_waiting),
+      .accept_i(ctrl_gnt_i && copy_request),
+      .gnt_o(copy_pick),
+      .gnt_index_o(copy_slot)
+  );
 
   always_comb begin
     copy_op.valid = 1'b1;
@@ -298,21 +299,9 @@ module ewh_drain
     end
   end
 
-  // transaction age order of the two threads
-  // Ages change only at an outer BEGIN, and a thread holds no line until cycles
-  // after it, so the compare is registered to keep it off the c2 decision.
   logic older_wins;
-  logic thread0_older_q;
 
   assign older_wins = mode_i.policy == PolicyOlderWins;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      thread0_older_q <= 1'b1;
-    end else begin
-      thread0_older_q <= age_older(tx_age_i[0], tx_age_i[1]);
-    end
-  end
 
   // stage C1: tag read and refusal query
   thread_t thread1;
@@ -381,12 +370,13 @@ module ewh_drain
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
 
   // conflict decision, the conflicting operation is always retried
-  assign holder_older = !c2_q.tx || ((other2 == thread_t'(0)) == thread0_older_q);
+  assign holder_older = !c2_q.tx || ((other2 == thread_t'(0)) == thread0_older_i);
   assign refuse = older_wins && holder_older && refuse_allowed_i;
   assign self_abort = older_wins && holder_older && !refuse_allowed_i && c2_q.tx;
   assign holder_abort = !refuse && !self_abort;
 
   assign refuse_take_o = conflict && !tx_state_i[other2].draining && refuse;
+  assign refuse_tx_o = refuse_take_o && c2_q.tx;
 
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
   assign sig_query_line_o = c1_q.valid ? op_line(c1_q) : '0;
@@ -668,96 +658,26 @@ module ewh_drain
   end
 
   // device stores
-  logic device_busy_q;
-  thread_t device_thread_q;
-  logic device_req_done_q;
-  logic device_dat_done_q;
-  logic [NumThreads-1:0] device_wait_q;
-  thread_t device_prefer_q;
-  logic [NumThreads-1:0] device_ready;
   logic [NumThreads-1:0] device_pop;
-  logic device_start;
-  thread_t device_pick;
-  paddr_t device_addr;
-  logic [ChunkWidth-1:0] device_data;
-  logic [ChunkBytes-1:0] device_mask;
-  logic device_req_fire;
-  logic device_dat_fire;
-  logic device_sent;
 
-  always_comb begin
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      device_ready[thread] = sb_head_i[thread].valid && sb_head_i[thread].device &&
-          !device_wait_q[thread];
-      device_pop[thread] = device_ack_valid_i && device_wait_q[thread] &&
-          device_ack_txn_i == TxnIdWidth'(TxnDeviceBase + thread);
-    end
-  end
-
-  assign device_start = !device_busy_q && |device_ready;
-  assign device_pick = device_ready[device_prefer_q] ? device_prefer_q : ~device_prefer_q;
-  assign device_addr = sb_head_i[device_thread_q].addr;
-  assign device_data = sb_head_i[device_thread_q].data;
-  assign device_mask = sb_head_i[device_thread_q].mask;
-
-  assign device_req_valid_o = device_busy_q && !device_req_done_q;
-  assign device_dat_valid_o = device_busy_q && !device_dat_done_q;
-  assign device_req_fire = device_req_valid_o && device_req_ready_i;
-  assign device_dat_fire = device_dat_valid_o && device_dat_ready_i;
-  assign device_sent = device_busy_q && (device_req_done_q || device_req_fire) &&
-      (device_dat_done_q || device_dat_fire);
-
-  always_comb begin
-    device_req_o = '0;
-    device_req_o.op = ReqWriteDevice;
-    device_req_o.source = core_id_i;
-    device_req_o.txn = TxnIdWidth'(TxnDeviceBase) + TxnIdWidth'(device_thread_q);
-    device_req_o.addr = device_addr;
-    device_req_o.size = SizeByte;
-    device_req_o.tx = 1'b0;
-  end
-
-  // the chunk sits in its half of the 32-byte beat
-  always_comb begin
-    device_dat_o = '0;
-    device_dat_o.snoop = 1'b0;
-    device_dat_o.source = core_id_i;
-    device_dat_o.id = SnoopIdWidth'(TxnDeviceBase) + SnoopIdWidth'(device_thread_q);
-    device_dat_o.beat = device_addr[ChunkOffset+1];
-    if (device_addr[ChunkOffset]) begin
-      device_dat_o.data[BeatWidth-1:ChunkWidth] = device_data;
-      device_dat_o.mask[BeatBytes-1:ChunkBytes] = device_mask;
-    end else begin
-      device_dat_o.data[ChunkWidth-1:0] = device_data;
-      device_dat_o.mask[ChunkBytes-1:0] = device_mask;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      device_busy_q <= 1'b0;
-      device_thread_q <= '0;
-      device_req_done_q <= 1'b0;
-      device_dat_done_q <= 1'b0;
-      device_wait_q <= '0;
-      device_prefer_q <= '0;
-    end else begin
-      device_wait_q <= device_wait_q & ~device_pop;
-      if (device_start) begin
-        device_busy_q <= 1'b1;
-        device_thread_q <= device_pick;
-        device_prefer_q <= ~device_pick;
-        device_req_done_q <= 1'b0;
-        device_dat_done_q <= 1'b0;
-      end else if (device_sent) begin
-        device_busy_q <= 1'b0;
-        device_wait_q[device_thread_q] <= 1'b1;
-      end else begin
-        device_req_done_q <= device_req_done_q || device_req_fire;
-        device_dat_done_q <= device_dat_done_q || device_dat_fire;
-      end
-    end
-  end
+  ewh_device_write #(
+      .fab_req_t(fab_req_t),
+      .fab_dat_out_t(fab_dat_out_t)
+  ) u_device_write (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .core_id_i(core_id_i),
+      .sb_head_i(sb_head_i),
+      .sb_pop_o(device_pop),
+      .device_req_valid_o(device_req_valid_o),
+      .device_req_ready_i(device_req_ready_i),
+      .device_req_o(device_req_o),
+      .device_dat_valid_o(device_dat_valid_o),
+      .device_dat_ready_i(device_dat_ready_i),
+      .device_dat_o(device_dat_o),
+      .device_ack_valid_i(device_ack_valid_i),
+      .device_ack_txn_i(device_ack_txn_i)
+  );
 
   // pops
   always_comb begin
@@ -847,18 +767,6 @@ module ewh_drain
   assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_twice);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_allocate));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_allocate & copy_valid_q) == '0);
-
-  // device request and data hold until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   device_req_valid_o && !device_req_ready_i |=> device_req_valid_o &&
-                   $stable(
-      device_req_o
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   device_dat_valid_o && !device_dat_ready_i |=> device_dat_valid_o &&
-                   $stable(
-      device_dat_o
-  ));
 
   // pops only of the head, at most one source each
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_pop_check
