@@ -1119,10 +1119,16 @@ Requester age and transactional flag
 A transactional ReadShared or ReadUnique carries ``tx`` 1 and its thread's
 transaction age. A non-transactional one carries ``tx`` 0 and the age
 {``time_i`` at allocation, ``core_id_i``, allocating thread}, kept for the
-life of the entry and across every retry of its snoops. An entry whose
-transaction aborted before its request was sent carries ``tx`` 0 and keeps
-its transaction's age. A snoop carries the age and flag of the request that
-caused it.
+life of the entry and across every retry of its snoops. A snoop carries the
+age and flag of the request that caused it.
+
+The flag is taken in the cycle in which the request is first presented on
+the request channel, from the state of its entry at the start of that cycle.
+A request whose transaction aborted in an earlier cycle therefore carries
+``tx`` 0 and keeps its transaction's age, wherever it waited inside the L1.
+Once presented, the request holds its flag until it is taken, so a request
+presented in the cycle of its transaction's abort, or earlier, carries
+``tx`` 1 and can still be refused and cancelled.
 
 Conflicts
 ---------
@@ -1506,6 +1512,18 @@ accept both.
      - The targets of the thread's transaction are dead. The fill installs
        as an ordinary line with the granted state and no R or W bit, and
        CompAck is sent. A Cancel of the entry aborts nothing.
+   * - Abort and a request not yet on the request channel
+     - The request leaves with ``tx`` 0 and its transaction's age when the
+       abort came before the cycle in which it is first presented (section
+       Requester age and transactional flag), and the home node does not
+       cancel it. A request presented in the abort cycle or earlier keeps
+       ``tx`` 1. When it is cancelled, the entry ends without a fill or
+       CompAck and nothing aborts. Every target of such an entry is dead,
+       because a non-transactional miss never joins a transactional entry
+       and replays until the entry ends.
+   * - Abort and a transactional miss in the abort cycle
+     - Free. The miss is refused and replays, or it is taken into the MSHR
+       file as a dead target. Either way it gets no response.
    * - Abort and a write-back
      - Unaffected. A WriteClean keeps the data from before the transaction.
    * - Conflict between the two threads of one core
