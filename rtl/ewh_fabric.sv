@@ -12,15 +12,16 @@ module ewh_fabric
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic     mshr_req_valid_i,
-    output logic     mshr_req_ready_o,
-    input  fab_req_t mshr_req_i,
-    input  logic     wb_req_valid_i,
-    output logic     wb_req_ready_o,
-    input  fab_req_t wb_req_i,
-    input  logic     device_req_valid_i,
-    output logic     device_req_ready_o,
-    input  fab_req_t device_req_i,
+    input  logic                           mshr_req_valid_i,
+    output logic                           mshr_req_ready_o,
+    input  fab_req_t                       mshr_req_i,
+    input  logic     [Cfg.MshrEntries-1:0] mshr_tx_live_i,
+    input  logic                           wb_req_valid_i,
+    output logic                           wb_req_ready_o,
+    input  fab_req_t                       wb_req_i,
+    input  logic                           device_req_valid_i,
+    output logic                           device_req_ready_o,
+    input  fab_req_t                       device_req_i,
 
     input  logic         snoop_rsp_valid_i,
     output logic         snoop_rsp_ready_o,
@@ -209,6 +210,8 @@ module ewh_fabric
     end
   end
 
+  fab_req_t req_head;
+
   ewh_fifo #(
       .Cfg(Cfg),
       .T(fab_req_t),
@@ -221,13 +224,42 @@ module ewh_fabric
       .push_data_i(req_payload),
       .pop_valid_o(fab_req_valid_o),
       .pop_ready_i(fab_req_ready_i),
-      .pop_data_o(fab_req_o),
+      .pop_data_o(req_head),
       .flush_i(1'b0),
       // verilator lint_off PINCONNECTEMPTY
       // occupancy is not needed
       .count_o()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  // transactional flag at the channel
+  // The flag of an MSHR request is taken from its entry in the cycle the request is first
+  // presented and then held, so a transaction that aborted while its request waited in the
+  // L1 sends tx 0 and no payload bit changes during a stall.
+  logic [MshrIndexWidth-1:0] req_head_entry;
+  logic req_shown_q;
+  logic req_tx_q;
+
+  assign req_head_entry = MshrIndexWidth'(req_head.txn - TxnIdWidth'(TxnMshrBase));
+
+  always_comb begin
+    fab_req_o = req_head;
+    if (req_shown_q) begin
+      fab_req_o.tx = req_tx_q;
+    end else begin
+      fab_req_o.tx = req_head.tx && mshr_tx_live_i[req_head_entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_shown_q <= 1'b0;
+      req_tx_q <= 1'b0;
+    end else begin
+      req_shown_q <= fab_req_valid_o && !fab_req_ready_i;
+      req_tx_q <= fab_req_o.tx;
+    end
+  end
 
   // response-out channel
   source_mask_t rsp_request;
@@ -508,6 +540,11 @@ module ewh_fabric
       fab_req_valid_o && fab_req_ready_i && out_req_mshr |-> !ack_queued_q[out_req_entry]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ack_queue_push |-> !ack_queued_q[ack_push_entry]);
+
+  // only MSHR reads are transactional
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_req_valid_o && req_head.tx |->
+      (req_head.op inside {ReqReadShared, ReqReadUnique}));
 
   // the home sends only the three response kinds
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -199,6 +199,7 @@ module ewh_l1d
   logic mshr_fab_req_valid;
   logic mshr_fab_req_ready;
   fab_req_t mshr_fab_req;
+  logic [Cfg.MshrEntries-1:0] mshr_tx_live;
   logic wb_fab_req_valid;
   logic wb_fab_req_ready;
   fab_req_t wb_fab_req;
@@ -367,6 +368,7 @@ module ewh_l1d
       .fab_req_valid_o(mshr_fab_req_valid),
       .fab_req_ready_i(mshr_fab_req_ready),
       .fab_req_o(mshr_fab_req),
+      .entry_tx_live_o(mshr_tx_live),
       .fill_dat_valid_i(fill_dat_valid),
       .fill_dat_ready_o(fill_dat_ready),
       .fill_dat_i(fill_dat),
@@ -660,6 +662,7 @@ module ewh_l1d
       .mshr_req_valid_i(mshr_fab_req_valid),
       .mshr_req_ready_o(mshr_fab_req_ready),
       .mshr_req_i(mshr_fab_req),
+      .mshr_tx_live_i(mshr_tx_live),
       .wb_req_valid_i(wb_fab_req_valid),
       .wb_req_ready_o(wb_fab_req_ready),
       .wb_req_i(wb_fab_req),

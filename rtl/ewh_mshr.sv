@@ -20,9 +20,10 @@ module ewh_mshr
     input  miss_req_t                 drain_miss_i,
     output logic                      drain_miss_ack_o,
 
-    output logic     fab_req_valid_o,
-    input  logic     fab_req_ready_i,
-    output fab_req_t fab_req_o,
+    output logic                           fab_req_valid_o,
+    input  logic                           fab_req_ready_i,
+    output fab_req_t                       fab_req_o,
+    output logic     [Cfg.MshrEntries-1:0] entry_tx_live_o,
 
     input  logic        fill_dat_valid_i,
     output logic        fill_dat_ready_o,
@@ -135,8 +136,10 @@ module ewh_mshr
   target_list_t [Entries-1:0] targets_d;
 
   // entry views
-  // Outputs that reach the transaction managers use entry_current, which leaves out the
-  // abort of this cycle, because the abort is itself formed from those outputs.
+  // Everything but the fill path uses entry_current, which leaves out the abort of this
+  // cycle. The abort is formed from some of these outputs, and it is too late for the
+  // entry and target flops. The epoch steps in the cycle after an abort, which ends
+  // entry_current from then on.
   entry_mask_t entry_valid;
   entry_mask_t entry_open;
   entry_mask_t entry_full;
@@ -252,7 +255,6 @@ module ewh_mshr
       .entry_thread_i(entry_thread),
       .entry_epoch_i(entry_epoch),
       .tx_state_i(tx_state_i),
-      .tx_abort_i(tx_abort_i),
       .merge_o(request_merge),
       .merge_index_o(merge_index),
       .alloc_o(request_alloc),
@@ -368,12 +370,19 @@ module ewh_mshr
       end
       default: send_req.op = ReqReadShared;
     endcase
-    send_req.tx = entries_q[send_index].tx && !entries_q[send_index].dead &&
-        !tx_abort_i[send_thread];
+    send_req.tx = entries_q[send_index].tx;
   end
 
+  // the fabric clears the tx flag of a dead entry when the request is presented
+  assign entry_tx_live_o = entry_current;
   assign fab_req_valid_o = out_valid_q;
-  assign fab_req_o = out_q;
+
+  always_comb begin
+    fab_req_o = out_q;
+    fab_req_o.source = core_id_i;
+    fab_req_o.txn = TxnIdWidth'(TxnMshrBase) + TxnIdWidth'(out_entry_q);
+    fab_req_o.age.core = core_id_i;
+  end
 
   // fill beats
   logic [EntryWidth-1:0] beat_entry;
@@ -526,7 +535,7 @@ module ewh_mshr
       .slot_entry_i(slot_entry_q),
       .slot_data_i(slot_data_q),
       .entry_tx_i(entry_tx),
-      .entry_live_i(entry_live),
+      .entry_current_i(entry_current),
       .entry_epoch_i(entry_epoch),
       .target_valid_i(target_valid),
       .target_thread_i(target_thread),
@@ -622,8 +631,10 @@ module ewh_mshr
     entries_d = entries_q;
     targets_d = targets_q;
 
+    // the dead flag keeps an entry dead once its thread's epoch has wrapped
     for (int entry = 0; entry < Entries; entry++) begin
-      if (entry_valid[entry] && entries_q[entry].tx && tx_abort_i[entries_q[entry].thread]) begin
+      if (entry_valid[entry] && entries_q[entry].tx &&
+          (entries_q[entry].epoch != tx_state_i[entries_q[entry].thread].epoch)) begin
         entries_d[entry].dead = 1'b1;
       end
     end

@@ -26,7 +26,6 @@ module ewh_mshr_alloc
     // only the epoch and the aborted flag decide whether a miss is live
     input tx_state_t [NumThreads-1:0] tx_state_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic      [NumThreads-1:0] tx_abort_i,
 
     output logic [Requests-1:0]                 merge_o,
     output logic [Requests-1:0][EntryWidth-1:0] merge_index_o,
@@ -71,10 +70,11 @@ module ewh_mshr_alloc
       thread = request_i[index].thread;
       request_line[index] = line_of(request_i[index].addr);
 
-      // a transactional miss of an aborted transaction is refused
+      // A transactional miss of an aborted transaction is refused. A miss in the abort
+      // cycle itself is taken and dies with its entry, which keeps the abort off the
+      // allocation.
       request_live[index] = request_i[index].valid && (!request_i[index].tx ||
-          ((request_i[index].epoch == tx_state_i[thread].epoch) && !tx_abort_i[thread] &&
-           !tx_state_i[thread].aborted));
+          ((request_i[index].epoch == tx_state_i[thread].epoch) && !tx_state_i[thread].aborted));
 
       // a second miss to one line in a cycle is refused and retried
       request_shadowed[index] = 1'b0;

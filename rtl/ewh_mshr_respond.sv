@@ -18,7 +18,7 @@ module ewh_mshr_respond
     input logic [Slots-1:0][ LineWidth-1:0] slot_data_i,
 
     input logic         [Entries-1:0]                               entry_tx_i,
-    input logic         [Entries-1:0]                               entry_live_i,
+    input logic         [Entries-1:0]                               entry_current_i,
     input epoch_t       [Entries-1:0]                               entry_epoch_i,
     input logic         [Entries-1:0][Targets-1:0]                  target_valid_i,
     input thread_t      [Entries-1:0][Targets-1:0]                  target_thread_i,
@@ -97,10 +97,12 @@ module ewh_mshr_respond
   load_rsp_t [LoadPorts-1:0] rsp_next;
   logic [LoadPorts-1:0][TargetWidth-1:0] rsp_target;
 
-  // dead targets need no port, so their buffers are not held behind busy ports
+  // Dead targets need no port, so their buffers are not held behind busy ports. Targets
+  // of an abort in this cycle are still answered into the port registers, which drop
+  // them in the next cycle by their epoch.
   always_comb begin
     for (int index = 0; index < Slots; index++) begin
-      slot_dead[index] = entry_tx_i[slot_entry_i[index]] && !entry_live_i[slot_entry_i[index]];
+      slot_dead[index] = entry_tx_i[slot_entry_i[index]] && !entry_current_i[slot_entry_i[index]];
     end
     slot_ready = slot_request_i & (slot_dead | {Slots{rsp_free != '0}});
   end
@@ -118,7 +120,7 @@ module ewh_mshr_respond
   );
 
   assign entry = slot_entry_i[slot];
-  assign dead = entry_tx_i[entry] && !entry_live_i[entry];
+  assign dead = entry_tx_i[entry] && !entry_current_i[entry];
   assign pending = target_valid_i[entry];
   assign first = lowest_target(pending);
   assign second = lowest_target(pending & ~first);

@@ -29,6 +29,7 @@ module tb_mshr;
   logic fab_req_valid;
   logic fab_req_ready;
   fab_req_t fab_req;
+  logic [EntryCount-1:0] entry_tx_live;
   logic fill_dat_valid;
   logic fill_dat_ready;
   fab_dat_in_t fill_dat;
@@ -99,6 +100,7 @@ module tb_mshr;
       .fab_req_valid_o(fab_req_valid),
       .fab_req_ready_i(fab_req_ready),
       .fab_req_o(fab_req),
+      .entry_tx_live_o(entry_tx_live),
       .fill_dat_valid_i(fill_dat_valid),
       .fill_dat_ready_o(fill_dat_ready),
       .fill_dat_i(fill_dat),
@@ -843,10 +845,18 @@ module tb_mshr;
           if (fab_req.tx) fail("ReadDevice marked transactional");
         end else begin
           if (fab_req.addr[OffsetWidth-1:0] != '0) fail("coherent request with an offset");
-          // a request that waited on the channel across an abort keeps its flag
-          if ((fab_req.tx != (entry.tx && !entry.dead)) && !(entry.tx && (entry.dead || tx_abort[entry.thread]))) begin
+          // the MSHR sends the flag of the allocation, the fabric clears it for a dead entry
+          if (fab_req.tx != entry.tx) begin
+            fail($sformatf("request tx flag %0d, entry tx %0d", fab_req.tx, entry.tx));
+          end
+          if (entry_tx_live[txn-TxnMshrBase] != (entry.tx && !entry.dead)) begin
             fail($sformatf(
-                 "request tx flag %0d, entry tx %0d dead %0d", fab_req.tx, entry.tx, entry.dead));
+                 "live flag of entry %0d is %0d, entry tx %0d dead %0d",
+                 txn - TxnMshrBase,
+                 entry_tx_live[txn-TxnMshrBase],
+                 entry.tx,
+                 entry.dead
+                 ));
           end
           if ((fab_req.age.timestamp != timestamp_t'(entry.timestamp)) || (fab_req.age.core != CoreId) ||
               (int'(fab_req.age.thread) != entry.thread)) begin
