@@ -343,9 +343,21 @@ Each entry records the line, the request kind (shared, unique or device),
 the timestamp of its age, the transactional flag, the thread, the epoch, a
 dead flag and up to 8 targets (load ID, offset and size, or an ownership
 request). A new entry takes the lowest free index. When two misses of one
-cycle are to the same line, the later one is refused. An entry's request is
-chosen round-robin and waits while the write-back buffer holds, or is taking
-in that cycle, an entry of its line.
+cycle are to the same line, the later one is refused, so at most one miss
+writes the targets of an entry in a cycle. An entry's request is chosen
+round-robin and waits while the write-back buffer holds, or is taking in
+that cycle, an entry of its line. The request register is loaded whenever
+it is free, and only its valid bit depends on that choice.
+
+A transactional entry is live while its epoch equals its thread's epoch
+and its dead flag is clear. The epoch steps in the cycle after an abort, so
+no entry or target flop depends on the abort pulse. The dead flag is set
+from the epoch compare, one flop per entry, and keeps the entry dead after
+the 3-bit epoch wraps. The allocation does not look at the abort pulse
+either: a transactional miss in its abort cycle is taken and is dead from
+the next cycle. Only the fill path reads the abort of the current cycle, for
+the R and W bits of an install. The live flags of all entries go to the
+fabric engine for the transactional flag of the request.
 
 Fill beats are gathered in 4 fill buffers, and a slot is taken by the first
 beat of a fill. Complete fills are installed one at a time by ewh_fill, which
@@ -365,8 +377,11 @@ C3          fill write, WriteBack push of a dirty victim, aborts raised
 The installed line takes the granted state, R for live transactional load
 targets and W for a live transactional ownership target. Targets are then
 answered, up to two a cycle on the two load response ports, and CompAck is
-sent. Responses of dead transactional targets are dropped, also in the abort
-cycle.
+sent. The targets of an entry that is no longer live are cleared without a
+response. A target taken into a response register in its transaction's abort
+cycle is dropped there in the next cycle, because the register keeps the
+entry's epoch. Both ports read the targets of the chosen entry through one
+shared read.
 
 A live transactional ReadUnique install checks the other thread for an R or
 W bit on a hit way and for a signature hit, whether the line hits or goes to
@@ -576,6 +591,10 @@ Fabric engine
 ewh_fabric stages every channel in a two-entry queue, so the ready and valid
 signals toward the fabric come from flops. The request channel arbitrates
 round-robin among the MSHR file, the write-back buffer and device writes.
+The ``tx`` bit of the request at the head of the queue is the request's own
+flag ANDed with the live flag of its MSHR entry (``mshr_tx_live_i``) in the
+cycle it is first presented. A register holds that value while the request
+stalls, so the payload does not change before the transfer.
 The outgoing response channel arbitrates between snoop answers and CompAck.
 The outgoing data channel arbitrates among write-back data, snoop data and
 device-write data, and a source that has sent beat 0 of a line keeps the

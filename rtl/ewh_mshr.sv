@@ -289,6 +289,30 @@ module ewh_mshr
     end
   end
 
+  // One request at most writes an entry's targets in a cycle, because a second miss to a
+  // line is refused. The target is selected once per entry, not once per target slot.
+  entry_mask_t write_alloc;
+  entry_mask_t write_merge;
+  target_t [Entries-1:0] write_target;
+
+  always_comb begin
+    write_alloc  = '0;
+    write_merge  = '0;
+    write_target = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      for (int index = 0; index < Requests; index++) begin
+        if (request_alloc[index] && (alloc_index[index] == EntryWidth'(entry))) begin
+          write_alloc[entry]  = 1'b1;
+          write_target[entry] = write_target[entry] | request_target[index];
+        end
+        if (request_merge[index] && (merge_index[index] == EntryWidth'(entry))) begin
+          write_merge[entry]  = 1'b1;
+          write_target[entry] = write_target[entry] | request_target[index];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < LoadPorts; port++) begin
       load_miss_ack_o[port] = request_merge[port] || request_alloc[port];
@@ -352,12 +376,10 @@ module ewh_mshr
   assign send_done = out_valid_q && fab_req_ready_i;
   assign send_load = (send_pick != '0) && !send_blocked && (!out_valid_q || fab_req_ready_i);
 
+  // source, core and ID are added at the output
   always_comb begin
     send_req = '0;
-    send_req.source = core_id_i;
-    send_req.txn = TxnIdWidth'(TxnMshrBase) + TxnIdWidth'(send_index);
     send_req.age.timestamp = entries_q[send_index].timestamp;
-    send_req.age.core = core_id_i;
     send_req.age.thread = send_thread;
     send_req.size = SizeDouble;
     send_req.addr = {send_line, OffsetWidth'(0)};
@@ -395,18 +417,20 @@ module ewh_mshr
   logic [Slots-1:0][1:0] slot_beats_q;
   mesi_e [Slots-1:0] slot_grant_q;
   logic [Slots-1:0][LineWidth-1:0] slot_data_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the index of the free slot is needed
   logic [Slots-1:0] slot_free_pick;
+  // verilator lint_on UNUSEDSIGNAL
   logic [SlotWidth-1:0] slot_free_index;
 
-  always_comb begin
-    slot_free_pick  = ~slot_valid_q & (~(~slot_valid_q) + 1'b1);
-    slot_free_index = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_free_pick[slot]) begin
-        slot_free_index = slot_free_index | SlotWidth'(slot);
-      end
-    end
-  end
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(Slots)
+  ) u_slot_free (
+      .bits_i (~slot_valid_q),
+      .first_o(slot_free_pick),
+      .index_o(slot_free_index)
+  );
 
   assign beat_entry = fill_dat_i.txn[EntryWidth-1:0];
   assign fill_dat_ready_o = entries_q[beat_entry].has_slot || (slot_valid_q != '1);
@@ -642,12 +666,15 @@ module ewh_mshr
     for (int index = 0; index < Requests; index++) begin
       if (request_alloc[index]) begin
         entries_d[alloc_index[index]] = request_entry[index];
-        targets_d[alloc_index[index]] = '0;
-        targets_d[alloc_index[index]][0] = request_target[index];
       end
-      if (request_merge[index]) begin
-        targets_d[merge_index[index]][entry_free_target[merge_index[index]]] =
-            request_target[index];
+    end
+
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (write_alloc[entry]) begin
+        targets_d[entry] = '0;
+        targets_d[entry][0] = write_target[entry];
+      end else if (write_merge[entry]) begin
+        targets_d[entry][entry_free_target[entry]] = write_target[entry];
       end
     end
 
@@ -731,10 +758,14 @@ module ewh_mshr
 
       if (send_load) begin
         out_valid_q <= 1'b1;
-        out_entry_q <= send_index;
-        out_q <= send_req;
       end else if (send_done) begin
         out_valid_q <= 1'b0;
+      end
+
+      // loaded whenever the register is free, so the late send decision enables no data flop
+      if (!out_valid_q || fab_req_ready_i) begin
+        out_entry_q <= send_index;
+        out_q <= send_req;
       end
 
       if (beat_accept) begin
@@ -806,10 +837,25 @@ module ewh_mshr
     end
     out_wb_pending = 1'b0;
     for (int index = 0; index < WbEntries; index++) begin
-      if (wb_busy_i[index] && (wb_line_i[index] == line_of(out_q.addr))) begin
+      if (wb_busy_i[index] && (wb_line_i[index] == line_of(fab_req_o.addr))) begin
         out_wb_pending = 1'b1;
       end
     end
+  end
+
+  // a single writer of an entry's targets
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_writer_checks
+    logic [Requests-1:0] writers;
+
+    always_comb begin
+      for (int index = 0; index < Requests; index++) begin
+        writers[index] =
+            (request_alloc[index] && (alloc_index[index] == EntryWidth'(entry))) ||
+            (request_merge[index] && (merge_index[index] == EntryWidth'(entry)));
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(writers));
   end
 
   // one entry a line, so misses that must merge never allocate a second one
@@ -842,7 +888,7 @@ module ewh_mshr
 
   // no coherent request while a write-back of its line is pending
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q && (out_q.op != ReqReadDevice) |-> !out_wb_pending);
+      out_valid_q && (fab_req_o.op != ReqReadDevice) |-> !out_wb_pending);
 
   // handshakes
   assert property (@(posedge clk_i) disable iff (!rst_ni)

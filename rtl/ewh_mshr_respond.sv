@@ -45,21 +45,6 @@ module ewh_mshr_respond
 
   typedef logic [Targets-1:0] target_mask_t;
 
-  function automatic target_mask_t lowest_target(target_mask_t value);
-    return value & (~value + 1'b1);
-  endfunction
-
-  function automatic logic [TargetWidth-1:0] target_index(target_mask_t onehot);
-    logic [TargetWidth-1:0] index;
-    index = '0;
-    for (int target = 0; target < Targets; target++) begin
-      if (onehot[target]) begin
-        index = index | TargetWidth'(target);
-      end
-    end
-    return index;
-  endfunction
-
   // load data from a line, zero above the loaded bytes
   function automatic logic [LoadDataWidth-1:0] extract(
       logic [LineWidth-1:0] line, logic [OffsetWidth-1:0] offset, access_size_e size);
@@ -86,7 +71,14 @@ module ewh_mshr_respond
   target_mask_t pending;
   target_mask_t first;
   target_mask_t second;
+  logic [TargetWidth-1:0] first_index;
+  logic [TargetWidth-1:0] second_index;
   target_mask_t clear;
+  logic [LineWidth-1:0] line_data;
+  thread_t [Targets-1:0] list_thread;
+  load_id_t [Targets-1:0] list_id;
+  logic [Targets-1:0][OffsetWidth-1:0] list_offset;
+  access_size_e [Targets-1:0] list_size;
   logic [LoadPorts-1:0] rsp_valid_q;
   load_rsp_t [LoadPorts-1:0] rsp_q;
   logic [LoadPorts-1:0] rsp_tx_q;
@@ -122,8 +114,31 @@ module ewh_mshr_respond
   assign entry = slot_entry_i[slot];
   assign dead = entry_tx_i[entry] && !entry_current_i[entry];
   assign pending = target_valid_i[entry];
-  assign first = lowest_target(pending);
-  assign second = lowest_target(pending & ~first);
+
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(Targets)
+  ) u_first (
+      .bits_i (pending),
+      .first_o(first),
+      .index_o(first_index)
+  );
+
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(Targets)
+  ) u_second (
+      .bits_i (pending & ~first),
+      .first_o(second),
+      .index_o(second_index)
+  );
+
+  // one read of the chosen entry's targets and line, shared by both ports
+  assign line_data = slot_data_i[slot];
+  assign list_thread = target_thread_i[entry];
+  assign list_id = target_id_i[entry];
+  assign list_offset = target_offset_i[entry];
+  assign list_size = target_size_i[entry];
 
   // A held response is dropped from the cycle after its transaction aborts. The abort
   // itself is left out because it depends on the load ports through the commit.
@@ -145,16 +160,16 @@ module ewh_mshr_respond
         clear = pending;
       end else if (rsp_free[0]) begin
         rsp_load[0] = 1'b1;
-        rsp_target[0] = target_index(first);
+        rsp_target[0] = first_index;
         clear = first;
         if (rsp_free[1] && (second != '0)) begin
           rsp_load[1] = 1'b1;
-          rsp_target[1] = target_index(second);
+          rsp_target[1] = second_index;
           clear = first | second;
         end
       end else if (rsp_free[1]) begin
         rsp_load[1] = 1'b1;
-        rsp_target[1] = target_index(first);
+        rsp_target[1] = first_index;
         clear = first;
       end
     end
@@ -162,13 +177,10 @@ module ewh_mshr_respond
 
     for (int port = 0; port < LoadPorts; port++) begin
       rsp_next[port] = '0;
-      rsp_next[port].thread = target_thread_i[entry][rsp_target[port]];
-      rsp_next[port].id = target_id_i[entry][rsp_target[port]];
-      rsp_next[port].data = extract(
-        slot_data_i[slot],
-        target_offset_i[entry][rsp_target[port]],
-        target_size_i[entry][rsp_target[port]]
-      );
+      rsp_next[port].thread = list_thread[rsp_target[port]];
+      rsp_next[port].id = list_id[rsp_target[port]];
+      rsp_next[port].data =
+          extract(line_data, list_offset[rsp_target[port]], list_size[rsp_target[port]]);
       rsp_next[port].status = LoadOk;
     end
   end
@@ -183,14 +195,13 @@ module ewh_mshr_respond
       rsp_tx_q <= '0;
       rsp_epoch_q <= '0;
     end else begin
+      // the payload loads whenever its port is free, so the pick enables only the valid flop
       for (int port = 0; port < LoadPorts; port++) begin
-        if (rsp_load[port]) begin
-          rsp_valid_q[port] <= 1'b1;
+        if (rsp_free[port]) begin
+          rsp_valid_q[port] <= rsp_load[port];
           rsp_q[port] <= rsp_next[port];
           rsp_tx_q[port] <= entry_tx_i[entry];
           rsp_epoch_q[port] <= entry_epoch_i[entry];
-        end else if (rsp_free[port]) begin
-          rsp_valid_q[port] <= 1'b0;
         end
       end
     end

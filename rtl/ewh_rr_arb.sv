@@ -1,10 +1,7 @@
 module ewh_rr_arb
   import ewh_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // taken for a uniform parameter list, the width comes from N
     parameter ewh_cfg_t Cfg = DefaultCfg,
-    // verilator lint_on UNUSEDPARAM
     parameter int unsigned N = 2,
     localparam int unsigned IndexWidth = (N > 1) ? $clog2(N) : 1
 ) (
@@ -25,22 +22,33 @@ module ewh_rr_arb
   // requesters above the last accepted one go first
   vector_t above_q;
   vector_t masked;
-
-  function automatic vector_t lowest(vector_t value);
-    return value & (~value + 1'b1);
-  endfunction
+  vector_t masked_first;
+  vector_t request_first;
+  logic [IndexWidth-1:0] masked_index;
+  logic [IndexWidth-1:0] request_index;
 
   assign masked = req_i & above_q;
-  assign gnt_o  = (masked != '0) ? lowest(masked) : lowest(req_i);
 
-  always_comb begin
-    gnt_index_o = '0;
-    for (int index = 0; index < N; index++) begin
-      if (gnt_o[index]) begin
-        gnt_index_o = IndexWidth'(index);
-      end
-    end
-  end
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(N)
+  ) u_masked_first (
+      .bits_i (masked),
+      .first_o(masked_first),
+      .index_o(masked_index)
+  );
+
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(N)
+  ) u_request_first (
+      .bits_i (req_i),
+      .first_o(request_first),
+      .index_o(request_index)
+  );
+
+  assign gnt_o = (masked != '0) ? masked_first : request_first;
+  assign gnt_index_o = (masked != '0) ? masked_index : request_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
