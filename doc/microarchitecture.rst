@@ -362,6 +362,9 @@ fabric engine for the transactional flag of the request.
 Fill beats are gathered in 4 fill buffers, and a slot is taken by the first
 beat of a fill. Complete fills are installed one at a time by ewh_fill, which
 holds one control-port operation with the four line macros in both slots.
+The fill buffer to install next, and the one whose targets are answered
+next, are chosen round-robin, and CompAcks leave round-robin among the
+entries. None of these choices looks at the thread.
 
 ==========  ==============================================================
 Cycle       Work
