@@ -1517,10 +1517,10 @@ accept both.
        abort came before the cycle in which it is first presented (section
        Requester age and transactional flag), and the home node does not
        cancel it. A request presented in the abort cycle or earlier keeps
-       ``tx`` 1. When it is cancelled, the entry ends without a fill or
-       CompAck and nothing aborts. Every target of such an entry is dead,
-       because a non-transactional miss never joins a transactional entry
-       and replays until the entry ends.
+       ``tx`` 1. A Cancel of it after the abort cycle ends the entry
+       without a fill or CompAck and aborts nothing. Every target of such
+       an entry is dead, because a non-transactional miss never joins a
+       transactional entry and replays until the entry ends.
    * - Abort and a transactional miss in the abort cycle
      - Free. The miss is refused and replays, or it is taken into the MSHR
        file as a dead target. Either way it gets no response.

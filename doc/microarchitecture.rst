@@ -350,13 +350,13 @@ that cycle, an entry of its line. The request register is loaded whenever
 it is free, and only its valid bit depends on that choice.
 
 A transactional entry is live while its epoch equals its thread's epoch
-and its dead flag is clear. The epoch steps in the cycle after an abort, so
-no entry or target flop depends on the abort pulse. The dead flag is set
-from the epoch compare, one flop per entry, and keeps the entry dead after
-the 3-bit epoch wraps. The allocation does not look at the abort pulse
-either: a transactional miss in its abort cycle is taken and is dead from
-the next cycle. Only the fill path reads the abort of the current cycle, for
-the R and W bits of an install. The live flags of all entries go to the
+and its dead flag is clear. Because the epoch steps in the cycle after an
+abort, no entry or target flop depends on the abort pulse. The dead flag is
+set from the epoch compare, one flop per entry, and keeps the entry dead
+after the 3-bit epoch wraps. The allocation does not look at the abort
+pulse either. A transactional miss in its abort cycle is taken and is dead
+from the next cycle. Only the fill path reads the abort of the current
+cycle, for the R and W bits of an install. The live flags of all entries go to the
 fabric engine for the transactional flag of the request.
 
 Fill beats are gathered in 4 fill buffers, and a slot is taken by the first
