@@ -1,6 +1,3 @@
-// Directed cases of the transactional flag of MSHR requests behind the fabric engine's
-// request queue. Expected flags and ages follow Interface, section Requester age and
-// transactional flag.
 module tb_mshr_tx_flag;
   import ewh_pkg::*;
 
@@ -359,7 +356,7 @@ module tb_mshr_tx_flag;
     expect_request("B, queued across the abort", line_b, 0, 1'b0, AgeThread0, txn_b);
     expect_request("C, plain", line_c, 1, 1'b0, taken_c, txn_c);
 
-    // The request presented in the abort cycle keeps tx 1.
+    // the request presented in the abort cycle keeps tx 1
     begin_tx(1, AgeThread1);
     step();
     miss(1, 1'b1, line_e, 5, taken_e, accepted);
