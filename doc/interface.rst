@@ -830,8 +830,8 @@ node.
        otherwise
    * - ``tx``
      - logic
-     - the ReadShared or ReadUnique is transactional and its transaction has
-       not aborted before the request is sent, 0 for other requests
+     - the ReadShared or ReadUnique was allocated by a transactional miss,
+       whether or not its transaction has aborted since, 0 for other requests
 
 .. list-table:: ``age_t``
    :header-rows: 1
@@ -1120,9 +1120,11 @@ A transactional ReadShared or ReadUnique carries ``tx`` 1 and its thread's
 transaction age. A non-transactional one carries ``tx`` 0 and the age
 {``time_i`` at allocation, ``core_id_i``, allocating thread}, kept for the
 life of the entry and across every retry of its snoops. An entry whose
-transaction aborted before its request was sent carries ``tx`` 0 and keeps
-its transaction's age. A snoop carries the age and flag of the request that
-caused it.
+transaction has aborted, before or after its request was sent, still
+carries ``tx`` 1 and its transaction's age. An older holder therefore
+refuses it and its home node cancels it, as for the live transaction, and
+it never aborts an older holder once the budget is spent. Its Cancel aborts
+nothing. A snoop carries the age and flag of the request that caused it.
 
 Conflicts
 ---------

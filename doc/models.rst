@@ -250,8 +250,8 @@ The model fixes the following rules.
    cause conflict and keeps its timestamp. If the transaction has already
    ended, nothing else happens. A request sent with ``tx`` 0 is never
    cancelled.
-8. A request whose transaction ended before it was sent goes out with
-   ``tx`` 0 and keeps its age.
+8. A request whose transaction ended before it was sent keeps its
+   ``tx`` flag and its age.
 9. A snoop of a line with the W bit of a committed drain waits (SnpRetry and
    resend) until the drain ends, using no budget.
 10. The oldest transaction can still be cancelled once for a request that

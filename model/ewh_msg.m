@@ -367,8 +367,8 @@ begin
   request[c][l].valid := true;
   undefine request[c][l].data;
 
-  -- an entry whose transaction ended before the send goes out non-transactional
-  request[c][l].tx := cache[c].mshr[l].tx & cache[c].mshr[l].live;
+  -- an entry whose transaction ended before the send keeps its flag
+  request[c][l].tx := cache[c].mshr[l].tx;
   if cache[c].mshr[l].unique then
     request[c][l].kind := ReadUnique;
   else

@@ -368,8 +368,9 @@ module ewh_mshr
       end
       default: send_req.op = ReqReadShared;
     endcase
-    send_req.tx = entries_q[send_index].tx && !entries_q[send_index].dead &&
-        !tx_abort_i[send_thread];
+    // An entry left by an aborted transaction still carries its flag, so an older holder
+    // refuses it and its home node cancels it instead of aborting the holder past the budget.
+    send_req.tx = entries_q[send_index].tx;
   end
 
   assign fab_req_valid_o = out_valid_q;

@@ -843,8 +843,8 @@ module tb_mshr;
           if (fab_req.tx) fail("ReadDevice marked transactional");
         end else begin
           if (fab_req.addr[OffsetWidth-1:0] != '0) fail("coherent request with an offset");
-          // a request that waited on the channel across an abort keeps its flag
-          if ((fab_req.tx != (entry.tx && !entry.dead)) && !(entry.tx && (entry.dead || tx_abort[entry.thread]))) begin
+          // an entry keeps its flag across an abort of its transaction
+          if (fab_req.tx != entry.tx) begin
             fail($sformatf(
                  "request tx flag %0d, entry tx %0d dead %0d", fab_req.tx, entry.tx, entry.dead));
           end
