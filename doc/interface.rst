@@ -850,8 +850,8 @@ node.
        otherwise
    * - ``tx``
      - logic
-     - the ReadShared or ReadUnique is transactional and its transaction has
-       not aborted before the request is sent, 0 for other requests
+     - the ReadShared or ReadUnique was allocated by a transactional miss,
+       whether or not its transaction has aborted since, 0 for other requests
 
 .. list-table:: ``age_t``
    :header-rows: 1
@@ -1141,16 +1141,12 @@ Requester age and transactional flag
 A transactional ReadShared or ReadUnique carries ``tx`` 1 and its thread's
 transaction age. A non-transactional one carries ``tx`` 0 and the age
 {``time_i`` at allocation, ``core_id_i``, allocating thread}, kept for the
-life of the entry and across every retry of its snoops. A snoop carries the
-age and flag of the request that caused it.
-
-The flag is taken in the cycle in which the request is first presented on
-the request channel, from the state of its entry at the start of that cycle.
-A request whose transaction aborted in an earlier cycle therefore carries
-``tx`` 0 and keeps its transaction's age, wherever it waited inside the L1.
-Once presented, the request holds its flag until it is taken, so a request
-presented in the cycle of its transaction's abort, or earlier, carries
-``tx`` 1 and can still be refused and cancelled.
+life of the entry and across every retry of its snoops. An entry whose
+transaction has aborted, before or after its request was sent, still
+carries ``tx`` 1 and its transaction's age. An older holder therefore
+refuses it and its home node cancels it, as for the live transaction, and
+it never aborts an older holder once the budget is spent. Its Cancel aborts
+nothing. A snoop carries the age and flag of the request that caused it.
 
 Conflicts
 ---------
@@ -1601,15 +1597,14 @@ accept both.
      - The targets of the thread's transaction are dead. The fill installs
        as an ordinary line with the granted state and no R or W bit, and
        CompAck is sent. A Cancel of the entry aborts nothing.
-   * - Abort and a request not yet on the request channel
-     - The request leaves with ``tx`` 0 and its transaction's age when the
-       abort came before the cycle in which it is first presented (section
-       Requester age and transactional flag), and the home node does not
-       cancel it. A request presented in the abort cycle or earlier keeps
-       ``tx`` 1. A Cancel of it after the abort cycle ends the entry
-       without a fill or CompAck and aborts nothing. Every target of such
-       an entry is dead, because a non-transactional miss never joins a
-       transactional entry and replays until the entry ends.
+   * - Abort and a request of its transaction, sent or not
+     - The request carries ``tx`` 1 and its transaction's age (section
+       Requester age and transactional flag), so an older holder refuses it
+       and it never aborts an older holder. A Cancel of it after the abort
+       cycle ends the entry without a fill or CompAck and aborts nothing.
+       Every target of such an entry is dead, because a non-transactional
+       miss never joins a transactional entry and replays until the entry
+       ends.
    * - Abort and a transactional miss in the abort cycle
      - Free. The miss is refused and replays, or it is taken into the MSHR
        file as a dead target. Either way it gets no response.

@@ -356,8 +356,9 @@ set from the epoch compare, one flop per entry, and keeps the entry dead
 after the 3-bit epoch wraps. The allocation does not look at the abort
 pulse either. A transactional miss in its abort cycle is taken and is dead
 from the next cycle. Only the fill path reads the abort of the current
-cycle, for the R and W bits of an install. The live flags of all entries go to the
-fabric engine for the transactional flag of the request.
+cycle, for the R and W bits of an install. A request carries the
+transactional flag of its entry's allocation, also after the transaction has
+aborted.
 
 Fill beats are gathered in 4 fill buffers, and a slot is taken by the first
 beat of a fill. Complete fills are installed one at a time by ewh_fill, which
@@ -652,10 +653,6 @@ Fabric engine
 ewh_fabric stages every channel in a two-entry queue, so the ready and valid
 signals toward the fabric come from flops. The request channel arbitrates
 round-robin among the MSHR file, the write-back buffer and device writes.
-The ``tx`` bit of the request at the head of the queue is the request's own
-flag ANDed with the live flag of its MSHR entry (``mshr_tx_live_i``) in the
-cycle it is first presented. A register holds that value while the request
-stalls, so the payload does not change before the transfer.
 The outgoing response channel arbitrates between snoop answers and CompAck.
 The outgoing data channel arbitrates among write-back data, snoop data and
 device-write data, and a source that has sent beat 0 of a line keeps the

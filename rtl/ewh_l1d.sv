@@ -28,17 +28,17 @@ module ewh_l1d
     output logic      [LoadPorts-1:0] load_rsp_valid_o,
     output load_rsp_t [LoadPorts-1:0] load_rsp_o,
 
-    input  logic                       store_req_valid_i,
-    output logic      [NumThreads-1:0] store_req_ready_o,
-    input  store_req_t                 store_req_i,
-    output logic      [NumThreads-1:0] store_buffer_empty_o,
+    input  logic                        store_req_valid_i,
+    output logic       [NumThreads-1:0] store_req_ready_o,
+    input  store_req_t                  store_req_i,
+    output logic       [NumThreads-1:0] store_buffer_empty_o,
 
-    input  logic                    tx_cmd_valid_i,
-    output logic   [NumThreads-1:0] tx_cmd_ready_o,
-    input  tx_cmd_t                 tx_cmd_i,
-    output logic   [NumThreads-1:0] tx_rsp_valid_o,
+    input  logic                     tx_cmd_valid_i,
+    output logic    [NumThreads-1:0] tx_cmd_ready_o,
+    input  tx_cmd_t                  tx_cmd_i,
+    output logic    [NumThreads-1:0] tx_rsp_valid_o,
     output tx_rsp_t [NumThreads-1:0] tx_rsp_o,
-    input  logic   [NumThreads-1:0] interrupt_i,
+    input  logic    [NumThreads-1:0] interrupt_i,
 
     input  logic        apb_psel_i,
     input  logic        apb_penable_i,
@@ -203,7 +203,6 @@ module ewh_l1d
   logic mshr_fab_req_valid;
   logic mshr_fab_req_ready;
   fab_req_t mshr_fab_req;
-  logic [Cfg.MshrEntries-1:0] mshr_tx_live;
   logic wb_fab_req_valid;
   logic wb_fab_req_ready;
   fab_req_t wb_fab_req;
@@ -384,7 +383,6 @@ module ewh_l1d
       .fab_req_valid_o(mshr_fab_req_valid),
       .fab_req_ready_i(mshr_fab_req_ready),
       .fab_req_o(mshr_fab_req),
-      .entry_tx_live_o(mshr_tx_live),
       .fill_dat_valid_i(fill_dat_valid),
       .fill_dat_ready_o(fill_dat_ready),
       .fill_dat_i(fill_dat),
@@ -467,7 +465,7 @@ module ewh_l1d
     logic cmd_valid;
 
     assign store_valid = store_req_valid_i && (store_req_i.thread == thread_t'(thread));
-    assign cmd_valid   = tx_cmd_valid_i && (tx_cmd_i.thread == thread_t'(thread));
+    assign cmd_valid = tx_cmd_valid_i && (tx_cmd_i.thread == thread_t'(thread));
     assign store_req_ready_o[thread] = sb_store_ready[thread];
     assign store_buffer_empty_o[thread] = sb_empty[thread];
 
@@ -690,7 +688,6 @@ module ewh_l1d
       .mshr_req_valid_i(mshr_fab_req_valid),
       .mshr_req_ready_o(mshr_fab_req_ready),
       .mshr_req_i(mshr_fab_req),
-      .mshr_tx_live_i(mshr_tx_live),
       .wb_req_valid_i(wb_fab_req_valid),
       .wb_req_ready_o(wb_fab_req_ready),
       .wb_req_i(wb_fab_req),
@@ -771,7 +768,8 @@ module ewh_l1d
   // control-port agents are granted one at a time
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(agent_lookup));
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
-      {agent_update[2].valid, agent_update[1].valid, agent_update[0].valid}));
+      {agent_update[2].valid, agent_update[1].valid, agent_update[0].valid}
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(ctrl_gnt));
 `endif
 

@@ -20,10 +20,9 @@ module ewh_mshr
     input  miss_req_t                 drain_miss_i,
     output logic                      drain_miss_ack_o,
 
-    output logic                           fab_req_valid_o,
-    input  logic                           fab_req_ready_i,
-    output fab_req_t                       fab_req_o,
-    output logic     [Cfg.MshrEntries-1:0] entry_tx_live_o,
+    output logic     fab_req_valid_o,
+    input  logic     fab_req_ready_i,
+    output fab_req_t fab_req_o,
 
     input  logic        fill_dat_valid_i,
     output logic        fill_dat_ready_o,
@@ -36,18 +35,18 @@ module ewh_mshr
     input  logic         comp_ack_ready_i,
     output fab_rsp_out_t comp_ack_o,
 
-    output ctrl_req_t                                     ctrl_req_o,
-    input  logic                                          ctrl_gnt_i,
-    output logic                                          ctrl_lookup_o,
-    output set_t                                          ctrl_set_o,
-    output tag_t                                          ctrl_tag_o,
-    input  lookup_result_t                                ctrl_result_i,
-    output thread_t                                       victim_thread_o,
-    output logic           [Ways-1:0]                 victim_mask_o,
-    input  victim_t                                       victim_i,
-    output state_update_t                                 ctrl_update_o,
-    output line_access_t                                  access_o,
-    input  logic           [  Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    output ctrl_req_t                                   ctrl_req_o,
+    input  logic                                        ctrl_gnt_i,
+    output logic                                        ctrl_lookup_o,
+    output set_t                                        ctrl_set_o,
+    output tag_t                                        ctrl_tag_o,
+    input  lookup_result_t                              ctrl_result_i,
+    output thread_t                                     victim_thread_o,
+    output logic           [  Ways-1:0]                 victim_mask_o,
+    input  victim_t                                     victim_i,
+    output state_update_t                               ctrl_update_o,
+    output line_access_t                                access_o,
+    input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
 
     output logic                           wb_push_valid_o,
     input  logic                           wb_push_ready_i,
@@ -393,11 +392,12 @@ module ewh_mshr
       end
       default: send_req.op = ReqReadShared;
     endcase
+    // An entry left by an aborted transaction still carries its flag, so an older holder
+    // refuses it and its home node cancels it instead of aborting the holder past the budget.
     send_req.tx = entries_q[send_index].tx;
   end
 
   // the fabric clears the tx flag of a dead entry when the request is presented
-  assign entry_tx_live_o = entry_current;
   assign fab_req_valid_o = out_valid_q;
 
   always_comb begin

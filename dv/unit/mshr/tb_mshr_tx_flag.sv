@@ -19,7 +19,6 @@ module tb_mshr_tx_flag;
   logic mshr_req_valid;
   logic mshr_req_ready;
   fab_req_t mshr_req;
-  logic [Cfg.MshrEntries-1:0] tx_live;
   logic fill_dat_valid;
   logic fill_dat_ready;
   fab_dat_in_t fill_dat;
@@ -63,7 +62,6 @@ module tb_mshr_tx_flag;
       .fab_req_valid_o(mshr_req_valid),
       .fab_req_ready_i(mshr_req_ready),
       .fab_req_o(mshr_req),
-      .entry_tx_live_o(tx_live),
       .fill_dat_valid_i(fill_dat_valid),
       .fill_dat_ready_o(fill_dat_ready),
       .fill_dat_i(fill_dat),
@@ -117,7 +115,6 @@ module tb_mshr_tx_flag;
       .mshr_req_valid_i(mshr_req_valid),
       .mshr_req_ready_o(mshr_req_ready),
       .mshr_req_i(mshr_req),
-      .mshr_tx_live_i(tx_live),
       .wb_req_valid_i(1'b0),
       .wb_req_ready_o(),
       .wb_req_i('0),
@@ -353,7 +350,7 @@ module tb_mshr_tx_flag;
     check(!accepted, "plain miss joined the entry of an aborted transaction");
 
     expect_request("A, presented before the abort", line_a, 0, 1'b1, AgeThread0, txn_a);
-    expect_request("B, queued across the abort", line_b, 0, 1'b0, AgeThread0, txn_b);
+    expect_request("B, queued across the abort", line_b, 0, 1'b1, AgeThread0, txn_b);
     expect_request("C, plain", line_c, 1, 1'b0, taken_c, txn_c);
 
     // the request presented in the abort cycle keeps tx 1
