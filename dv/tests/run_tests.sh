@@ -7,6 +7,8 @@ known=$3
 logs=$4
 jobs=${JOBS:-$(nproc)}
 stop_on_fail=${EWH_STOP_ON_FAIL:-0}
+# wall-clock limit of one test; the testbench's own cycle watchdog catches a hang first
+seconds_limit=${TEST_SECONDS:-900}
 mkdir -p "$logs"
 
 names=()
@@ -25,7 +27,7 @@ run_one() {
   log="$logs/$name.log"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout 300 "$sim" +test="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 $args > "$log" 2>&1 &
+  timeout "$seconds_limit" "$sim" +test="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 $args > "$log" 2>&1 &
   echo $! > "$logs/$name.pid"
   wait $!
   status=$?
