@@ -6,7 +6,10 @@ TIME ?= /usr/bin/time
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 CONFIG := $(SYN_DIR)/config.mk
 TOP := ewh_l1d
-# stand-alone units below the 40,000-cell limit of a layout
+# stand-alone units below the 40,000-cell limit of a layout, and the two that fit once reduced
+ifeq ($(REDUCED),1)
+  PNR_UNITS ?= ewh_tag_array ewh_mshr
+endif
 PNR_UNITS ?= ewh_store_buffer ewh_wb_buffer ewh_lsu ewh_signature ewh_snoop ewh_age_fair \
              ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr
 
@@ -19,7 +22,20 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CON
 RESULTS = $(BUILD)/results/asap7/$(1)/base
 REPORTS = $(BUILD)/reports/asap7/$(1)/base
 
-.PHONY: synth pnr
+REPORT := python3 $(SYN_DIR)/report.py
+WC_LIBS = $$($(ORFS) DESIGN_NAME=$(TOP) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+CELLS_NETLIST ?= $(call RESULTS,$(TOP))/1_2_yosys.v
+CELLS_REPORT ?= $(BUILD)/$(TOP)_cells_by_unit.txt
+
+# gate-level reset check of one laid-out unit, outside CI
+GATE_UNIT ?= ewh_store_buffer
+GATE_NETLIST ?= $(call RESULTS,$(GATE_UNIT))/6_final.v
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+.PHONY: synth cells pnr layouts gate
 
 # synthesis of the full block, then timing of its netlist at the slow corner
 synth:
@@ -34,16 +50,38 @@ synth:
 	  $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/synth_timing.tcl 2>&1 | \
 	  grep -v -E 'STA-1212|^Warning' | tee $(BUILD)/$(TOP)_synth_wc.rpt
 	@grep -E 'cells$$|Chip area' $(call REPORTS,$(TOP))/synth_stat.txt | head -2
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) cells
+
+# cells and area of each unit of the top, from a synthesized netlist
+cells:
+	$(REPORT) cells --top $(TOP) $(CELLS_NETLIST) $(WC_LIBS) | tee $(CELLS_REPORT)
 
 # layout of each unit in turn, then timing of the routed unit at both corners
 pnr:
 	@mkdir -p $(BUILD)
 	$(file >$(BUILD)/pnr_signoff.tcl,$(PNR_SIGNOFF_TCL))
-	@set -e; for unit in $(PNR_UNITS); do \
+	@failed=0; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
-	  $(ORFS) DESIGN_NAME=$$unit finish; \
-	  $(ORFS) DESIGN_NAME=$$unit RUN_SCRIPT=$(BUILD)/pnr_signoff.tcl RUN_LOG_NAME_STEM=7_signoff run; \
-	done
+	  mkdir -p $(BUILD)/reports/asap7/$$unit/base; \
+	  $(TIME) -v -o $(BUILD)/reports/asap7/$$unit/base/pnr_time.txt $(ORFS) DESIGN_NAME=$$unit finish && \
+	  $(ORFS) DESIGN_NAME=$$unit RUN_SCRIPT=$(BUILD)/pnr_signoff.tcl RUN_LOG_NAME_STEM=7_signoff run || \
+	  { echo "pnr: $$unit did not finish"; failed=1; }; \
+	done; \
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) layouts && [ $$failed -eq 0 ]
+
+# slack, unrouted nets and drc violations of every layout in BUILD
+layouts:
+	$(REPORT) layouts --strict $(BUILD) | tee $(BUILD)/layouts.txt
+
+# a netlist simulated from X with the platform's cell models
+gate:
+	@mkdir -p $(BUILD)/gate/$(GATE_UNIT)
+	$(file >$(BUILD)/gate_ports.awk,$(GATE_PORTS_AWK))
+	awk -v top=$(GATE_UNIT) -v dir=$(BUILD)/gate/$(GATE_UNIT) -f $(BUILD)/gate_ports.awk $(GATE_NETLIST)
+	$(IVERILOG) -g2012 -o $(BUILD)/gate/$(GATE_UNIT)/reset.vvp -I $(BUILD)/gate/$(GATE_UNIT) \
+	  $(SYN_DIR)/gate_reset_tb.sv $(GATE_NETLIST) $(GATE_CELLS)
+	$(VVP) -n $(BUILD)/gate/$(GATE_UNIT)/reset.vvp | tee $(BUILD)/gate/$(GATE_UNIT)/reset.log
+	@grep -q 'every output known after reset' $(BUILD)/gate/$(GATE_UNIT)/reset.log
 
 
 define PNR_SIGNOFF_TCL
@@ -77,4 +115,28 @@ puts "unrouted nets $$unrouted"
 set drc_report [open $$::env(REPORTS_DIR)/5_route_drc.rpt]
 puts "router drc violations [regexp -all {violation type} [read $$drc_report]]"
 close $$drc_report
+endef
+
+# inputs other than clock and reset are held at zero
+define GATE_PORTS_AWK
+$$1 == "module" { name = $$2; sub(/\(.*/, "", name); inside = (name == top) }
+inside && $$1 == "endmodule" { inside = 0 }
+inside && ($$1 == "input" || $$1 == "output") && $$NF ~ /;$$/ {
+  port = $$NF; sub(/;$$/, "", port)
+  width = (NF == 3) ? $$2 " " : ""
+  if ($$1 == "output") {
+    declarations = declarations "wire " width port ";\n"
+    checks = checks "if ($$isunknown(" port ")) begin errors++; $$display(\"unknown: " port " = %b\", " port "); end\n"
+  } else if (port != "clk_i" && port != "rst_ni") {
+    declarations = declarations "logic " width port " = '0;\n"
+  }
+  connections = connections (connections == "" ? "" : ",\n") "  ." port "(" port ")"
+  count[$$1]++
+}
+END {
+  if (count["input"] == 0 || count["output"] == 0) { print "no ports of " top > "/dev/stderr"; exit 1 }
+  printf "%s%s u_dut (\n%s\n);\n", declarations, top, connections > (dir "/gate_ports.svh")
+  printf "%s", checks > (dir "/gate_checks.svh")
+  printf "%s: %d inputs, %d outputs\n", top, count["input"], count["output"]
+}
 endef

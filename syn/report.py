@@ -1,0 +1,238 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import glob
+import gzip
+import os
+import re
+import sys
+
+KEYWORDS = {"module", "assign", "input", "output", "inout", "wire", "reg"}
+INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+LIB_CELL = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
+LIB_AREA = re.compile(r"^\s*area\s*:\s*([0-9.eE+-]+)")
+
+
+def fail(message):
+    print(f"report: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def bare(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+# cell areas and families from the liberty files
+def read_libs(paths):
+    area = {}
+    family = {}
+    for path in paths:
+        opener = gzip.open if path.endswith(".gz") else open
+        name = os.path.basename(path)
+        match = re.match(r"asap7sc7p5t_([A-Z]+)_", name)
+        group = match.group(1) if match else "MACRO"
+        cell = None
+        with opener(path, "rt") as lib:
+            for line in lib:
+                found = LIB_CELL.match(line)
+                if found:
+                    cell = found.group(1)
+                    family[cell] = group
+                    continue
+                found = LIB_AREA.match(line)
+                if found and cell and cell not in area:
+                    area[cell] = float(found.group(1))
+    if not area:
+        fail("no cell areas in the liberty files")
+    return area, family
+
+
+def read_netlist(path):
+    modules = {}
+    current = None
+    with open(path) as netlist:
+        for line in netlist:
+            if line.startswith("module "):
+                current = bare(line.split()[1].split("(")[0])
+                modules[current] = []
+            elif line.startswith("endmodule"):
+                current = None
+            elif current is not None:
+                found = INSTANCE.match(line)
+                if found and found.group(1) not in KEYWORDS:
+                    modules[current].append((bare(found.group(1)), bare(found.group(2))))
+    return modules
+
+
+def register(instance):
+    name = re.sub(r"\$_.*$", "", instance)
+    return re.sub(r"\[\d+\]", "", name)
+
+
+class Tally:
+    def __init__(self):
+        self.cells = 0
+        self.area = 0.0
+        self.families = collections.Counter()
+        self.registers = collections.Counter()
+        self.children = collections.Counter()
+
+
+def tally(module, modules, area, family, memo):
+    if module in memo:
+        return memo[module]
+    total = Tally()
+    for cell, instance in modules[module]:
+        if cell in modules:
+            child = tally(cell, modules, area, family, memo)
+            total.cells += child.cells
+            total.area += child.area
+            total.families.update(child.families)
+            total.registers.update({f"{instance}/{key}": value for key, value in child.registers.items()})
+            total.children[instance] += child.cells
+        elif cell in area:
+            total.cells += 1
+            total.area += area[cell]
+            total.families[family[cell]] += 1
+            if family[cell] == "SEQ":
+                total.registers[register(instance)] += 1
+        else:
+            fail(f"cell {cell} of {module} is in no liberty file and no module")
+    memo[module] = total
+    return total
+
+
+def cells(args):
+    area, family = read_libs(args.libs)
+    modules = read_netlist(args.netlist)
+    if args.top not in modules:
+        fail(f"module {args.top} not in {args.netlist}")
+    memo = {}
+    top = tally(args.top, modules, area, family, memo)
+
+    # units of the top
+    units = []
+    glue = Tally()
+    for cell, instance in modules[args.top]:
+        if cell in modules:
+            units.append((instance, cell, tally(cell, modules, area, family, memo)))
+        else:
+            glue.cells += 1
+            glue.area += area[cell]
+            glue.families[family[cell]] += 1
+            if family[cell] == "SEQ":
+                glue.registers[register(instance)] += 1
+    units.sort(key=lambda unit: -unit[2].cells)
+    units.append(("(top-level cells)", args.top, glue))
+
+    columns = ["SEQ", "AO", "OA", "SIMPLE", "INVBUF", "MACRO"]
+    print(f"{args.top}: {top.cells} cells, area {top.area:.1f} um2, netlist {args.netlist}")
+    print()
+    print(f"{'instance':26} {'module':30} {'cells':>8} {'share':>6} {'area um2':>10} " +
+          " ".join(f"{column:>7}" for column in columns))
+    for instance, module, unit in units:
+        share = 100.0 * unit.cells / top.cells
+        print(f"{instance:26} {module[:30]:30} {unit.cells:8} {share:5.1f}% {unit.area:10.1f} " +
+              " ".join(f"{unit.families[column]:7}" for column in columns))
+
+    # the largest units in detail
+    for instance, module, unit in units[:args.largest]:
+        print()
+        print(f"{instance} ({module}): {unit.cells} cells, {unit.families['SEQ']} sequential")
+        for child, count in unit.children.most_common(8):
+            print(f"  sub-instance {child:40} {count:8} cells")
+        for name, count in unit.registers.most_common(args.registers):
+            print(f"  flops {name:47} {count:8}")
+
+
+# layout figures from the signoff logs
+SIGNOFF = {
+    "corner": re.compile(r"^corner (\w+) setup (\S+) hold (\S+)$"),
+    "unrouted": re.compile(r"^unrouted nets (\S+)$"),
+    "drc": re.compile(r"^router drc violations (\S+)$"),
+}
+
+
+def number(text, what, log):
+    try:
+        return float(text)
+    except ValueError:
+        fail(f"{log}: {what} is '{text}', not a number")
+
+
+def layouts(args):
+    logs = os.path.join(args.build, "logs", "asap7")
+    designs = args.designs or sorted(
+        os.path.basename(os.path.dirname(os.path.dirname(path)))
+        for path in glob.glob(os.path.join(logs, "*", "base", "2_1_floorplan.log")))
+    if not designs:
+        fail(f"no layout under {logs}")
+
+    rows = []
+    failed = False
+    for design in designs:
+        log = os.path.join(logs, design, "base", "7_signoff.log")
+        if not os.path.isfile(log):
+            fail(f"{log} is missing")
+        corners = {}
+        unrouted = drc = None
+        with open(log) as signoff:
+            for line in signoff:
+                line = line.strip()
+                found = SIGNOFF["corner"].match(line)
+                if found:
+                    corners[found.group(1)] = (number(found.group(2), "setup slack", log),
+                                               number(found.group(3), "hold slack", log))
+                found = SIGNOFF["unrouted"].match(line)
+                if found:
+                    unrouted = int(number(found.group(1), "unrouted nets", log))
+                found = SIGNOFF["drc"].match(line)
+                if found:
+                    drc = int(number(found.group(1), "drc violations", log))
+        for corner in args.corners:
+            if corner not in corners:
+                fail(f"{log}: no slack line for corner {corner}")
+        if unrouted is None or drc is None:
+            fail(f"{log}: no unrouted-net or drc line")
+
+        # run time over every step log
+        seconds = 0.0
+        for step in glob.glob(os.path.join(logs, design, "base", "[1-6]_*.log")):
+            with open(step) as text:
+                for found in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)", text.read()):
+                    hours, minutes, secs = found.groups()
+                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+
+        slacks = [value for corner in args.corners for value in corners[corner]]
+        met = min(slacks) >= 0 and unrouted == 0 and drc == 0
+        failed |= not met
+        rows.append([design] + [f"{value:.1f}" for value in slacks] +
+                    [str(unrouted), str(drc), f"{seconds / 60:.0f}", "met" if met else "FAILED"])
+
+    header = ["design"] + [f"{corner} {check}" for corner in args.corners for check in ("setup", "hold")] + \
+             ["unrouted", "drc", "min", "result"]
+    widths = [max(len(row[index]) for row in rows + [header]) for index in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(field.rjust(width) if index else field.ljust(width)
+                        for index, (field, width) in enumerate(zip(row, widths))))
+    if failed and args.strict:
+        sys.exit(2)
+
+
+parser = argparse.ArgumentParser()
+commands = parser.add_subparsers(dest="command", required=True)
+command = commands.add_parser("cells")
+command.add_argument("--top", default="ewh_l1d")
+command.add_argument("--largest", type=int, default=3)
+command.add_argument("--registers", type=int, default=12)
+command.add_argument("netlist")
+command.add_argument("libs", nargs="+")
+command.set_defaults(run=cells)
+command = commands.add_parser("layouts")
+command.add_argument("--corners", nargs="+", default=["WC", "BC"])
+command.add_argument("--strict", action="store_true")
+command.add_argument("build")
+command.add_argument("designs", nargs="*")
+command.set_defaults(run=layouts)
+args = parser.parse_args()
+args.run(args)
