@@ -110,20 +110,34 @@ def cells(args):
     memo = {}
     top = tally(args.top, modules, area, family, memo)
 
-    # units of the top
-    units = []
-    glue = Tally()
+    # units of the top, generate scopes folded into the unit they belong to
+    units = collections.OrderedDict()
     for cell, instance in modules[args.top]:
+        parts = instance.split(".")
+        named = [index for index, part in enumerate(parts) if part.startswith("u_")]
         if cell in modules:
-            units.append((instance, cell, tally(cell, modules, area, family, memo)))
+            key = ".".join(parts[:named[0] + 1]) if named else instance
         else:
-            glue.cells += 1
-            glue.area += area[cell]
-            glue.families[family[cell]] += 1
+            key = ".".join(parts[:named[0] + 1]) if named and named[0] < len(parts) - 1 else "(top-level cells)"
+        label, unit = units.setdefault(key, (set(), Tally()))
+        if cell in modules:
+            child = tally(cell, modules, area, family, memo)
+            label.add(cell.split("$")[0])
+            unit.cells += child.cells
+            unit.area += child.area
+            unit.families.update(child.families)
+            prefix = instance[len(key) + 1:] + "/" if instance != key else ""
+            unit.registers.update({prefix + name: value for name, value in child.registers.items()})
+            for name, value in child.children.items():
+                unit.children[prefix + name] += value
+        else:
+            unit.cells += 1
+            unit.area += area[cell]
+            unit.families[family[cell]] += 1
             if family[cell] == "SEQ":
-                glue.registers[register(instance)] += 1
-    units.sort(key=lambda unit: -unit[2].cells)
-    units.append(("(top-level cells)", args.top, glue))
+                unit.registers[register(instance[len(key) + 1:] if key in instance else instance)] += 1
+    units = sorted(((key, "+".join(sorted(label)) or args.top, unit) for key, (label, unit) in units.items()),
+                   key=lambda unit: -unit[2].cells)
 
     columns = ["SEQ", "AO", "OA", "SIMPLE", "INVBUF", "MACRO"]
     print(f"{args.top}: {top.cells} cells, area {top.area:.1f} um2, netlist {args.netlist}")
