@@ -28,14 +28,26 @@ Both targets run the flow's own makefile with its work folders under
        files and the two macro Liberty files). The timing report is
        ``ewh_l1d_synth_wc.rpt`` in ``BUILD``. It lists the worst paths, the
        worst and total negative slack, and the failing endpoints counted by
-       unit.
+       unit. make synth ends with make cells.
+   * - make cells
+     - the cells and cell area of each unit of ewh_l1d, read from the
+       hierarchical netlist and the WC Liberty files, in
+       ``ewh_l1d_cells_by_unit.txt``. ``CELLS_NETLIST`` and ``CELLS_REPORT``
+       select another netlist and report file.
    * - make pnr
      - the whole flow (floorplan, placement, clock tree, routing, final
        reports) for each unit in ``PNR_UNITS`` in turn, then a timing run
-       of the routed unit with extracted parasitics at both corners. The
-       result is ``logs/asap7/<unit>/base/7_signoff.log``. It gives the worst
-       setup and hold slack per corner, the unrouted nets and the router DRC
+       of the routed unit with extracted parasitics at both corners, then
+       make layouts. The timing run writes
+       ``logs/asap7/<unit>/base/7_signoff.log``, which gives the worst setup
+       and hold slack per corner, the unrouted nets and the router DRC
        violations.
+   * - make layouts
+     - one table of every layout in ``BUILD`` (``layouts.txt``). It fails on
+       a missing log, a missing line or a value that is not a number, and on
+       any layout that misses a target.
+   * - make gate
+     - the reset check of one netlist under Icarus (Gate-level check, below)
 
 A single unit is laid out with, for example,
 ``make pnr PNR_UNITS=ewh_store_buffer``.
@@ -78,9 +90,9 @@ Flow configuration
      - 40 %, 0.55
 
 Synthesis is hierarchical by default because the flat mapping of the whole
-block did not finish. With ``SYNTH_HIERARCHICAL`` set, the units are kept
-apart while they are mapped and flattened afterwards, so each mapping step
-sees one unit. The setting may be overridden on the command line.
+block did not finish. With ``SYNTH_HIERARCHICAL`` set, each unit is mapped
+on its own and the netlist keeps one module per unit instance, which is what
+make cells reads. The setting may be overridden on the command line.
 
 Constraints
 -----------
@@ -143,24 +155,153 @@ build folder).
    * - ``make synth REDUCED=1``, ``make pnr REDUCED=1``
      - the flow on the reduced build
 
+Cells by unit
+-------------
+
+The table gives the cells of each unit instance of ewh_l1d in the netlist of
+the RTL before the snoop abort was registered (make cells on the netlist of
+make synth). Area includes the macros, and flops are the sequential cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 12 18 20
+
+   * - Instance
+     - Cells
+     - Share
+     - Area (µm²)
+     - Flops
+   * - u_tag_array
+     - 86,327
+     - 22.5 %
+     - 13,438.5
+     - 7,297
+   * - u_mshr
+     - 70,713
+     - 18.4 %
+     - 8,522.5
+     - 6,414
+   * - u_wb_buffer
+     - 39,471
+     - 10.3 %
+     - 4,838.1
+     - 4,486
+   * - g_thread[0].u_store_buffer
+     - 32,577
+     - 8.5 %
+     - 4,142.3
+     - 2,992
+   * - g_thread[1].u_store_buffer
+     - 32,569
+     - 8.5 %
+     - 4,131.0
+     - 2,992
+   * - u_snoop
+     - 23,306
+     - 6.1 %
+     - 2,744.2
+     - 2,594
+   * - g_thread[1].u_signature
+     - 19,950
+     - 5.2 %
+     - 2,524.4
+     - 2,188
+   * - g_thread[0].u_signature
+     - 19,547
+     - 5.1 %
+     - 2,485.8
+     - 2,188
+   * - u_lsu
+     - 19,211
+     - 5.0 %
+     - 2,249.8
+     - 998
+   * - u_drain
+     - 12,076
+     - 3.1 %
+     - 1,227.4
+     - 491
+   * - u_age_fair
+     - 11,191
+     - 2.9 %
+     - 1,501.2
+     - 813
+   * - u_fabric
+     - 8,628
+     - 2.2 %
+     - 1,258.9
+     - 1,646
+   * - u_apb_regs
+     - 2,758
+     - 0.7 %
+     - 415.2
+     - 479
+   * - g_thread[1].u_tx_mgr
+     - 2,637
+     - 0.7 %
+     - 293.2
+     - 120
+   * - g_thread[0].u_tx_mgr
+     - 2,417
+     - 0.6 %
+     - 273.4
+     - 120
+   * - cells of ewh_l1d itself
+     - 1,001
+     - 0.3 %
+     - 100.7
+     - 0
+   * - u_data_array
+     - 16
+     - 0.0 %
+     - 22,015.1
+     - 0
+   * - u_rst_sync
+     - 2
+     - 0.0 %
+     - 0.8
+     - 2
+
+In each of the three largest units the flops are about a tenth of the cells,
+and the rest is the logic around wide state arrays:
+
+* u_tag_array keeps the per-line state in flops, 6,144 of them (128 sets by
+  8 ways by the MESI state and the read and write bit of each thread), and
+  896 PLRU flops. Every state flop has its own next-state logic, which
+  compares the set of both load ports and of the control update and applies
+  the commit and abort clears, and three ports read a 48-bit row out of 128
+  through multiplexers. The 12 tag macros add 3,302 µm² of the area.
+* u_mshr holds 2,048 flops of fill-buffer data (4 slots of 512 bits), 1,552
+  flops of entry state (16 entries) and 2,176 flops of target lists (16
+  entries by 8 targets of ID, offset, size, thread and valid). Its three
+  children are u_fill (9,908 cells), u_respond (8,612) and u_alloc (4,362).
+* u_wb_buffer holds 4,096 flops of line data (8 entries of 512 bits) and a
+  272-bit output register. The rest is the write multiplexers of the data
+  flops, the OR of every entry's data onto the snoop data output and the
+  beat multiplexer of the send path.
+
 Unit layouts
 ------------
 
-ewh_tag_array and ewh_mshr are each above the 40,000-cell limit of a layout
-and have no layout of their own. The state flops of the tag array and the
-fill buffers and target lists of the MSHR make up most of their cells. The
-units that stand alone are laid out one at a time: ewh_store_buffer,
-ewh_wb_buffer, ewh_lsu, ewh_signature, ewh_snoop, ewh_age_fair, ewh_drain,
-ewh_fill, ewh_fabric, ewh_apb_regs and ewh_tx_mgr.
+A layout is made of a unit that has about 40,000 cells or fewer after
+synthesis. At full size ewh_tag_array and ewh_mshr are above that and are
+laid out from the reduced build only (``make pnr REDUCED=1``, whose default
+units they are). The other units are laid out one at a time from the
+full-size build, each with its own floorplan sized by
+``CORE_UTILIZATION``. The ports of a unit are placed by the flow, with no
+pin constraint.
 
 Results
 -------
 
 Figures are in picoseconds and square micrometres. Each row names the make
-target that measured it. The ewh_l1d figures come from the RTL as it stood
-before the snoop unit's immediate refusal (Interface, section Snoop answers)
-was added, which adds one registered MSHR probe to the snoop's C1 stage and
-has not been synthesized since. The ewh_tx_mgr and ewh_store_buffer figures
+target that measured it. A layout meets its targets when the setup and hold
+slack at WC and BC are not negative and there is no unrouted net and no
+router DRC violation.
+
+The ewh_l1d figures are those of the RTL before the snoop abort was
+registered, with the immediate refusal (Interface, section Snoop answers)
+and its MSHR probe in the snoop unit's C1 stage. The ewh_tx_mgr figures
 predate the command register of ewh_tx_mgr.
 
 .. list-table::
@@ -171,32 +312,30 @@ predate the command register of ewh_tx_mgr.
      - Value
      - Measured by
    * - ewh_l1d cells after synthesis
-     - 384,568
+     - 384,397
      - make synth
    * - ewh_l1d cell area after synthesis
-     - 72,182.4
+     - 72,162.4
      - make synth
    * - ewh_l1d synthesis wall-clock time and peak memory
-     - 43 min 45 s and 1.29 GB
+     - 41 min 31 s and 1.30 GB
      - make synth
    * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist
-     - -23,082.8
+     - -23,126.2 (12,175 failing endpoints)
      - make synth
    * - ewh_l1d worst and total setup slack, WC, clock group, after
        pre-placement buffering
-     - -914.6 and -2,912,768.0 (3,916 failing endpoints)
+     - -953.2 and -3,065,122.8 (4,068 failing endpoints)
      - make synth
+@@REDUCED@@
    * - ewh_tx_mgr cells after synthesis
      - 1,021
-     - make pnr PNR_UNITS=ewh_tx_mgr
-   * - ewh_tx_mgr cell area after synthesis
-     - 127.7
      - make pnr PNR_UNITS=ewh_tx_mgr
    * - ewh_tx_mgr routed design area
      - 155 (50 % utilization)
      - make pnr PNR_UNITS=ewh_tx_mgr
    * - ewh_tx_mgr worst setup slack, WC and BC
-     - 624.3 and 1282.3
+     - 624.3 and 1,282.3
      - make pnr PNR_UNITS=ewh_tx_mgr
    * - ewh_tx_mgr worst hold slack, WC and BC
      - 7.2 and 14.3
@@ -204,12 +343,25 @@ predate the command register of ewh_tx_mgr.
    * - ewh_tx_mgr unrouted nets, router DRC violations
      - 0 and 0
      - make pnr PNR_UNITS=ewh_tx_mgr
-   * - ewh_store_buffer cells after synthesis
-     - 29,824
-     - make pnr PNR_UNITS=ewh_store_buffer
-   * - ewh_store_buffer cell area after synthesis
-     - 3,772.5
-     - make pnr PNR_UNITS=ewh_store_buffer
+
+The layouts below are read from their signoff logs by make layouts. Run
+time is the sum of the flow's step times up to the final report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 9 9 9 9 9 9 8 20
+
+   * - Unit
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Unrouted
+     - DRC
+     - Run time
+     - Measured by
+@@LAYOUTS@@
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
@@ -240,9 +392,10 @@ fan-out into the MSHR file, the store drain and the load pipes. The changes:
   parallel, so the abort pulse is an OR of the causes and the command port
   no longer reaches the flash clear.
 
-The remaining failing paths, from the second report after pre-placement
-buffering, all start at the snoop unit's C2 stage: the tag compare, the
-conflict decision and the abort, then the abort's fan-out in one cycle.
+The failing paths of the RTL before the snoop abort was registered, after
+pre-placement buffering, all start at the snoop unit's C2 stage: the tag
+compare, the conflict decision and the abort, then the abort's fan-out in
+one cycle. The two command-ready outputs fail from the drain's hold line.
 
 .. list-table::
    :header-rows: 1
@@ -253,34 +406,35 @@ conflict decision and the abort, then the abort's fan-out in one cycle.
      - Worst slack
      - Path
    * - u_mshr
-     - 3,882
-     - -914.6
-     - snoop C2 to the dead marks of the MSHR targets
+     - 3,883
+     - -953.2
+     - snoop C2 to the MSHR entry state
    * - u_age_fair
-     - 24
-     - -799.0
+     - 71
+     - -837.6
      - snoop C2 to the tracker entry valid bits
    * - u_drain
      - 3
-     - -547.2
+     - -585.8
      - snoop C2 to the drain's C3 register
    * - u_lsu
      - 1
-     - -202.7
+     - -241.3
      - snoop C2 to a load pipe's response valid
+   * - u_tag_array
+     - 108
+     - -41.5
+     - snoop C2 to the PLRU state
    * - tx_cmd_ready_o
      - 2
      - -22.4
      - drain hold line to the command ready output
-   * - u_tag_array
-     - 4
-     - -15.5
-     - snoop C2 to the PLRU state
 
-Closing them needs the abort to reach the MSHR file, the tracker and the
-pipes one cycle after the decision, with the epoch checks covering that
-cycle. That changes the state-array pipeline that the Murphi model checks
-and was not done.
+The worst path runs through the snoop unit, the tag compare, the abort
+ranking of ewh_tx_mgr, the store drain and the MSHR allocator. Registering
+the snoop abort, so that it reaches the MSHR file, the tracker and the pipes
+one cycle after the decision, is the change aimed at these paths. That RTL
+has not been synthesized here.
 
 Not run
 -------

@@ -34,8 +34,16 @@ GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 IVERILOG ?= iverilog
 VVP ?= vvp
+VERILATOR ?= verilator
+ROOT := $(abspath $(SYN_DIR)/..)
 
-.PHONY: synth cells pnr layouts gate
+# unit testbenches that run on a netlist of their unit: top, then sources besides the package
+GATE_TEST_ewh_apb_regs := tb_regs $(ROOT)/rtl/ewh_age_fair.sv $(ROOT)/dv/unit/regs/tb_regs.sv
+GATE_TEST_ewh_store_buffer := tb_store_buffer $(ROOT)/dv/unit/store_buffer/tb_store_buffer.sv
+GATE_TEST_ewh_tx_mgr := tb_tx_mgr $(ROOT)/dv/unit/tx_mgr/tb_tx_mgr.sv
+GATE_TEST = $(GATE_TEST_$(GATE_UNIT))
+
+.PHONY: synth cells pnr layouts gate gate-test
 
 # synthesis of the full block, then timing of its netlist at the slow corner
 synth:
@@ -82,6 +90,16 @@ gate:
 	  $(SYN_DIR)/gate_reset_tb.sv $(GATE_NETLIST) $(GATE_CELLS)
 	$(VVP) -n $(BUILD)/gate/$(GATE_UNIT)/reset.vvp | tee $(BUILD)/gate/$(GATE_UNIT)/reset.log
 	@grep -q 'every output known after reset' $(BUILD)/gate/$(GATE_UNIT)/reset.log
+	$(if $(GATE_TEST),$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) gate-test)
+
+# the unit's own testbench on its netlist, two-state under Verilator
+gate-test:
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -j $(or $(NUM_CORES),2) \
+	  --top-module $(firstword $(GATE_TEST)) -Mdir $(BUILD)/gate/$(GATE_UNIT)/obj -o test \
+	  $(ROOT)/rtl/ewh_pkg.sv $(wordlist 2,99,$(GATE_TEST)) $(GATE_NETLIST) $(GATE_CELLS) \
+	  > $(BUILD)/gate/$(GATE_UNIT)/test_build.log 2>&1
+	$(BUILD)/gate/$(GATE_UNIT)/obj/test +verilator+quiet 2>&1 | tee $(BUILD)/gate/$(GATE_UNIT)/test.log
+	@grep -qE '^[0-9]+ passed, 0 failed$$' $(BUILD)/gate/$(GATE_UNIT)/test.log
 
 
 define PNR_SIGNOFF_TCL
