@@ -212,18 +212,29 @@ def layouts(args):
         # run time over every step log
         seconds = 0.0
         for step in glob.glob(os.path.join(logs, design, "base", "[1-6]_*.log")):
+            if step.endswith(".tmp.log"):
+                continue
             with open(step) as text:
                 for found in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)", text.read()):
                     hours, minutes, secs = found.groups()
                     seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
 
+        # cells after synthesis, the hierarchy total coming last
+        stat = os.path.join(args.build, "reports", "asap7", design, "base", "synth_stat.txt")
+        if not os.path.isfile(stat):
+            fail(f"{stat} is missing")
+        with open(stat) as text:
+            counts = re.findall(r"^\s+(\d+)\s+\S+\s+cells$", text.read(), re.MULTILINE)
+        if not counts:
+            fail(f"{stat}: no cell count")
+
         slacks = [value for corner in args.corners for value in corners[corner]]
         met = min(slacks) >= 0 and unrouted == 0 and drc == 0
         failed |= not met
-        rows.append([design] + [f"{value:.1f}" for value in slacks] +
+        rows.append([design, counts[-1]] + [f"{value:.1f}" for value in slacks] +
                     [str(unrouted), str(drc), f"{seconds / 60:.0f}", "met" if met else "FAILED"])
 
-    header = ["design"] + [f"{corner} {check}" for corner in args.corners for check in ("setup", "hold")] + \
+    header = ["design", "cells"] + [f"{corner} {check}" for corner in args.corners for check in ("setup", "hold")] + \
              ["unrouted", "drc", "min", "result"]
     widths = [max(len(row[index]) for row in rows + [header]) for index in range(len(header))]
     for row in [header] + rows:
