@@ -70,8 +70,7 @@ pnr:
 	$(file >$(BUILD)/pnr_signoff.tcl,$(PNR_SIGNOFF_TCL))
 	@failed=0; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
-	  mkdir -p $(BUILD)/reports/asap7/$$unit/base; \
-	  $(TIME) -v -o $(BUILD)/reports/asap7/$$unit/base/pnr_time.txt $(ORFS) DESIGN_NAME=$$unit finish && \
+	  $(ORFS) DESIGN_NAME=$$unit finish && \
 	  $(ORFS) DESIGN_NAME=$$unit RUN_SCRIPT=$(BUILD)/pnr_signoff.tcl RUN_LOG_NAME_STEM=7_signoff run || \
 	  { echo "pnr: $$unit did not finish"; failed=1; }; \
 	done; \
