@@ -327,7 +327,6 @@ predate the command register of ewh_tx_mgr.
        pre-placement buffering
      - -953.2 and -3,065,122.8 (4,068 failing endpoints)
      - make synth
-@@REDUCED@@
    * - ewh_tx_mgr cells after synthesis
      - 1,021
      - make pnr PNR_UNITS=ewh_tx_mgr
@@ -343,25 +342,6 @@ predate the command register of ewh_tx_mgr.
    * - ewh_tx_mgr unrouted nets, router DRC violations
      - 0 and 0
      - make pnr PNR_UNITS=ewh_tx_mgr
-
-The layouts below are read from their signoff logs by make layouts. Run
-time is the sum of the flow's step times up to the final report.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 9 9 9 9 9 9 9 8 20
-
-   * - Unit
-     - Cells
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Unrouted
-     - DRC
-     - Run time
-     - Measured by
-@@LAYOUTS@@
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
@@ -436,10 +416,56 @@ the snoop abort, so that it reaches the MSHR file, the tracker and the pipes
 one cycle after the decision, is the change aimed at these paths. That RTL
 has not been synthesized here.
 
+Gate-level check
+----------------
+
+make gate simulates one netlist with the platform's RVT cell models and its
+empty filler and tap models. ``GATE_UNIT`` names the unit and
+``GATE_NETLIST`` the netlist, by default the unit's routed ``6_final.v``.
+The check is outside CI.
+
+The reset check runs under Icarus and starts from X. Every input other than
+the clock and reset is held at zero, reset is asserted for 8 cycles, and 4
+cycles after its release every output must be free of X and Z
+(``syn/gate_reset_tb.sv``, with the port list taken from the netlist). Where
+a unit has a unit testbench that runs on its netlist (ewh_apb_regs with
+ewh_age_fair in RTL, ewh_store_buffer, ewh_tx_mgr), make gate then builds
+that testbench with the netlist under Verilator and requires every test to
+pass. Verilator is two-state, so that run checks function only. The units
+checked contain no macro, so no macro model was needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Command
+     - Netlist
+     - Result
+   * - ``make gate GATE_UNIT=ewh_apb_regs GATE_NETLIST=<synthesis of ewh_apb_regs>/1_2_yosys.v``
+     - ewh_apb_regs after synthesis, 2,728 cells
+     - every output known after reset, tb_regs 17 passed and 0 failed
+   * - ``make gate GATE_NETLIST=<synthesis of ewh_store_buffer>/1_2_yosys.v``
+     - ewh_store_buffer after synthesis, 32,447 cells
+     - failed: head_o and lookup_o are X in the chunk address, and head_o
+       also in the data and byte mask, while their valid bit is 0. These
+       fields come from the entry flops that have no reset. The unit
+       testbench was not reached.
+
 Not run
 -------
 
-The reduced build has not been run through the flow. The layout of ewh_store_buffer has
-figures up to synthesis only. ewh_wb_buffer, ewh_lsu, ewh_signature,
-ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill, ewh_fabric and ewh_apb_regs
-have not been laid out. The synthesized netlist has not been simulated.
+No unit layout has finished with the current RTL. The layout of
+ewh_store_buffer (``make pnr PNR_UNITS=ewh_store_buffer``) was in routing
+when this was written. ewh_wb_buffer, ewh_signature, ewh_fabric,
+ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
+from the reduced build, ewh_tag_array and ewh_mshr have not been laid out.
+The reduced build of ewh_l1d has not been synthesized, so its cell count is
+not known. The units other than u_tag_array and u_mshr, few of which depend
+on the set count, have 227,357 cells in the full-size netlist, far above the
+60,000 cells of a layout on these machines.
+
+The gate-level check has been run on synthesized netlists only, and no
+netlist with macros has been simulated. The store buffer's unit testbench
+has not been run on its netlist, because its Verilator build did not finish
+within 25 minutes on the shared machine. The RTL with the registered snoop
+abort has not been synthesized here.
