@@ -12,9 +12,10 @@ configuration (``syn/config.mk``) and one constraint file
 Running the flow
 ----------------
 
-Both targets run the flow's own makefile with its work folders under
-``BUILD`` (``build/syn`` from the top-level makefile, ``/work/build/syn`` when
-``syn/Makefile`` is called directly). ``FLOW_HOME`` must point to the flow.
+make synth and make pnr run the flow's own makefile with its work folders
+under ``BUILD`` (``build/syn`` by default). ``FLOW_HOME`` must point to the
+flow. make cells, make layouts and make gate are targets of ``syn/Makefile``
+only, so they are run as, for example, ``make -C syn gate``.
 
 .. list-table::
    :header-rows: 1
@@ -432,7 +433,9 @@ a unit has a unit testbench that runs on its netlist (ewh_apb_regs with
 ewh_age_fair in RTL, ewh_store_buffer, ewh_tx_mgr), make gate then builds
 that testbench with the netlist under Verilator and requires every test to
 pass. Verilator is two-state, so that run checks function only. The units
-checked contain no macro, so no macro model was needed.
+checked contain no macro, so no macro model was needed. The netlists below
+come from the flow's synthesis step (the first step of make pnr) in its
+work folder.
 
 .. list-table::
    :header-rows: 1
@@ -441,10 +444,10 @@ checked contain no macro, so no macro model was needed.
    * - Command
      - Netlist
      - Result
-   * - ``make gate GATE_UNIT=ewh_apb_regs GATE_NETLIST=<synthesis of ewh_apb_regs>/1_2_yosys.v``
+   * - ``make -C syn gate GATE_UNIT=ewh_apb_regs GATE_NETLIST=<work>/results/asap7/ewh_apb_regs/base/1_2_yosys.v``
      - ewh_apb_regs after synthesis, 2,728 cells
      - every output known after reset, tb_regs 17 passed and 0 failed
-   * - ``make gate GATE_NETLIST=<synthesis of ewh_store_buffer>/1_2_yosys.v``
+   * - ``make -C syn gate GATE_UNIT=ewh_store_buffer GATE_NETLIST=<work>/results/asap7/ewh_store_buffer/base/1_2_yosys.v``
      - ewh_store_buffer after synthesis, 32,447 cells
      - failed: head_o and lookup_o are X in the chunk address, and head_o
        also in the data and byte mask, while their valid bit is 0. These
