@@ -428,11 +428,11 @@ The check is outside CI.
 The reset check runs under Icarus and starts from X. Every input other than
 the clock and reset is held at zero, reset is asserted for 8 cycles, and 4
 cycles after its release every output must be free of X and Z
-(``syn/gate_reset_tb.sv``, with the port list taken from the netlist). Where
-a unit has a unit testbench that runs on its netlist (ewh_apb_regs with
-ewh_age_fair in RTL, ewh_store_buffer, ewh_tx_mgr), make gate then builds
-that testbench with the netlist under Verilator and requires every test to
-pass. Verilator is two-state, so that run checks function only. The units
+(``syn/gate_reset_tb.sv``, with the port list taken from the netlist). For
+ewh_apb_regs (with ewh_age_fair in RTL), ewh_store_buffer and ewh_tx_mgr,
+make gate then builds the unit testbench with the netlist under Verilator
+and requires every test to pass. Of these, only the testbench of
+ewh_apb_regs has been run on a netlist. Verilator is two-state, so that run checks function only. The units
 checked contain no macro, so no macro model was needed. The netlists below
 come from the flow's synthesis step (the first step of make pnr) in its
 work folder.
