@@ -432,10 +432,10 @@ cycles after its release every output must be free of X and Z
 ewh_apb_regs (with ewh_age_fair in RTL), ewh_store_buffer and ewh_tx_mgr,
 make gate then builds the unit testbench with the netlist under Verilator
 and requires every test to pass. Of these, only the testbench of
-ewh_apb_regs has been run on a netlist. Verilator is two-state, so that run checks function only. The units
-checked contain no macro, so no macro model was needed. The netlists below
-come from the flow's synthesis step (the first step of make pnr) in its
-work folder.
+ewh_apb_regs has been run on a netlist. Verilator is two-state, so that run
+checks function only. The units checked contain no macro, so no macro model
+was needed. The netlists below come from the flow's synthesis step (the
+first step of make pnr) in its work folder.
 
 .. list-table::
    :header-rows: 1
@@ -458,8 +458,8 @@ Not run
 -------
 
 No unit layout has finished with the current RTL. The layout of
-ewh_store_buffer (``make pnr PNR_UNITS=ewh_store_buffer``) was in routing
-when this was written. ewh_wb_buffer, ewh_signature, ewh_fabric,
+ewh_store_buffer (``make pnr PNR_UNITS=ewh_store_buffer``) has not finished
+and has no figures. ewh_wb_buffer, ewh_signature, ewh_fabric,
 ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
 from the reduced build, ewh_tag_array and ewh_mshr have not been laid out.
 The reduced build of ewh_l1d has not been synthesized, so its cell count is
