@@ -148,21 +148,41 @@ module ewh_tag_array
     assign read_thread[port] = threads_t'(1) << load_thread_i[port];
   end
 
+  // Sets and ways are decoded once per port and combined per line. The late hit and valid
+  // terms go into the eight-entry way vectors, so the set decodes start from flops and fields.
+  logic         [  NumSets-1:0]              update_sets;
+  logic         [LoadPorts-1:0][NumSets-1:0] read_sets;
+  line_update_t [  NumWays-1:0]              way_update;
+  threads_t     [LoadPorts-1:0][NumWays-1:0] way_read;
+
+  always_comb begin
+    update_sets = NumSets'(1) << ctrl_update_i.set;
+    for (int port = 0; port < LoadPorts; port++) begin
+      read_sets[port] = NumSets'(1) << c2_set_q[port];
+    end
+    for (int way = 0; way < NumWays; way++) begin
+      way_update[way] = '0;
+      if (ctrl_update_i.valid && (ctrl_update_i.way == way_t'(way))) begin
+        way_update[way] = line_update;
+      end
+      for (int port = 0; port < LoadPorts; port++) begin
+        way_read[port][way] = (read_event[port] && hit_ways[port][way]) ? read_thread[port] : '0;
+      end
+    end
+  end
+
   always_comb begin
     threads_t load_read;
-    logic     update_hit;
     for (int set = 0; set < NumSets; set++) begin
       for (int way = 0; way < NumWays; way++) begin
         load_read = '0;
         for (int port = 0; port < LoadPorts; port++) begin
-          if (read_event[port] && (c2_set_q[port] == set_t'(set)) && hit_ways[port][way]) begin
-            load_read = load_read | read_thread[port];
+          if (read_sets[port][set]) begin
+            load_read = load_read | way_read[port][way];
           end
         end
-        update_hit = ctrl_update_i.valid && (ctrl_update_i.set == set_t'(set)) &&
-            (ctrl_update_i.way == way_t'(way));
-        lines_d[set][way] = line_next(lines_q[set][way], update_hit, line_update, load_read,
-                                      commit_i, abort_i, release_i);
+        lines_d[set][way] = line_next(lines_q[set][way], update_sets[set], way_update[way],
+                                      load_read, commit_i, abort_i, release_i);
       end
     end
   end
