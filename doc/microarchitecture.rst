@@ -97,7 +97,10 @@ each of the 1,024 lines. Each lookup port copies its set's row of state in
 C1 and brings it up to date in C2 with the updates of the C1 cycle, so the
 C2 compare and decision see the flops as they are in C2 without a set
 multiplexer on that path. The flash operations act on every line in one
-cycle.
+cycle. The set of the control update and the sets of the two load read-set
+events are each decoded once into a one-hot vector, and the way, valid and
+hit terms are folded into one eight-entry vector per port, so the logic of
+each line combines one set bit and one way entry per port.
 
 =============  ========================================================
 Operation      Effect for thread t

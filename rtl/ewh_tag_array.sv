@@ -181,8 +181,15 @@ module ewh_tag_array
             load_read = load_read | way_read[port][way];
           end
         end
-        lines_d[set][way] = line_next(lines_q[set][way], update_sets[set], way_update[way],
-                                      load_read, commit_i, abort_i, release_i);
+        lines_d[set][way] = line_next(
+          lines_q[set][way],
+          update_sets[set],
+          way_update[way],
+          load_read,
+          commit_i,
+          abort_i,
+          release_i
+        );
       end
     end
   end
