@@ -126,6 +126,8 @@ module ewh_tb_top;
       .wb_snoop_lookup_i   (wb_snoop_lookup)
   );
 
+  `include "ewh_probe.svh"
+
   initial begin
     string   name;
     ewh_env  env;

@@ -9,6 +9,7 @@ package ewh_tests_pkg;
   `include "test_perf.svh"
   `include "test_reset.svh"
   `include "test_older_wins.svh"
+  `include "test_hazard.svh"
   `include "test_isolation.svh"
   `include "test_device.svh"
   `include "test_coverage.svh"
@@ -253,6 +254,22 @@ package ewh_tests_pkg;
       end
       "coverage_writeback_full": begin
         test_writeback_full test = new(env);
+        return test;
+      end
+      "hazard_snoop_commit": begin
+        test_snoop_commit test = new(env, 0);
+        return test;
+      end
+      "hazard_snoop_commit_older": begin
+        test_snoop_commit test = new(env, 1);
+        return test;
+      end
+      "hazard_tracker_aborted": begin
+        test_tracker_aborted_requesters test = new(env);
+        return test;
+      end
+      "hazard_tx_flag_abort": begin
+        test_tx_flag_after_abort test = new(env);
         return test;
       end
       default: return null;
