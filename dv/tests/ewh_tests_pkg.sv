@@ -272,6 +272,10 @@ package ewh_tests_pkg;
         test_tx_flag_after_abort test = new(env);
         return test;
       end
+      "perf_load_throughput_snoops": begin
+        test_perf_load_throughput test = new(env, 1024, 8);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -2,10 +2,13 @@
 // cycle and the store port a store one cycle in four
 class test_perf_load_throughput extends ewh_test;
   int lines;
+  int snoop_period;
+  bit snooping;
 
-  function new(ewh_env env, int lines);
+  function new(ewh_env env, int lines, int snoop_period = 0);
     super.new(env);
     this.lines = lines;
+    this.snoop_period = snoop_period;
   endfunction
 
   virtual function void configure();
@@ -19,13 +22,43 @@ class test_perf_load_throughput extends ewh_test;
     return line_address(index % 128, 2100 + index / 128);
   endfunction
 
+  // every core is snooped for lines that no cache holds, one core a cycle in turn
+  task snoop_misses();
+    int next = 0;
+    while (snooping) begin
+      for (int c = 0; c < Cores && snooping; c++) begin
+        env.home.probe(c, line_of(line_address(next % 128, 2600 + next / 128 % 4)), env.cycle);
+        next++;
+        env.wait_cycles(snoop_period / Cores);
+      end
+    end
+  endtask
+
+  task measure(int cycles, string name, output real rate);
+    longint start, stop;
+    longint unsigned hits_before, replays_before;
+    start = env.cycle;
+    hits_before = env.cores[0].hits;
+    replays_before = env.cores[0].replays;
+    env.wait_cycles(cycles);
+    stop = env.cycle;
+    rate = real'(env.cores[0].hits - hits_before) / real'(stop - start);
+    env.note($sformatf(
+             "%0d hits and %0d replays in %0d cycles",
+             env.cores[0].hits - hits_before,
+             env.cores[0].replays - replays_before,
+             stop - start
+             ));
+    figure(name, rate, 1.8, 1);
+  endtask
+
   virtual task body();
     ewh_script warm = script(0);
     ewh_script loads = script(0);
     ewh_script stores = script(1);
-    longint start, stop;
-    longint unsigned hits_before, replays_before;
     int cycles = 12000;
+    int windows = snoop_period > 0 ? 2 : 1;
+    real rate;
 
     for (int i = 0; i < lines; i++) warm.store_random(working_line(i), 16'h0001);
     warm.fence();
@@ -36,29 +69,34 @@ class test_perf_load_throughput extends ewh_test;
 
     cfg.load_idle_percent  = 0;
     cfg.store_idle_percent = 75;
-    for (int i = 0; i < 2 * cycles + 2000; i++)
+    for (int i = 0; i < 2 * windows * cycles + 2000; i++)
       loads.load(working_line($urandom_range(lines - 1)) + 8 * $urandom_range(7));
-    for (int i = 0; i < cycles / 4 + 500; i++)
+    for (int i = 0; i < windows * cycles / 4 + 500; i++)
       stores.store_random(working_line($urandom_range(lines - 1)) + 16 * $urandom_range(3),
                           16'($urandom()) | 16'h0100);
     env.cores[0].require_hits = 1;
     submit(loads);
     submit(stores);
     env.wait_cycles(200);
-    start = env.cycle;
-    hits_before = env.cores[0].hits;
-    replays_before = env.cores[0].replays;
-    env.wait_cycles(cycles);
-    stop = env.cycle;
-    begin
-      real rate = real'(env.cores[0].hits - hits_before) / real'(stop - start);
+    measure(cycles, $sformatf("loads per cycle, %0d-line working set", lines), rate);
+    if (snoop_period > 0) begin
+      real snooped;
+      // a snoop claims the 4 macros of its line's set for one cycle, 4 of the
+      // 16 that the loads spread over
+      real estimate = rate * (1.0 - 4.0 / 16.0 / real'(snoop_period));
+      snooping = 1;
+      fork
+        snoop_misses();
+      join_none
+      measure(cycles, $sformatf(
+              "loads per cycle, %0d-line working set, a snoop every %0d cycles at each core",
+              lines, snoop_period), snooped);
+      snooping = 0;
       env.note($sformatf(
-               "%0d hits and %0d replays in %0d cycles",
-               env.cores[0].hits - hits_before,
-               env.cores[0].replays - replays_before,
-               stop - start
-               ));
-      figure($sformatf("loads per cycle, %0d-line working set", lines), rate, 1.8, 1);
+               "loads per cycle %0.3f without snoops, %0.3f with snoops, %0.3f expected from the claimed macro cycles",
+               rate, snooped, estimate));
+      if (env.home.snoops_accepted < longint'(cycles / snoop_period))
+        env.error("test", $sformatf("only %0d snoops were accepted", env.home.snoops_accepted));
     end
     run_programs(400000);
     env.cores[0].require_hits = 0;
