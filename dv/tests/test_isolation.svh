@@ -304,15 +304,25 @@ endclass
 
 // thread 0 reads line L, L leaves the cache and spills into its signature while
 // thread 1's transactional ReadUnique of L is in flight, and the fill installs
-// L into a new way
+// L into a new way. Only the fill's signature check can abort thread 0 here:
+// thread 0 commits right after thread 1, while 15 committed stores of thread 1
+// still drain ahead of the store to L, and no later access of thread 0 meets
+// L. Without the check both commit and thread 0's read of L is stale.
 class test_signature_fill extends ewh_test;
+  ewh_hazard_watch watch;
+
   function new(ewh_env env);
     super.new(env);
+    watch = new(env);
   endfunction
 
   virtual function void configure();
     cfg.fabric_random = 0;
     cfg.latency_min = 2;
+  endfunction
+
+  function paddr_t owned_line(int index);
+    return line_address(10 + 7 * index, 3800);
   endfunction
 
   virtual task body();
@@ -322,28 +332,33 @@ class test_signature_fill extends ewh_test;
     int set = 110;
     paddr_t target = line_address(set, 3700);
     ewh_abort_note notes[$];
-    ewh_op probe;
+    ewh_fill_decision install = null;
     longint released;
 
+    fork
+      watch.run();
+    join_none
     set_modes(0, 0, 1);
 
-    // L is shared by core 1 and core 0
+    // L is shared by core 1 and core 0, and thread 1 owns 15 other lines
     sharer.load(target);
     sharer.fence();
     sharer.signal(1);
     writer.wait_for(1);
     writer.load(target + 8);
+    for (int i = 0; i < 15; i++) writer.load(owned_line(i));
     writer.fence();
     writer.signal(2);
 
     // the upgrade's lookup finds no reader, its fill is held
     writer.wait_for(3);
     writer.tx_begin();
+    for (int i = 0; i < 15; i++) writer.store_random(owned_line(i) + 16, 16'h0FF0);
     writer.store_random(target, 16'hFFFF);
     writer.signal(4);
     writer.tx_commit(1, 0);
-    writer.fence();
     writer.signal(6);
+    writer.fence();
 
     // the reader then reads L and pushes it out with sixteen other lines of its set
     reader.wait_for(4);
@@ -352,8 +367,6 @@ class test_signature_fill extends ewh_test;
     reader.load(target);
     for (int i = 0; i < 16; i++) reader.load(line_address(set, 3710 + i) + 8 * (i % 8));
     reader.fence();
-    reader.load(target + 16);
-    probe = reader.ops[$];
     reader.signal(5);
     reader.wait_for(6);
     reader.tx_commit(1, 0);
@@ -366,20 +379,35 @@ class test_signature_fill extends ewh_test;
     env.flags[3] = 1;
     wait_flag(5);
     env.wait_cycles(20);
-    // a load of L that keeps replaying shows that L has left the cache, because
-    // the reader may not join the writer's miss
-    if (env.home.parked_count(line_of(target)) != 2 ||
-        env.cores[0].threads[0].state != ThreadActive || probe.replays < 2)
+    if (env.home.parked_count(line_of(target)) != 2 || env.cores[0].threads[0].state != ThreadActive)
       env.error("test", $sformatf(
-                "case not reached: %0d fill beats of L held, reader %s, reload of L replayed %0d times",
+                "case not reached: %0d fill beats of L held, reader %s",
                 env.home.parked_count(line_of(target)),
-                env.cores[0].threads[0].state.name(),
-                probe.replays
+                env.cores[0].threads[0].state.name()
                 ));
     released = env.cycle;
     env.home.release_fills(line_of(target), env.cycle);
     run_programs(50000);
     finish();
+    if (env.stopped) return;
+
+    // the case: thread 1's live transactional ReadUnique fill of L misses the
+    // tags and meets thread 0's signature in its C2
+    foreach (watch.fills[i])
+    if (watch.fills[i].cache == 0 && watch.fills[i].line == line_of(target) &&
+        watch.fills[i].granted > released && install == null)
+      install = watch.fills[i];
+    if (install == null)
+      env.error("test", "case not reached: no install of L after the fill was released");
+    else begin
+      env.note($sformatf(
+               "install of L: thread %0d tx %0d grant %s, granted in cycle %0d, tag hit %0d, signature line %h hits %b, aborts %b",
+               install.thread, install.tx, install.grant.name(), install.granted, install.hit,
+               install.sig_line, install.sig_hit, install.aborts));
+      if (install.thread != 1 || !install.tx || install.grant != MesiE || install.hit ||
+          install.sig_line != line_of(target) || !install.sig_hit[0])
+        env.error("test", "case not reached: the install of L was not a transactional ReadUnique fill of thread 1 into a new way with a signature hit of thread 0");
+    end
 
     notes = env.cores[0].abort_log;
     if (env.cores[0].thread_commits[0] != 0)
@@ -389,10 +417,12 @@ class test_signature_fill extends ewh_test;
                     target
                 )
                 ));
+    if (notes.size() == 0) env.error("test", "thread 0 was not aborted");
     foreach (notes[i])
-    if (notes[i].thread != 0 || notes[i].cause != CauseConflict || notes[i].cycle <= released)
+    if (notes[i].thread != 0 || notes[i].cause != CauseConflict || notes[i].cycle <= released ||
+        notes[i].line != line_of(target))
       env.error("test", $sformatf(
-                "abort of thread %0d cause %s line %h in cycle %0d, expected only a conflict abort of thread 0 after the fill was released in cycle %0d",
+                "abort of thread %0d cause %s line %h in cycle %0d, expected only a conflict abort of thread 0 on L after the fill was released in cycle %0d",
                 notes[i].thread,
                 notes[i].cause.name(),
                 notes[i].line,
