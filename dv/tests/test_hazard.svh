@@ -438,7 +438,7 @@ class test_snoop_commit extends ewh_test;
                 "%0d snoop grants did not match the accepted snoops in order", watch.set_mismatches));
 
     for (int round = 0; round < rounds; round++) begin
-      int kind = round / Window;
+      int kind = round / Steps;
       line_addr_t line = line_of(round_line(round));
       longint go = go_cycle[round];
       longint done = done_cycle[round];

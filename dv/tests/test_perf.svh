@@ -81,9 +81,17 @@ class test_perf_load_throughput extends ewh_test;
     measure(cycles, $sformatf("loads per cycle, %0d-line working set", lines), rate);
     if (snoop_period > 0) begin
       real snooped;
-      // a snoop claims the 4 macros of its line's set for one cycle, 4 of the
-      // 16 that the loads spread over
-      real estimate = rate * (1.0 - 4.0 / 16.0 / real'(snoop_period));
+      // A snoop claims the 4 macros of its line's set for one cycle, 4 of the
+      // 16 that the loads spread over. If every claim held off the loads to
+      // its macros, a quarter of a cycle's loads would be lost per snoop. The
+      // control port grants the snoop only in a cycle whose loads leave those
+      // macros free, and holds loads off only once it has waited ReserveWait
+      // cycles, so only the reserved grants cost loads.
+      real per_port = rate / 2.0;
+      real free = (1.0 - per_port / 4.0) ** 2;
+      real reserved = (1.0 - free) ** real'(DefaultCfg.ReserveWait);
+      real bound = rate * (1.0 - 1.0 / 4.0 / real'(snoop_period));
+      real estimate = rate - reserved * rate / 4.0 / real'(snoop_period);
       snooping = 1;
       fork
         snoop_misses();
@@ -93,8 +101,8 @@ class test_perf_load_throughput extends ewh_test;
               lines, snoop_period), snooped);
       snooping = 0;
       env.note($sformatf(
-               "loads per cycle %0.3f without snoops, %0.3f with snoops, %0.3f expected from the claimed macro cycles",
-               rate, snooped, estimate));
+               "loads per cycle %0.3f without snoops, %0.3f with snoops, %0.3f expected from the reserved claims (%0.4f of the snoops), %0.3f if every claim held off loads",
+               rate, snooped, estimate, reserved, bound));
       if (env.home.snoops_accepted < longint'(cycles / snoop_period))
         env.error("test", $sformatf("only %0d snoops were accepted", env.home.snoops_accepted));
     end
