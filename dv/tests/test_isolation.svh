@@ -304,11 +304,13 @@ endclass
 
 // thread 0 reads line L, L leaves the cache and spills into its signature while
 // thread 1's transactional ReadUnique of L is in flight, and the fill installs
-// L into a new way. Only the fill's signature check can abort thread 0 here:
-// thread 0 commits right after thread 1, while 15 committed stores of thread 1
-// still drain ahead of the store to L, and no later access of thread 0 meets
-// L. Without the check both commit and thread 0's read of L is stale.
+// L into a new way. Thread 0 is the older under older-wins, so the drain's
+// ownership lookups of L are refused instead of aborting thread 0, and only
+// the fill's signature check aborts thread 1. Without it thread 1 commits its
+// write of L ahead of thread 0, whose read of L is then stale.
 class test_signature_fill extends ewh_test;
+  localparam int unsigned Budget = 1024;
+
   ewh_hazard_watch watch;
 
   function new(ewh_env env);
@@ -319,6 +321,7 @@ class test_signature_fill extends ewh_test;
   virtual function void configure();
     cfg.fabric_random = 0;
     cfg.latency_min = 2;
+    cfg.max_retries = 100000;
   endfunction
 
   function paddr_t owned_line(int index);
@@ -338,7 +341,9 @@ class test_signature_fill extends ewh_test;
     fork
       watch.run();
     join_none
-    set_modes(0, 0, 1);
+    set_modes(1, 0, 1);
+    for (int c = 0; c < Cores; c++) apb_write(c, 12'h00C, Budget);
+    cfg.budget = Budget;
 
     // L is shared by core 1 and core 0, and thread 1 owns 15 other lines
     sharer.load(target);
@@ -350,8 +355,12 @@ class test_signature_fill extends ewh_test;
     writer.fence();
     writer.signal(2);
 
-    // the upgrade's lookup finds no reader, its fill is held
-    writer.wait_for(3);
+    // the reader begins first, then the upgrade's lookup finds no reader and
+    // its fill is held
+    reader.wait_for(3);
+    reader.tx_begin();
+    reader.signal(7);
+    writer.wait_for(7);
     writer.tx_begin();
     for (int i = 0; i < 15; i++) writer.store_random(owned_line(i) + 16, 16'h0FF0);
     writer.store_random(target, 16'hFFFF);
@@ -363,7 +372,6 @@ class test_signature_fill extends ewh_test;
     // the reader then reads L and pushes it out with sixteen other lines of its set
     reader.wait_for(4);
     reader.delay(30);
-    reader.tx_begin();
     reader.load(target);
     for (int i = 0; i < 16; i++) reader.load(line_address(set, 3710 + i) + 8 * (i % 8));
     reader.fence();
@@ -410,26 +418,24 @@ class test_signature_fill extends ewh_test;
     end
 
     notes = env.cores[0].abort_log;
-    if (env.cores[0].thread_commits[0] != 0)
+    if (env.cores[0].thread_commits[1] != 0)
       env.error("test", $sformatf(
-                "thread 0 committed after thread 1 took line %h that thread 0 had read and spilled",
-                line_of(
-                    target
-                )
-                ));
-    if (notes.size() == 0) env.error("test", "thread 0 was not aborted");
+                "thread 1 committed its write of line %h, which the older thread 0 had read and spilled",
+                line_of(target)));
+    if (env.cores[0].thread_commits[0] != 1)
+      env.error("test", $sformatf("thread 0 committed %0d times, expected once",
+                                  env.cores[0].thread_commits[0]));
+    if (notes.size() == 0) env.error("test", "thread 1 was not aborted");
     foreach (notes[i])
-    if (notes[i].thread != 0 || notes[i].cause != CauseConflict || notes[i].cycle <= released ||
+    if (notes[i].thread != 1 || notes[i].cause != CauseConflict || notes[i].cycle <= released ||
         notes[i].line != line_of(target))
       env.error("test", $sformatf(
-                "abort of thread %0d cause %s line %h in cycle %0d, expected only a conflict abort of thread 0 on L after the fill was released in cycle %0d",
+                "abort of thread %0d cause %s line %h in cycle %0d, expected only a conflict abort of thread 1 on L after the fill was released in cycle %0d",
                 notes[i].thread,
                 notes[i].cause.name(),
                 notes[i].line,
                 notes[i].cycle,
                 released
                 ));
-    if (env.cores[0].thread_commits[1] != 1)
-      env.error("test", $sformatf("thread 1 committed %0d times", env.cores[0].thread_commits[1]));
   endtask
 endclass
