@@ -68,6 +68,7 @@ class ewh_hazard_watch;
   ewh_fill_decision  fill_started [Cores][$];
   ewh_fill_decision  fills        [$];
   ewh_port_event     handoffs     [$];
+  ewh_port_event     comp_acks    [$];
   ewh_port_event     abort_views  [$];
   longint            commit_accepted[Cores][2][$];
   longint            commit_pulses  [Cores][2][$];
@@ -183,6 +184,14 @@ class ewh_hazard_watch;
       install.granted = now;
       fill_started[c].push_back(install);
       fills.push_back(install);
+    end
+
+    if (fabric.rsp_out_valid && fabric.rsp_out_ready && fabric.rsp_out.op == RspCompAck) begin
+      ewh_port_event ack = new();
+      ack.core = c;
+      ack.cycle = now;
+      ack.txn = int'(fabric.rsp_out.id);
+      comp_acks.push_back(ack);
     end
 
     // MSHR requests taken by the fabric engine, and what waits at each abort

@@ -306,8 +306,8 @@ endclass
 // thread 1's transactional ReadUnique of L is in flight, and the fill installs
 // L into a new way. Thread 0 is the older under older-wins, so the drain's
 // ownership lookups of L are refused instead of aborting thread 0, and only
-// the fill's signature check aborts thread 1. Without it thread 1 commits its
-// write of L ahead of thread 0, whose read of L is then stale.
+// the fill's signature check aborts thread 1 at the install. Without it thread
+// 1 aborts only when the drain's refusals of its store have used the budget.
 class test_signature_fill extends ewh_test;
   localparam int unsigned Budget = 1024;
 
@@ -336,7 +336,7 @@ class test_signature_fill extends ewh_test;
     paddr_t target = line_address(set, 3700);
     ewh_abort_note notes[$];
     ewh_fill_decision install = null;
-    longint released;
+    longint held, released;
 
     fork
       watch.run();
@@ -384,6 +384,7 @@ class test_signature_fill extends ewh_test;
     submit(sharer);
     wait_flag(2);
     env.home.hold_fills(line_of(target));
+    held = env.cycle;
     env.flags[3] = 1;
     wait_flag(5);
     env.wait_cycles(20);
@@ -415,6 +416,24 @@ class test_signature_fill extends ewh_test;
       if (install.thread != 1 || !install.tx || install.grant != MesiE || install.hit ||
           install.sig_line != line_of(target) || !install.sig_hit[0])
         env.error("test", "case not reached: the install of L was not a transactional ReadUnique fill of thread 1 into a new way with a signature hit of thread 0");
+    end
+
+    // the abort is decided at the install, which comes before the fill's CompAck
+    begin
+      ewh_port_event request = watch.ports.first_on(WatchRequest, 0, 1, line_of(target), held);
+      ewh_port_event ack = null;
+      ewh_port_event aborted = watch.ports.first_on(WatchAbort, 0, 1, line_of(target), released);
+      if (request != null)
+        foreach (watch.comp_acks[i])
+        if (watch.comp_acks[i].core == 0 && watch.comp_acks[i].txn == request.txn &&
+            watch.comp_acks[i].cycle > released && ack == null)
+          ack = watch.comp_acks[i];
+      if (ack == null || aborted == null)
+        env.error("test", "no CompAck of L's fill or no abort of thread 1 on L after the release");
+      else if (aborted.cycle > ack.cycle + CommandLatency)
+        env.error("test", $sformatf(
+                  "thread 1's abort on L reported in cycle %0d, later than %0d cycles after the fill's CompAck in cycle %0d",
+                  aborted.cycle, CommandLatency, ack.cycle));
     end
 
     notes = env.cores[0].abort_log;
