@@ -304,15 +304,28 @@ endclass
 
 // thread 0 reads line L, L leaves the cache and spills into its signature while
 // thread 1's transactional ReadUnique of L is in flight, and the fill installs
-// L into a new way
+// L into a new way. Thread 0 is the older under older-wins, so the drain's
+// ownership lookups of L are refused instead of aborting thread 0, and only
+// the fill's signature check aborts thread 1 at the install. Without it thread
+// 1 aborts only when the drain's refusals of its store have used the budget.
 class test_signature_fill extends ewh_test;
+  localparam int unsigned Budget = 1024;
+
+  ewh_hazard_watch watch;
+
   function new(ewh_env env);
     super.new(env);
+    watch = new(env);
   endfunction
 
   virtual function void configure();
     cfg.fabric_random = 0;
     cfg.latency_min = 2;
+    cfg.max_retries = 100000;
+  endfunction
+
+  function paddr_t owned_line(int index);
+    return line_address(10 + 7 * index, 3800);
   endfunction
 
   virtual task body();
@@ -322,38 +335,46 @@ class test_signature_fill extends ewh_test;
     int set = 110;
     paddr_t target = line_address(set, 3700);
     ewh_abort_note notes[$];
-    ewh_op probe;
-    longint released;
+    ewh_fill_decision install = null;
+    longint held, released;
 
-    set_modes(0, 0, 1);
+    fork
+      watch.run();
+    join_none
+    set_modes(1, 0, 1);
+    for (int c = 0; c < Cores; c++) apb_write(c, 12'h00C, Budget);
+    cfg.budget = Budget;
 
-    // L is shared by core 1 and core 0
+    // L is shared by core 1 and core 0, and thread 1 owns 15 other lines
     sharer.load(target);
     sharer.fence();
     sharer.signal(1);
     writer.wait_for(1);
     writer.load(target + 8);
+    for (int i = 0; i < 15; i++) writer.load(owned_line(i));
     writer.fence();
     writer.signal(2);
 
-    // the upgrade's lookup finds no reader, its fill is held
-    writer.wait_for(3);
+    // the reader begins first, then the upgrade's lookup finds no reader and
+    // its fill is held
+    reader.wait_for(3);
+    reader.tx_begin();
+    reader.signal(7);
+    writer.wait_for(7);
     writer.tx_begin();
+    for (int i = 0; i < 15; i++) writer.store_random(owned_line(i) + 16, 16'h0FF0);
     writer.store_random(target, 16'hFFFF);
     writer.signal(4);
     writer.tx_commit(1, 0);
-    writer.fence();
     writer.signal(6);
+    writer.fence();
 
     // the reader then reads L and pushes it out with sixteen other lines of its set
     reader.wait_for(4);
     reader.delay(30);
-    reader.tx_begin();
     reader.load(target);
     for (int i = 0; i < 16; i++) reader.load(line_address(set, 3710 + i) + 8 * (i % 8));
     reader.fence();
-    reader.load(target + 16);
-    probe = reader.ops[$];
     reader.signal(5);
     reader.wait_for(6);
     reader.tx_commit(1, 0);
@@ -363,43 +384,77 @@ class test_signature_fill extends ewh_test;
     submit(sharer);
     wait_flag(2);
     env.home.hold_fills(line_of(target));
+    held = env.cycle;
     env.flags[3] = 1;
     wait_flag(5);
     env.wait_cycles(20);
-    // a load of L that keeps replaying shows that L has left the cache, because
-    // the reader may not join the writer's miss
-    if (env.home.parked_count(line_of(target)) != 2 ||
-        env.cores[0].threads[0].state != ThreadActive || probe.replays < 2)
+    if (env.home.parked_count(line_of(target)) != 2 || env.cores[0].threads[0].state != ThreadActive)
       env.error("test", $sformatf(
-                "case not reached: %0d fill beats of L held, reader %s, reload of L replayed %0d times",
+                "case not reached: %0d fill beats of L held, reader %s",
                 env.home.parked_count(line_of(target)),
-                env.cores[0].threads[0].state.name(),
-                probe.replays
+                env.cores[0].threads[0].state.name()
                 ));
     released = env.cycle;
     env.home.release_fills(line_of(target), env.cycle);
     run_programs(50000);
     finish();
+    if (env.stopped) return;
+
+    // the case: thread 1's live transactional ReadUnique fill of L misses the
+    // tags and meets thread 0's signature in its C2
+    foreach (watch.fills[i])
+    if (watch.fills[i].cache == 0 && watch.fills[i].line == line_of(target) &&
+        watch.fills[i].granted > released && install == null)
+      install = watch.fills[i];
+    if (install == null)
+      env.error("test", "case not reached: no install of L after the fill was released");
+    else begin
+      env.note($sformatf(
+               "install of L: thread %0d tx %0d grant %s, granted in cycle %0d, tag hit %0d, signature line %h hits %b, aborts %b",
+               install.thread, install.tx, install.grant.name(), install.granted, install.hit,
+               install.sig_line, install.sig_hit, install.aborts));
+      if (install.thread != 1 || !install.tx || install.grant != MesiE || install.hit ||
+          install.sig_line != line_of(target) || !install.sig_hit[0])
+        env.error("test", "case not reached: the install of L was not a transactional ReadUnique fill of thread 1 into a new way with a signature hit of thread 0");
+    end
+
+    // the abort is decided at the install, which comes before the fill's CompAck
+    begin
+      ewh_port_event request = watch.ports.first_on(WatchRequest, 0, 1, line_of(target), held);
+      ewh_port_event ack = null;
+      ewh_port_event aborted = watch.ports.first_on(WatchAbort, 0, 1, line_of(target), released);
+      if (request != null)
+        foreach (watch.comp_acks[i])
+        if (watch.comp_acks[i].core == 0 && watch.comp_acks[i].txn == request.txn &&
+            watch.comp_acks[i].cycle > released && ack == null)
+          ack = watch.comp_acks[i];
+      if (ack == null || aborted == null)
+        env.error("test", "no CompAck of L's fill or no abort of thread 1 on L after the release");
+      else if (aborted.cycle > ack.cycle + CommandLatency)
+        env.error("test", $sformatf(
+                  "thread 1's abort on L reported in cycle %0d, later than %0d cycles after the fill's CompAck in cycle %0d",
+                  aborted.cycle, CommandLatency, ack.cycle));
+    end
 
     notes = env.cores[0].abort_log;
-    if (env.cores[0].thread_commits[0] != 0)
+    if (env.cores[0].thread_commits[1] != 0)
       env.error("test", $sformatf(
-                "thread 0 committed after thread 1 took line %h that thread 0 had read and spilled",
-                line_of(
-                    target
-                )
-                ));
+                "thread 1 committed its write of line %h, which the older thread 0 had read and spilled",
+                line_of(target)));
+    if (env.cores[0].thread_commits[0] != 1)
+      env.error("test", $sformatf("thread 0 committed %0d times, expected once",
+                                  env.cores[0].thread_commits[0]));
+    if (notes.size() == 0) env.error("test", "thread 1 was not aborted");
     foreach (notes[i])
-    if (notes[i].thread != 0 || notes[i].cause != CauseConflict || notes[i].cycle <= released)
+    if (notes[i].thread != 1 || notes[i].cause != CauseConflict || notes[i].cycle <= released ||
+        notes[i].line != line_of(target))
       env.error("test", $sformatf(
-                "abort of thread %0d cause %s line %h in cycle %0d, expected only a conflict abort of thread 0 after the fill was released in cycle %0d",
+                "abort of thread %0d cause %s line %h in cycle %0d, expected only a conflict abort of thread 1 on L after the fill was released in cycle %0d",
                 notes[i].thread,
                 notes[i].cause.name(),
                 notes[i].line,
                 notes[i].cycle,
                 released
                 ));
-    if (env.cores[0].thread_commits[1] != 1)
-      env.error("test", $sformatf("thread 1 committed %0d times", env.cores[0].thread_commits[1]));
   endtask
 endclass
