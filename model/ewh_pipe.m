@@ -12,8 +12,10 @@ type
   -- thread stamps older than a snoop's requester, from Nearest up
   Position: 0..2;
 
-  -- a run takes local conflicts only (0), snoops beside transactional loads
-  -- of thread 0 and stores of thread 1 (1), or both (2)
+  -- Scope picks the run. Local conflicts (0) take loads of thread 0, plain
+  -- stores of thread 1 and transactional stores of both. Snoops (1) come
+  -- beside transactional loads of thread 0 and stores of thread 1. Scope 2
+  -- takes everything and does not finish within the limit.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -111,6 +113,13 @@ var
   -- the snoop's abort, registered in its decision cycle and applied in the
   -- next one unless the thread has aborted in between
   snoopAbort: array[Thread] of boolean;
+
+  -- the snoop's refusal, taken into its kept tracker entry in the next cycle
+  lateTake: record
+    valid: boolean;
+    line: Line;
+    holder: array[Thread] of boolean;
+  end;
 
   tracker: array[EntryIndex] of Entry;
 
@@ -336,9 +345,23 @@ var
   loser: array[Thread] of boolean;
   speculative: boolean;
   meets: boolean;
+  pending: array[Thread] of boolean;
+  commitPoint: array[Thread] of boolean;
 begin
   txAccept := tx;
   before := tracker;
+
+  -- late take of the last snoop's refusal, ahead of this cycle's commits
+  if lateTake.valid then
+    for t: Thread do
+      if lateTake.holder[t] then
+        Take(4, lateTake.line, t);
+      end;
+    end;
+    Unpin(4, lateTake.line, Pin = 1);
+    undefine lateTake;
+    lateTake.valid := false;
+  end;
 
   -- the tag copies return this cycle's contents before its writes
   undefine tagRead;
@@ -348,9 +371,13 @@ begin
 
   for t: Thread do
     abortNow[t] := tx[t] = Active & (abortIn = t | snoopAbort[t]);
+    pending[t] := abortNow[t];
+    commitPoint[t] := false;
 
-    -- the snoop's decision sees the registered COMMIT of its cycle
-    committing[t] := ev.kind = CommitTx & ev.thread = t & tx[t] = Active;
+    -- The snoop's decision sees the registered COMMIT of its cycle, except
+    -- when the last snoop's abort lands now and the commit cannot happen.
+    committing[t] := ev.kind = CommitTx & ev.thread = t & tx[t] = Active &
+                     !snoopAbort[t];
     loser[t] := false;
     setR[t] := false;
     setW[t] := false;
@@ -441,15 +468,16 @@ begin
           end;
         end;
         if refused then
-          -- SnpRetry, neither thread aborts
+          -- SnpRetry, neither thread aborts, and the refusal is taken in the
+          -- next cycle through the entry that stays pinned until then
+          lateTake.valid := true;
+          lateTake.line := op.line;
           for t: Thread do
-            if tx[t] = Active & !committing[t] & op.older[t] &
-               ((snoopPresent & way.w[t]) |
-                (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line]))) then
-              Take(4, op.line, t);
-            end;
+            lateTake.holder[t] :=
+              tx[t] = Active & !committing[t] & op.older[t] &
+              ((snoopPresent & way.w[t]) |
+               (op.unique & ((snoopPresent & way.r[t]) | signature[t][op.line])));
           end;
-          Unpin(4, op.line, op.pinned);
         elsif beaten then
           -- SnpRefuse, a final answer
           Unpin(4, op.line, op.pinned);
@@ -832,6 +860,7 @@ begin
         dirty := true;
       end;
     end;
+    commitPoint[ev.thread] := true;
     if way.w[ev.thread] then
       tx[ev.thread] := Committed;
     else
@@ -854,6 +883,14 @@ begin
     end;
     tx[ev.thread] := Idle;
   end;
+  end;
+
+  -- A thread that the snoop counted as committed reaches its commit point
+  -- now, unless a local decision of this cycle aborts it.
+  for t: Thread do
+    if snoopLine & committing[t] & !commitPoint[t] & !(abortNow[t] & !pending[t]) then
+      error "snoop counted a thread as committed that does not commit";
+    end;
   end;
 
   -- the snoop's abort leaves from a register
@@ -1031,6 +1068,8 @@ begin
   way.state := I;
   dirty := false;
   first := 0;
+  undefine lateTake;
+  lateTake.valid := false;
   for t: Thread do
     snoopAbort[t] := false;
     lost[t] := false;
@@ -1078,7 +1117,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line do
     rule "load"
-      a = 2 & tx[t] = Active & (Scope != 1 | t = 0)
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0)
     ==>
     var
       ev: Event;
@@ -1094,7 +1133,7 @@ ruleset a: AbortIn do
 
   ruleset l: Line; unique: boolean; position: Position do
     rule "snoop"
-      a = 2 & !k1.valid & Scope != 0 &
+      a = 2 & (!k1.valid | (k1.snoop & k1.line != l & unique)) & Scope != 0 &
       position >= Nearest & (exists t: Thread do tx[t] = Active end) &
       (Present(l) | miss[l].valid | exists t: Thread do signature[t][l] end)
     ==>
@@ -1112,7 +1151,7 @@ ruleset a: AbortIn do
 
   ruleset l: Line do
     rule "fill"
-      (a = 2 | tx[a] = Active) & miss[l].valid &
+      (a = 2 | (tx[a] = Active & Scope != 1)) & miss[l].valid &
       (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
     ==>
     var
@@ -1144,7 +1183,8 @@ ruleset a: AbortIn do
   ruleset t: Thread; l: Line; partial: boolean do
     rule "store drain"
       a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid &
-      (Scope != 1 | (tx[t] != Idle & !partial))
+      (tx[t] = Idle | !partial) &
+      (tx[t] != Idle | Scope = 2 | (Scope = 0 & t = 1))
     ==>
     var
       ev: Event;
