@@ -34,13 +34,13 @@ Target             Model           Checks
                                    one cache, older wins on registered ages
                                    and tracker answers
 ``pipe-remote``    ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                   writing thread, with the snoop's abort one
-                                   cycle after its decision
+                                   writing thread, with the snoop's abort and
+                                   tracker take one cycle after its decision
 =================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
-verifier threads in ``THREADS`` (2 by default, 0 uses every core). Each model
+verifier threads in ``THREADS`` (3 by default, 0 uses every core). Each model
 is one source with a constant that selects the run (``Runs`` in the message
 model, ``Scope`` in the pipeline model), and the Makefile sets it in a copy
 placed in the build folder.
@@ -48,28 +48,28 @@ placed in the build folder.
 Results
 -------
 
-The figures below are from verifiers built as ``make model`` builds them,
-run one at a time on the 8-core build machine while other jobs held its
-load average near 30. ``msg-requester`` and ``msg-older`` ran with one
-verifier thread, the pipeline runs with two. The time is wall-clock time.
+The figures below are from ``make model BUILD=/work/build_model2`` with the
+Makefile's defaults (three verifier threads, limit 300 seconds), run as one
+job on the 8-core build machine while other jobs held its load average
+between 10 and 20. The time is wall-clock time.
 
-=================  ==============================================  ==========  ===========  ======
-Run                Configuration                                   States      Rules fired  Time
-=================  ==============================================  ==========  ===========  ======
-``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      53 s
-``msg-older``      as above, budget 2, tracker of one entry,       1,001,756   3,591,381    173 s
+=================  ==============================================  ==========  ===========  ======  ======
+Run                Configuration                                   States      Rules fired  Time    Result
+=================  ==============================================  ==========  ===========  ======  ======
+``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      21 s    passed
+``msg-older``      as above, budget 2, tracker of one entry,       1,001,756   3,591,381    96 s    passed
                    progress bound 6
-``pipe-local``     one set, one way, two lines, two threads, one   1,220,000   5,816,813    300 s
-                   load pipe, tracker of one entry, no snoops      (stopped)   (stopped)
-``pipe-remote``    as above with snoops, loads of thread 0 and     641,889     8,543,066    209 s
-                   stores of thread 1, registered snoop abort
-=================  ==============================================  ==========  ===========  ======
+``pipe-local``     one set, one way, two lines, two threads, one   191,620     1,862,683    14 s    passed
+                   load pipe, tracker of one entry, no snoops,
+                   loads of thread 0, plain stores of thread 1
+``pipe-remote``    as above with snoops, loads of thread 0 and     838,266     9,671,345    92 s    passed
+                   stores of thread 1, registered snoop abort,
+                   late tracker take, back-to-back snoops
+=================  ==============================================  ==========  ===========  ======  ======
 
-``msg-requester``, ``msg-older`` and ``pipe-remote`` end with no error and
-every cover reached. ``pipe-local`` reached the limit of 300 seconds with
-about 20,000 states still queued and has not finished since the change to
-the pipeline model. It found no error in the states it explored, which is
-not a pass. ``make model`` was not run as a whole.
+Every run ends with no error and every cover reached, and ``make model``
+exits with status 0. A ``pipe-remote`` verifier built the same way from
+the same source took 152 seconds under a heavier load.
 
 Message model
 -------------
@@ -420,8 +420,18 @@ which case the registered abort is dropped by its epoch. A COMMIT whose
 effect cycle is d is seen by the decision, which treats the thread as
 committed (a W hit is answered SnpRetry as for a committed drain, an R or
 signature hit is no conflict). A COMMIT whose effect cycle is d+1 meets the
-abort and has no effect. Loads, drain writes and fills of the losing thread
-in cycle d still set R, W or M, and the flash clear of d+1 removes them.
+abort and has no effect. A snoop decided in d+1 therefore treats that thread
+as active, because its commit cannot happen. It may refuse the snoop or
+lose to it again, and a second loss adds no abort. Loads, drain writes and
+fills of the losing thread in cycle d still set R, W or M, and the flash
+clear of d+1 removes them.
+
+The outer COMMIT takes effect only in a cycle in which no load of its thread
+is in C1 or C2. The acceptance rule, under which a load of the thread
+presented in the acceptance cycle, or in a load pipe in that cycle or the
+one before, holds the COMMIT off, keeps every such load out. It also holds
+off some COMMITs that the model lets through, so the model runs a superset
+of the commit timings.
 
 Every transactional operation carries its thread's abort epoch. A state or
 data write of an operation whose epoch is no longer its thread's is dropped,
@@ -450,11 +460,14 @@ requester is the loads of a thread, the stores of a thread, or the remote
 core. The query of C1 or K1 finds the entry of its key or allocates the free
 one, and pins it until the decision of the next cycle. A query that finds
 neither is answered as a spent budget. A refusal in C2 or K2 marks the
-refusing thread as a holder of the entry. The entry is freed at the end of a
-cycle in which it is not pinned and either its key was finally answered (the
-load performed, the ownership taken or the miss sent, the store written, or
-a snoop answered other than SnpRetry) or no holder is left after the
-holders' commits.
+refusing thread as a holder of the entry. A snoop's refusal is taken one
+cycle after its decision, and the entry stays pinned until then, so a query
+of the same key in the decision cycle finds it. The take comes ahead of the
+commits of its cycle, and a holder that commits in that cycle is cleared
+again at once. The entry is freed at the end of a cycle in which it is not
+pinned and either its key was finally answered (the load performed, the
+ownership taken or the miss sent, the store written, or a snoop answered
+other than SnpRetry) or no holder is left after the holders' commits.
 
 A conflict with an active holder is decided as follows. A W line of a
 committed drain is retried and uses no budget.
@@ -477,23 +490,41 @@ requester and holder aborts, on the live ages.
 
 Each cycle takes at most one new event (a load, a snoop, a fill, an
 ownership lookup, a drain write, BEGIN, COMMIT or the end of a committed
-drain). An interrupt abort of a thread comes in an idle cycle or in the
-cycle of a fill install. Conflict aborts come from the decisions in any
-cycle. The control port takes a new operation only when K1 is free. An idle
-cycle is always possible, so rumur's deadlock check cannot fail on this
+drain). An interrupt abort of a thread comes in an idle cycle or, in the
+local run, in the cycle of a fill install. Conflict aborts come from the
+decisions in any cycle. The control port takes a new operation only when K1
+is free, except that a snoop may follow a snoop, so snoop decisions can come
+in back-to-back cycles. An idle cycle is always possible, so rumur's deadlock check cannot fail on this
 model, and the progress of a refused access rests on the budget, which the
 message model checks.
 
 Left out
 ~~~~~~~~
 
-* Snoops and local store conflicts in one run. The local run has no snoops.
-  The remote run has snoops beside transactional loads of thread 0 and
-  transactional stores of thread 1, and no snoop whose requester is older
-  than both threads. A run with everything and every snoop age was stopped
-  after 3,650,000 states and 286 seconds, and a remote run with loads of
-  both threads after 2,450,000 states and 249 seconds, each with its queue
-  still growing.
+* Loads of thread 1, and snoops and local conflicts in one run. The local
+  run has no snoops, and takes loads of thread 0, plain stores of thread 1
+  and transactional stores of both threads. The remote run has snoops
+  beside transactional loads of thread 0 and transactional stores of
+  thread 1, and no snoop whose requester is older than both threads. The
+  two threads are alike apart from their number, so each conflict between
+  them is run in one direction. Traces in which both threads load are not
+  run, and Case PIPE-8 is reached only with a holder's W bit.
+* Plain stores of thread 0 and transactional drains of a partial chunk in
+  the local run. The write slot K3 is reached by the plain stores of
+  thread 1. A local run with loads and plain stores of both threads was
+  stopped after 1,640,000 states and 401 seconds, and one without
+  transactional partial chunks after 1,230,000 states and 343 seconds, each
+  with three verifier threads and states still queued. A run with
+  everything and every snoop age was stopped earlier after 3,650,000 states
+  and 286 seconds.
+* A snoop that follows a snoop of the same line, or follows it as
+  SnpShared. The home node has one request of a line in progress and sends
+  a snoop again only after its answer, so two snoops of one line are never
+  decided in back-to-back cycles. A SnpUnique meets every bit that a
+  SnpShared meets. A remote run with every back-to-back snoop was stopped
+  after 1,020,000 states and 300 seconds with its queue still growing.
+* Interrupts in the cycle of a fill install in the remote run. The local
+  run has them.
 * Snoops while no thread is in a transaction, and snoops of a line that is
   neither present, nor missed, nor in a signature. Such a snoop changes no
   state that a later decision reads, other than the flag of the other
@@ -531,14 +562,14 @@ Left out
   drain. The snoop and the drain operations do their work in later cycles,
   which can carry an interrupt.
 * Liveness.
-* The refusal's take into the tracker one cycle after the decision. The
-  model takes it in the decision cycle.
-* Snoop decisions in the cycle after a snoop decision. The control port
-  takes a new operation only when K1 is free, so two snoop decisions are at
-  least two cycles apart. A local decision in cycle d+1 still sees the
-  losing thread as active, so it can refuse the other thread's access, or
-  abort the other thread, for a holder that aborts in the same cycle. No
-  property is broken by that, and the model has no cover for it.
+* The drop of a snoop's late take whose entry was freed in the decision
+  cycle, and the count of a late allocation starting at 2. The model keeps
+  the entry pinned from the query to the take, so it is never freed under a
+  pending take, and it counts no cycles of budget.
+* A cover for a local decision in cycle d+1 that sees the losing thread
+  as still active. It can refuse the other thread's access, or abort the
+  other thread, for a holder that aborts in the same cycle. No property is
+  broken by that.
 
 Properties
 ~~~~~~~~~~
@@ -555,6 +586,10 @@ snoop loser aborts                invariant   A thread that lost to a snoop is s
                                               aborts in the next cycle.
 loser never commits               assertion   A COMMIT takes no effect for a thread that lost
                                               to a snoop.
+counted as committed              assertion   A thread that a snoop decision treats as
+                                              committed reaches its commit point in that
+                                              cycle, unless a local decision of the same
+                                              cycle aborts it.
 no bits after the abort           invariant   An idle thread has no R or W bit and no
                                               signature bit.
 snoop answer clean                assertion   A snoop is never answered from a line with
@@ -591,12 +626,50 @@ refused by an older holder        assertion   A refusal, a SnpRefuse and the abo
                                               while the holder is older on the live ages.
 older holder kept                 assertion   A transactional requester that is younger on
                                               the live ages never aborts the holder.
-refusal counted                   assertion   Every refusal finds its tracker entry.
+refusal counted                   assertion   Every refusal finds its tracker entry, a
+                                              snoop's in the cycle after its decision.
 tracker entries held              invariant   A valid entry is pinned or has a holder.
 scenarios                         cover       Each is reached: a refused snoop, a refused
                                               load, a decision on a full tracker, and a
                                               commit of a holder while its entry is pinned.
 ================================  ==========  ==============================================
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The checks of the snoop's late abort, the committing thread and the late
+tracker take were shown to fire by planting one fault at a time in a copy of
+the model built for the remote run. The copies are not kept.
+
+=====================================  ====================================  ==========
+Fault                                  Check that fires                      States
+=====================================  ====================================  ==========
+a committing thread whose snoop abort  counted as committed                  21,972
+lands in the cycle counts as
+committed
+a COMMIT takes effect in the cycle of  loser never commits                   21,722
+a pending snoop abort
+the snoop's entry is unpinned at its   refusal counted                       4,454
+decision instead of at the take
+no pin at the query (``Pin`` 0)        refusal counted (Case PIPE-7)         10,148
+the registered abort kept without      none, 842,253 states explored         (passed)
+its epoch compare
+=====================================  ====================================  ==========
+
+The first trace is 11 rules long. Thread 0 begins, then thread 1, so thread
+0 is older. Thread 0 loads B and thread 1 takes ownership of A, whose fill
+sets W1. A SnpShared of A, from a requester between the two stamps, is
+followed at once by a SnpUnique of B. Thread 1 loses to the first snoop,
+and an interrupt aborts thread 0 in the same cycle. Thread 1's COMMIT comes
+in the decision cycle of the second snoop, in which the registered abort
+lands, so that snoop counts thread 1 as committed and the commit does not
+happen.
+
+The epoch compare of the registered abort cannot be shown to matter in the
+model. A thread that another cause aborts in the decision cycle is idle in
+the next cycle, and the registered abort acts only on an active thread, so
+the fault changes no outcome. The block behaves alike, because the thread
+stays in the aborted state until its ACK.
 
 Decisions
 ~~~~~~~~~
@@ -737,7 +810,7 @@ removed.
 
 Case PIPE-7, another port takes the last free entry. Found with the
 tracker answer read in C1 and the entry allocated by the refusal in C2. With
-``Pin`` set to 0 the remote run reports it after 4,058 states.
+``Pin`` set to 0 the remote run reports it after 10,148 states.
 
 * Initial state: older wins, one tracker entry free, line A invalid.
 * Thread 1 begins a transaction and stores to A (ownership miss, fill E,

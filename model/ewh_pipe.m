@@ -1104,7 +1104,9 @@ end;
 -- (a = 2 is none) comes in an idle cycle or with a fill install, the only
 -- event that changes the state in its own cycle beyond a command. Conflict
 -- aborts come from the decisions in any cycle. The control port takes one new
--- operation a cycle.
+-- operation a cycle, and only a snoop of the other line may follow a snoop,
+-- because the home node never has two snoops of one line at this cache. The
+-- snoop run takes no interrupt with a fill, which the local run covers.
 
 ruleset a: AbortIn do
 
