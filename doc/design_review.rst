@@ -187,3 +187,57 @@ names the test or run that covers each finding.
      - Timestamps compare by the sign of their difference modulo 2^48, then
        by core ID and thread.
      - sr_age_wrap, sr_age_wrap_older_wins
+
+Later changes to the snoop timing, the refusal tracker and the request flag
+added the findings below. DR-20 and DR-23 were found by working the change
+through concrete cases before its RTL was written. DR-21 was found by a
+failing top-level test and DR-22 by the fairness runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 34 16
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-20
+     - critical
+     - The snoop's abort leaves a cycle after its decision. A snoop decides
+       in the cycle in which the holder's outer COMMIT executes that the
+       holder loses, so the abort lands after the commit point. The
+       committed read set was invalidated without a conflict.
+     - The transaction manager tells the snoop unit, from flops, that an
+       outer COMMIT executes in this cycle. The snoop treats that thread as
+       committed: an R or signature hit is no conflict and a W hit is
+       answered SnpRetry.
+     - hazard_snoop_commit, hazard_snoop_commit_older; the pipeline model
+   * - DR-21
+     - major
+     - A snoop aborts a thread and, in the next cycle, a second snoop meets
+       the same thread while its outer COMMIT executes. Treated as committed,
+       the thread is answered SnpRetry, but the first snoop's abort stops
+       the commit.
+     - A committing thread whose snoop abort lands in the cycle is decided
+       as an active thread.
+     - sr_age_wrap; the pipeline model (fault "counted as committed")
+   * - DR-22
+     - major
+     - A transaction aborts while its ReadUnique waits in the L1. The
+       request went out with ``tx`` 0 and its transaction's age, counted as
+       non-transactional, and once its budget was spent it aborted every
+       older holder of the line, the oldest transaction among them. One
+       transaction took 420 conflict aborts.
+     - A request keeps the transactional flag of its allocation. An older
+       holder refuses it, and its Cancel aborts nothing.
+     - hazard_tx_flag_abort, dv/unit/mshr (tx flag), fairness_all_16_1 to
+       fairness_all_16_5
+   * - DR-23
+     - minor
+     - A transactional local requester that is refused and then aborts keeps
+       its tracker entry until the holder commits, so aborted requesters can
+       fill the 8 entries.
+     - The entry of a transactional local requester is freed in the cycle
+       after the requester's abort.
+     - hazard_tracker_aborted; formal proof age_fair_refusal
