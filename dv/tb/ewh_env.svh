@@ -27,7 +27,6 @@ class ewh_tracker_event;
   int               port;
   refuse_query_t    query;
   bit         [1:0] holders;
-  bit               holders_known;
   int               thread;
 endclass
 
@@ -38,7 +37,6 @@ class ewh_tracker_entry;
   longint         first;
   longint         last;
   bit       [1:0] holders;
-  bit             holders_known;
   int             refusals;
   bit             reported;
 endclass
@@ -91,7 +89,6 @@ class ewh_refusal_monitor;
   longint                freed_at            [Cores][string];
   longint unsigned       local_refusals;
   longint unsigned       remote_takes;
-  longint unsigned       unmatched_takes;
   longint                longest_local;
   int unsigned           given               [Agents];
   int unsigned           received            [Agents];
@@ -205,8 +202,7 @@ class ewh_refusal_monitor;
 
   // events kept in cycle order, takes ahead of frees of the same cycle
   function void add_event(tracker_event_e kind, int c, longint cycle, int thread = 0,
-                          int port = 0, refuse_query_t query = '0, bit [1:0] holders = '0,
-                          bit holders_known = 1);
+                          int port = 0, refuse_query_t query = '0, bit [1:0] holders = '0);
     ewh_tracker_event event_seen = new();
     int at = tracker_events.size();
     event_seen.kind = kind;
@@ -216,7 +212,6 @@ class ewh_refusal_monitor;
     event_seen.port = port;
     event_seen.query = query;
     event_seen.holders = holders;
-    event_seen.holders_known = holders_known;
     while (at > 0 && (tracker_events[at-1].cycle > cycle ||
                       (tracker_events[at-1].cycle == cycle && tracker_events[at-1].kind > kind)))
     at--;
@@ -239,20 +234,15 @@ class ewh_refusal_monitor;
         end
         add_event(TrackerTake, c, now, 0, p, query, 2'b01 << query.holder);
       end else begin
-        // the snoop unit's take follows its query by one cycle, or by two where the
-        // take is registered, so the key is taken from whichever of the two was made
-        refuse_query_t late = query_seen[c][0].exists(now - 2) ? query_seen[c][0][now-2] : '0;
-        refuse_query_t early = query_seen[c][0].exists(now - 1) ? query_seen[c][0][now-1] : '0;
-        refuse_query_t query = early.valid ? early : late;
-        bit known = !(early.valid && late.valid &&
-                      entry_key(early.requester, early.line) != entry_key(late.requester, late.line));
+        // the snoop unit's take leaves from a flop after its decision, so its key is that of
+        // the query two cycles back even when the next snoop queries in between
+        refuse_query_t query = query_seen[c][0].exists(now - 2) ? query_seen[c][0][now-2] : '0;
         if (!query.valid) begin
           env.error($sformatf("core %0d refusal tracker", c),
-                    "snoop take without a query in the two cycles before");
+                    "snoop take without a query two cycles before");
           continue;
         end
-        if (!known) unmatched_takes++;
-        add_event(TrackerTake, c, now, 0, 0, query, ports.snoop_refused_by, known);
+        add_event(TrackerTake, c, now, 0, 0, query, ports.snoop_refused_by);
       end
     end
   endfunction
@@ -282,18 +272,15 @@ class ewh_refusal_monitor;
           entry.requester = query.requester;
           entry.line = query.line;
           entry.first = event_seen.cycle;
-          entry.holders_known = 1;
           entries[c][id] = entry;
         end
         entry = entries[c][id];
         entry.last = event_seen.cycle;
         entry.refusals++;
         entry.holders |= event_seen.holders;
-        if (!event_seen.holders_known) entry.holders_known = 0;
         if (event_seen.port > 0 && entry.last - entry.first > longest_local)
           longest_local = entry.last - entry.first;
-        if (entry.last - entry.first > longint'(cfg.budget) + 2 && event_seen.holders_known &&
-            !entry.reported) begin
+        if (entry.last - entry.first > longint'(cfg.budget) + 2 && !entry.reported) begin
           entry.reported = 1;
           env.error(unit, $sformatf(
                     "%s refusal of core %0d thread %0d on line %h in cycle %0d, %0d cycles after its first in cycle %0d with budget %0d",
@@ -316,7 +303,7 @@ class ewh_refusal_monitor;
         foreach (entries[c][id]) begin
           ewh_tracker_entry entry = entries[c][id];
           entry.holders[event_seen.thread] = 0;
-          if (entry.holders == 0 || !entry.holders_known) freed.push_back(id);
+          if (entry.holders == 0) freed.push_back(id);
         end
       end
       TrackerAbort: begin

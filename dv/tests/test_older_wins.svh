@@ -355,9 +355,8 @@ class test_fairness_older_wins extends ewh_older_wins_test;
     if (requester_wins) measured("conflict aborts of one transaction", real'(worst));
     else figure("conflict aborts of one transaction", real'(worst), 16.0, 0);
     env.note($sformatf(
-             "refusal tracker: %0d local refusals (longest episode %0d cycles), %0d snoop takes, %0d with an ambiguous query",
-             env.refusal.local_refusals, env.refusal.longest_local, env.refusal.remote_takes,
-             env.refusal.unmatched_takes));
+             "refusal tracker: %0d local refusals (longest episode %0d cycles), %0d snoop takes",
+             env.refusal.local_refusals, env.refusal.longest_local, env.refusal.remote_takes));
     if (!requester_wins) refusals_figure();
   endtask
 endclass
