@@ -3,6 +3,10 @@ module tb_regs;
 
   localparam int unsigned Threads = 2;
   localparam int unsigned Ports = TrackerPorts;
+  // The snoop port takes a cycle after the other ports, which the tracker model here does not
+  // follow, so these tests use the local ports and the snoop port's late take is left to the
+  // tracker's own property testbench and proof.
+  localparam int unsigned LocalPort = 1;
   localparam int unsigned TrackerSize = 8;
   localparam core_id_t CoreId = 6'h2A;
 
@@ -528,18 +532,19 @@ module tb_regs;
     join_none
   endtask
 
-  // one query on port 0 in the current cycle, answered and taken in the next one
+  // one query on the first local port in the current cycle, answered and taken in the next one
   task automatic query_check(refuse_query_t request, string what);
     bit expect_allowed;
     query = '0;
-    query[0] = request;
+    query[LocalPort] = request;
     @(negedge clk);
     query = '0;
     expect_allowed = model_query(request);
-    check(allowed[0] == expect_allowed, $sformatf(
-          "%s: allowed %0d, expected %0d", what, allowed[0], expect_allowed));
-    check(allowed[Ports-1:1] == '0, $sformatf("%s: answer on an idle port", what));
-    take_now(Ports'(allowed[0]));
+    check(allowed[LocalPort] == expect_allowed, $sformatf(
+          "%s: allowed %0d, expected %0d", what, allowed[LocalPort], expect_allowed));
+    check((allowed & ~(Ports'(1) << LocalPort)) == '0, $sformatf(
+          "%s: answer on an idle port", what));
+    take_now(Ports'(allowed[LocalPort]) << LocalPort);
   endtask
 
   task automatic release_now(refuse_query_t request, int port);
@@ -906,7 +911,7 @@ module tb_regs;
     tx_event('0, 2'b10, '0, CauseNone, CauseNone);
     repeat (20) @(negedge clk);
     query_check(request, "after the other thread committed");
-    release_now(request, 0);
+    release_now(request, LocalPort);
 
     // a long wait never brings the budget back
     apb_write_check(OffsetBudget, 32'd1024);
@@ -970,12 +975,12 @@ module tb_regs;
     end
 
     query = '0;
-    query[0] = requests[0];
-    query[2] = requests[0];
-    query[2].requester.timestamp = 48'h1234;
+    query[1] = requests[0];
+    query[3] = requests[0];
+    query[3].requester.timestamp = 48'h1234;
     @(negedge clk);
     query = '0;
-    check(allowed == 4'b0101, $sformatf("one key on two ports: allowed %04b", allowed));
+    check(allowed == 4'b1010, $sformatf("one key on two ports: allowed %04b", allowed));
     void'(model_query(requests[0]));
     take_now(allowed);
     for (int index = 1; index < 8; index++) begin
@@ -984,25 +989,25 @@ module tb_regs;
     query_check(requests[8], "tracker full after a shared entry");
 
     // three new keys with two free entries
-    release_now(requests[6], 0);
+    release_now(requests[6], 1);
     release_now(requests[7], 2);
     query = '0;
-    query[0] = requests[8];
-    query[1] = requests[9];
-    query[2] = requests[10];
+    query[1] = requests[8];
+    query[2] = requests[9];
+    query[3] = requests[10];
     @(negedge clk);
     query   = '0;
     granted = allowed;
     check($countones(granted) == 2, $sformatf(
           "three new keys, two free entries: allowed %04b", granted));
-    for (int port = 0; port < 3; port++) begin
+    for (int port = 1; port < 4; port++) begin
       if (granted[port]) begin
-        void'(model_query(requests[8+port]));
+        void'(model_query(requests[7+port]));
       end
     end
     take_now(granted);
-    for (int port = 0; port < 3; port++) begin
-      query_check(requests[8+port], $sformatf("key of port %0d in a later cycle", port));
+    for (int port = 1; port < 4; port++) begin
+      query_check(requests[7+port], $sformatf("key of port %0d in a later cycle", port));
     end
 
     // a query without valid is never allowed and takes nothing
@@ -1036,7 +1041,7 @@ module tb_regs;
       int port;
       int fresh;
       pick = $urandom_range(0, 11);
-      port = $urandom_range(0, Ports - 1);
+      port = $urandom_range(LocalPort, Ports - 1);
       query = '0;
       release_req = '0;
       take = '0;

@@ -7,7 +7,8 @@ TOPS      := tb_store_buffer tb_drain
 SUMMARY   := ^[0-9]+ passed, [0-9]+ failed$$
 
 SOURCES_tb_store_buffer := $(PKG) $(ROOT)/rtl/ewh_store_buffer.sv $(CURDIR)/tb_store_buffer.sv
-SOURCES_tb_drain        := $(PKG) $(ROOT)/rtl/ewh_store_buffer.sv $(ROOT)/rtl/ewh_rr_arb.sv \
+SOURCES_tb_drain        := $(PKG) $(ROOT)/rtl/ewh_store_buffer.sv $(ROOT)/rtl/ewh_find_first.sv \
+                           $(ROOT)/rtl/ewh_rr_arb.sv \
                            $(ROOT)/rtl/ewh_device_write.sv \
                            $(ROOT)/rtl/ewh_drain.sv \
                            $(CURDIR)/tb_drain.sv

@@ -26,6 +26,8 @@ The core and the L2 home node are outside the block and are modelled in the test
 
 ## Features
 
+This is release 1.0. The VERSION register reads 0x0000_0100.
+
 | feature | state |
 | --- | --- |
 | two load ports, one 16-byte store port, thread ID on every request | built, top-level tests |
@@ -36,32 +38,42 @@ The core and the L2 home node are outside the block and are modelled in the test
 | BEGIN, COMMIT, ABORT, ACK with nesting flattened to depth 7 | built, top-level tests |
 | requester-wins conflicts, snoop and local (two threads of one core) | built, top-level tests |
 | older-wins conflicts with refusal budgets, SnpRetry, SnpRefuse and Cancel, snoop and local | built, top-level tests, formal proof of the refusal bound |
+| snoop conflict aborts from a register a cycle after the decision, commit ordered before a snoop decided in its commit-point cycle | built, top-level tests (hazard_snoop_commit, hazard_snoop_commit_older), pipeline model |
+| requests of an aborted transaction keep their transactional flag and age | built, unit and top-level tests |
 | read-set overflow: abort, or spill to two H3 1,024-bit filters, checked by snoops, stores and fills | built, top-level tests |
-| age unit: 48-bit timestamps kept across conflict aborts, wrap-safe compare | built, top-level tests |
+| age unit: 48-bit timestamps kept across conflict aborts, wrap-safe compare, one registered thread order for the load pipes, drain and fill path | built, top-level tests |
 | per-thread way masks, capacity aborts limited to the write-set holders of the candidate ways | built, top-level tests |
-| device (uncached) loads and stores | built, top-level tests |
-| APB registers, per-thread commit and per-cause abort counters | built, top-level tests |
+| device (uncached) loads and stores | built, top-level tests, unit tests of the device-write path |
+| APB registers (ID, VERSION), per-thread commit and per-cause abort counters | built, top-level tests |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
 ## Measured results
+
+Figures of the top-level tests come from `make test` on the RTL of this release, with the seed of dv/tests/tests.list.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | load hit latency | 4 cycles | every hit 4 cycles | make test (perf_load_throughput_small, perf_load_throughput_full) |
 | loads per cycle, random hits, store one cycle in four, 64-line set | 1.8 | 1.914 | make test (perf_load_throughput_small) |
 | loads per cycle, random hits, store one cycle in four, 1,024 lines | 1.8 | 1.909 | make test (perf_load_throughput_full) |
+| the same with a snoop of a line not held every 8 cycles at each core | 1.8 | 1.906 (1.912 without snoops in the same run, 1.910 expected from the claimed cycles) | make test (perf_load_throughput_snoops) |
 | commit latency | 4 cycles | 2 cycles | make test (perf_tx_latency) |
 | explicit and interrupt abort latency | 4 cycles | 2 and 1 cycles | make test (perf_tx_latency) |
-| lowest over highest commit count, 8 threads on 8 counters, budget 16 | 0.8 | 0.775, missed (known issues) | make test (fairness_older_wins, seed 33) |
-| most conflict aborts of one transaction, budget 16 | 16 | 5 | make test (fairness_older_wins, seed 33) |
-| lowest over highest commit count, budget 1,024 | 0.8 | 0.700, missed (known issues) | make test (fairness_older_wins_1024, seed 38) |
-| most conflict aborts of one transaction, budget 1,024 | 16 | 4 | make test (fairness_older_wins_1024, seed 38) |
+| snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
+| fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.893 (seed 64) | make test (fairness_single_16_1 to _5) |
+| fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 11 | make test (fairness_single_16_1 to _5) |
+| fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.902 (seed 61) | make test (fairness_single_1024_1 to _5) |
+| fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 6 | make test (fairness_single_1024_1 to _5) |
+| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 68, missed (known issues) | make test (fairness_all_16_1 to _5) |
+| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 192, missed (known issues) | make test (fairness_all_1024_1 to _5) |
+| one counter under requester wins, for contrast | none | 0.886 and 23 conflict aborts | make test (fairness_single_requester_wins) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (17 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
-| cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 49.6 mean, 57 most | make test (write_clean_commit) |
-| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -914.6 ps, missed (known issues) | make synth |
-| RTL line and branch coverage (Verilator points) | 90% | 98.1% and 98.6% | make coverage |
-| test plan cover points (covergroup bins) | every bin | 101 of 102 (known issues) | make coverage |
-| mutants killed or proved equivalent | every row | 31 of 34 killed, M36 proved equivalent by eqy, M22 and M23 waived (known issues) | make mutants |
+| cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
+| cells after synthesis | none | 383,207 | make synth (registered snoop abort, before the MSHR, tag-array and tracker changes) |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -697.3 ps over 3,915 endpoints, missed (known issues) | make synth (same RTL as the row above) |
+| RTL line and branch coverage (Verilator points) | 90% | COVERAGE_LINE | make coverage |
+| test plan cover points (covergroup bins) | every reachable bin | COVERAGE_BINS | make coverage |
+| mutants killed or proved equivalent | every row | MUTANTS | make mutants |
 
 ## Documents
 
