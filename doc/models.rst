@@ -48,29 +48,27 @@ placed in the build folder.
 Results
 -------
 
-The figures below are from ``make model BUILD=/work/build_model2`` with the
-Makefile's defaults (three verifier threads, limit 300 seconds), run as one
-job on the 8-core build machine while other jobs held its load average
-between 6 and 15. The time is wall-clock time.
+The figures below are from ``make model THREADS=2`` (two verifier threads,
+limit 300 seconds), run beside other jobs on the 8-core build machine. The
+time is wall-clock time.
 
 =================  ==============================================  ==========  ===========  ======  ======
 Run                Configuration                                   States      Rules fired  Time    Result
 =================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``  three caches, two lines, 5 steps                234,771     950,585      11 s    passed
-``msg-older``      as above, budget 2, tracker of one entry,       1,001,756   3,591,381    45 s    passed
+``msg-requester``  three caches, two lines, 5 steps                234,767     950,581      19 s    passed
+``msg-older``      as above, budget 2, tracker of one entry,       1,001,752   3,591,377    81 s    passed
                    progress bound 6
-``pipe-local``     one set, one way, two lines, two threads, one   191,620     1,862,683    12 s    passed
+``pipe-local``     one set, one way, two lines, two threads, one   191,620     1,862,683    22 s    passed
                    load pipe, tracker of one entry, no snoops,
                    loads of thread 0, plain stores of thread 1
-``pipe-remote``    as above with snoops, loads of thread 0 and     838,266     9,671,345    62 s    passed
+``pipe-remote``    as above with snoops, loads of thread 0 and     838,266     9,671,345    115 s    passed
                    stores of thread 1, registered snoop abort,
                    late tracker take, back-to-back snoops
 =================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error and every cover reached, and ``make model``
-exits with status 0. Under a load average between 10 and 20 the same runs
-took 21, 96, 14 and 92 seconds, and a ``pipe-remote`` verifier built the
-same way took 152 seconds under a heavier load.
+exits with status 0. The message model's runs include the rule that a
+request keeps the transactional flag of its allocation.
 
 Message model
 -------------

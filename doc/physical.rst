@@ -281,6 +281,18 @@ and the rest is the logic around wide state arrays:
   flops, the OR of every entry's data onto the snoop data output and the
   beat multiplexer of the send path.
 
+The release RTL synthesizes to 372,241 cells (make synth). Against the
+table above, u_mshr went from 70,713 to 63,496 cells, because each target
+is written through one selection per entry instead of one per source and
+both response ports read the chosen entry through one shared read, and
+u_tag_array went from 86,327 to 84,004, because each port's set and way are
+decoded once and shared by the next-state logic of every line. In the
+write-back buffer and the PLRU no waste was found: the snoop read is already
+one select-and-OR read, two pushes can land in different entries in one
+cycle, and the PLRU's three ordered touches need about nine cells a tree
+bit. The full table of the release netlist is written by make synth to
+``ewh_l1d_cells_by_unit.txt`` in ``BUILD``.
+
 Unit layouts
 ------------
 
@@ -300,10 +312,11 @@ target that measured it. A layout meets its targets when the setup and hold
 slack at WC and BC are not negative and there is no unrouted net and no
 router DRC violation.
 
-The ewh_l1d figures are those of the RTL before the snoop abort was
+The first ewh_l1d figures are those of the RTL before the snoop abort was
 registered, with the immediate refusal (Interface, section Snoop answers)
-and its MSHR probe in the snoop unit's C1 stage. The ewh_tx_mgr figures
-predate the command register of ewh_tx_mgr.
+and its MSHR probe in the snoop unit's C1 stage. The release figures are
+those of the RTL of this release. The ewh_tx_mgr figures predate the
+command register of ewh_tx_mgr.
 
 .. list-table::
    :header-rows: 1
@@ -327,6 +340,19 @@ predate the command register of ewh_tx_mgr.
    * - ewh_l1d worst and total setup slack, WC, clock group, after
        pre-placement buffering
      - -953.2 and -3,065,122.8 (4,068 failing endpoints)
+     - make synth
+   * - ewh_l1d cells after synthesis, release
+     - 372,241
+     - make synth
+   * - ewh_l1d cell area after synthesis, release
+     - 71,103.0
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, release
+     - 37 min 22 s and 1.24 GB
+     - make synth
+   * - ewh_l1d worst and total setup slack, WC, clock group, after
+       pre-placement buffering, release
+     - -825.1 and -2,469,414.3 (3,764 failing endpoints)
      - make synth
    * - ewh_tx_mgr cells after synthesis
      - 1,021
@@ -411,11 +437,47 @@ one cycle. The two command-ready outputs fail from the drain's hold line.
      - -22.4
      - drain hold line to the command ready output
 
-The worst path runs through the snoop unit, the tag compare, the abort
-ranking of ewh_tx_mgr, the store drain and the MSHR allocator. Registering
-the snoop abort, so that it reaches the MSHR file, the tracker and the pipes
-one cycle after the decision, is the change aimed at these paths. That RTL
-has not been synthesized here.
+The snoop unit's abort, refusal take and release now leave from flops a
+cycle after its C2 decision (Interface, section Requests that meet). With
+that change alone the worst slack after pre-placement buffering went from
+-953.2 to -697.3 over 3,915 endpoints (make synth). The release RTL, which
+adds the MSHR, tracker and tag-array changes of the same release, gives
+-825.1 over 3,764 endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Endpoint unit
+     - Failing endpoints
+     - Worst slack
+     - Path
+   * - u_mshr
+     - 3,728
+     - -825.1
+     - control-port tag compare in C2, the drain's local-conflict decision
+       and abort, the abort OR of ewh_tx_mgr, the drain's kill of the
+       thread's operations, the MSHR allocation and the target write
+   * - u_age_fair
+     - 32
+     - -762.9
+     - the same start to the tracker's entry holders
+   * - u_drain
+     - 3
+     - -421.4
+     - the same start to the drain's C3 register
+   * - u_lsu
+     - 1
+     - -111.8
+     - the same start to a load pipe's response valid
+
+The startpoint named in the report is the snoop unit's C2 entry index,
+because the snoop's tag drives the shared control-port compare. The same
+compare serves the drain's own lookup, so the path is real for the drain.
+The command-ready outputs and the PLRU no longer fail. The next change is
+the one made for the snoop: the drain's local-conflict abort must leave from
+a register a cycle after its decision, with the same hazard rules. It has
+not been made.
 
 Gate-level check
 ----------------
@@ -470,5 +532,4 @@ on the set count, have 227,357 cells in the full-size netlist, far above the
 The gate-level check has been run on synthesized netlists only, and no
 netlist with macros has been simulated. The store buffer's unit testbench
 has not been run on its netlist, because its Verilator build did not finish
-within 25 minutes on the shared machine. The RTL with the registered snoop
-abort has not been synthesized here.
+within 25 minutes on the shared machine.

@@ -69,8 +69,8 @@ Figures of the top-level tests come from `make test` on the RTL of this release,
 | one counter under requester wins, for contrast | none | 0.886 and 23 conflict aborts | make test (fairness_single_requester_wins) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (17 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
-| cells after synthesis | none | 383,207 | make synth (registered snoop abort, before the MSHR, tag-array and tracker changes) |
-| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -697.3 ps over 3,915 endpoints, missed (known issues) | make synth (same RTL as the row above) |
+| cells after synthesis (tag array 84,004, MSHR 63,496, write-back buffer 39,030) | none | 372,241 | make synth |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -825.1 ps over 3,764 endpoints, missed (known issues) | make synth |
 | RTL line and branch coverage (Verilator points) | 90% | COVERAGE_LINE | make coverage |
 | test plan cover points (covergroup bins) | every reachable bin | COVERAGE_BINS | make coverage |
 | mutants killed or proved equivalent | every row | MUTANTS | make mutants |
@@ -108,15 +108,16 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 
 | issue | reason |
 | --- | --- |
-| fairness_older_wins and fairness_older_wins_1024 miss the commit-ratio target | The conflict-abort target is met, the commit ratio is not (figures above). Every conflict was checked to go to the older side. The home node serves one request per line, so an older holder's own upgrade waits behind every younger request that it refuses. The immediate SnpRefuse of a holder whose own miss of the line is in the MSHR file (Interface, section Snoop answers) removed the waits of a whole budget and the long abort runs, but not the spread of commit counts, whose cause is not known. The ratio is taken when the first thread finishes its 40 transactions, and on requester-wins the same measure ranged from 0.600 to 0.825 over six seeds. |
-| Timing at 320 MHz is not met | After two rounds of pipelining the worst setup slack after pre-placement buffering is -914.6 ps over 3,916 endpoints. Every failing path starts at the snoop unit's C2 decision and ends where its abort lands in the same cycle (MSHR target marks, refusal tracker, drain, load pipes). doc/physical.rst lists them. The figure predates the immediate refusal, which has not been synthesized. |
-| Layout is unit by unit and partial | Only ewh_tx_mgr has been laid out, before its command register. The reduced build has not been run through the flow, and the gate-level check of the synthesized netlist has not been run. |
-| The pipeline model is cut down and the message model lacks the immediate refusal | The pipeline model fits five minutes only with one load pipe, budgets that never run out by time and no non-transactional snoops, and it checks no liveness. The message model's liveness check is the weak form (the oldest transaction can always still end). Neither model has the immediate SnpRefuse of a holder whose own miss waits at the home node. |
-| A request's tx flag is fixed when it enters the MSHR output register | A transaction that aborts while its request waits there or in the fabric queue still sends tx 1. The effect found is a Cancel of a dead entry, which only ends the entry. |
-| A local requester's tracker entry outlives its abort | The entry is freed by the holder's commit or the access performed. A requester that aborts and never retries keeps the entry until the holder commits, and meanwhile the entry counts against the 8. Found by reading; no test shows a requester treated as out of budget for it. |
-| The refusal monitor times remote refusals only | Local refusals show as replays and retries at the ports, which the monitor cannot tell from other replays. It also frees a requester's budget at a commit of either thread of the holder core, which is looser than the specification. |
-| One cover-point bin is not hit | wb_full_cover.full.drain_push_held: the drain pushes a WriteClean only while two write-back entries are free, so its push is never held (dv/coverage/known.txt). |
-| Mutants M22 and M23 are waived | M23 is equivalent by inspection and M22 is an out-of-range select that Verilator does not model as X; neither is proved with eqy. M36 is proved equivalent by eqy in every run. |
-| ewh_drain is over the split size | It has about 800 lines of logic against the house limit of about 600; the device-write path should move to a module of its own. |
-| Two lowest-set-bit helpers remain | ewh_mshr_respond and ewh_rr_arb keep their own, beside the shared ewh_find_first. |
-| Snoops claim the four line macros even when the line misses | This costs load bandwidth under heavy snoop traffic; the throughput figures above had no snoops. |
+| The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 68 and 192 conflict aborts of one transaction against 16, and 14 to 48 commits per thread in the 200,000-cycle window, so the commit ratio (0.88 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good: by the immediate SnpRefuse of a holder whose own miss of the line waits at the home node, by a fill that meets an older sibling's set, or at the end of its budget. Two causes were found and removed, with the first run of seed 61 at budget 16 as the measure: a request of an aborted transaction went out with tx 0 and aborted the oldest transaction once its budget was spent (420 conflict aborts of one transaction, then 120), and a local requester's tracker entry outlived its abort (120, then 68). The one-counter runs meet both targets on every seed. Meeting the target on this workload needs a change of the protocol or of the core's retry policy (a back-off before retrying, or a refused transactional requester that waits instead of aborting), which was not made. |
+| Timing at 320 MHz is not met | With the snoop's abort, refusal take and release leaving from flops, the worst setup slack after pre-placement buffering went from -953.2 ps over 4,068 endpoints to -697.3 ps over 3,915, and the release RTL gives -825.1 ps over 3,764 (make synth). The remaining paths start at the control port's tag compare in C2 and run through the drain's local-conflict decision, the transaction manager's abort OR, the drain's kill of its own thread's operations and the MSHR allocation into the MSHR target write (doc/physical.rst). The drain's local-conflict abort must leave from a register as the snoop's does; that change was not made. |
+| Layout is unit by unit and partial | Only ewh_tx_mgr has been laid out, before its command register. The ewh_store_buffer layout did not finish in the time available, the other units and the reduced ewh_tag_array and ewh_mshr were not laid out, and the reduced ewh_l1d was not synthesized (its units other than the tag array and MSHR already exceed the 60,000-cell limit at full size). |
+| Gate-level check on unit netlists only | make -C syn gate: the synthesized ewh_apb_regs leaves reset with every output known and passes its unit testbench on the netlist. The synthesized ewh_store_buffer leaves X on the address, data and byte-mask fields of head_o and lookup_o while their valid bit is 0, because the entry payload flops have no reset. No netlist with macros and no laid-out netlist was simulated. |
+| The pipeline model is cut down | Each run loads from one thread only, the local run has no snoops, partial-chunk drains or plain stores of thread 0, the snoop run has no two snoops of one line back to back, and budgets never run out by time. The model pins the snoop's tracker entry until the late take, so the RTL case that drops a late take whose entry was freed in the decision cycle is not checked, and the epoch check of the snoop's registered abort cannot be shown to matter in it. The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
+| hazard_tracker_aborted does not reach its case | A remote store that should be refused through a new tracker entry, after the entries of aborted local requesters are freed, is not refused (seed 62). The freeing itself is shown by the tracker's assertions and the formal proof. |
+| A SnpRetry can come without a commit | A snoop decided in the cycle in which an outer COMMIT executes treats the thread as committed (Interface, section Requests that meet). If another cause aborts that thread in the same cycle, a W line was still answered SnpRetry. |
+| A second abort cause in the cycle after a snoop's decision is not tested | The hazard tests land the snoop's decision before, in and after the commit point, but raise no other cause in the abort cycle. |
+| Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
+| A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
+| Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. Runs before this release compared the unchanged RTL with itself in eqy, so the former proof of M36 did not hold. M23 is proved equivalent by eqy. |
+| The refusal-bound proof runs close to its time limit | age_fair_refusal took about 1,150 s against the 1,200 s limit of its sby file on a loaded machine. |
+| Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.912 to 1.906, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
