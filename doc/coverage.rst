@@ -204,21 +204,17 @@ Results
 -------
 
 The figures below were measured with ``make coverage`` on the test list of
-61 tests, 59 of which passed. The other two (fairness_older_wins and
-fairness_older_wins_1024, which miss their commit-ratio target and are
-known failures) still contribute their points. The per-file table further
-down comes from the earlier run of 51 tests and was not measured again.
+86 tests. The 12 known failures among them (the every-counter fairness runs,
+their requester-wins contrast and hazard_tracker_aborted) still contribute
+their points.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
-Line              527      537    98.1     pass
-Branch            651      660    98.6     pass
-Cover-point bins  101      102    99.0     1 bin known
+Line              534      544    98.2     pass
+Branch            667      676    98.7     pass
+Cover-point bins  101      101    100.0    pass, 1 unreachable
 ================  =======  =====  =======  ==================
-
-These figures predate the declaration of ``full.drain_push_held`` as an
-unreachable bin, when the report still counted it as a known bin not hit.
 
 ===================  ====  =====
 Group                Hit   Total
@@ -230,26 +226,26 @@ merge_cover          4     4
 merge_refused_cover  2     2
 mshr_full_cover      2     2
 store_full_cover     2     2
-wb_full_cover        1     2
+wb_full_cover        1     1
 victim_cover         11    11
 signature_cover      11    11
 ===================  ====  =====
 
-The one bin not hit in that run is ``full.drain_push_held``, now declared
-unreachable (section Unreachable bins).
+``full.drain_push_held`` is excluded as unreachable and was not hit
+(section Unreachable bins).
 
 The least covered files, lines and branches together:
 
 =========================  =======  =====  =======
 File                       Covered  Total  Percent
 =========================  =======  =====  =======
-``ewh_mshr_respond.sv``    30       35     85.7
+``ewh_mshr_respond.sv``    24       29     82.8
 ``ewh_wb_buffer.sv``       60       64     93.8
 ``ewh_load_pipe.sv``       61       65     93.8
-``ewh_tx_mgr.sv``          80       82     97.6
-``ewh_drain.sv``           147      149    98.7
-``ewh_age_fair.sv``        88       89     98.9
-``ewh_mshr.sv``            123      124    99.2
+``ewh_tx_mgr.sv``          83       85     97.6
+``ewh_drain.sv``           126      128    98.4
+``ewh_age_fair.sv``        107      108    99.1
+``ewh_mshr.sv``            131      132    99.2
 =========================  =======  =====  =======
 
 Every other file under ``rtl/`` is covered in full.

@@ -71,8 +71,8 @@ Figures of the top-level tests come from `make test` on the RTL of this release,
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
 | cells after synthesis (tag array 84,004, MSHR 63,496, write-back buffer 39,030) | none | 372,241 | make synth |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -825.1 ps over 3,764 endpoints, missed (known issues) | make synth |
-| RTL line and branch coverage (Verilator points) | 90% | COVERAGE_LINE | make coverage |
-| test plan cover points (covergroup bins) | every reachable bin | COVERAGE_BINS | make coverage |
+| RTL line and branch coverage (Verilator points) | 90% | 98.2% and 98.7% | make coverage |
+| test plan cover points (covergroup bins) | every reachable bin | 101 of 101, 1 bin declared unreachable | make coverage |
 | mutants killed or proved equivalent | every row | MUTANTS | make mutants |
 
 ## Documents
@@ -120,5 +120,5 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
 | Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. Runs before this release compared the unchanged RTL with itself in eqy, so the former proof of M36 did not hold. M23 is proved equivalent by eqy. |
-| The refusal-bound proof runs close to its time limit | age_fair_refusal took about 1,150 s against the 1,200 s limit of its sby file on a loaded machine. |
+| The refusal-bound proof can run close to its time limit | age_fair_refusal took 457 s in the CI run of this release, but about 1,150 s against the 1,200 s limit of its sby file on a heavily loaded machine. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.912 to 1.906, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
