@@ -520,8 +520,10 @@ Not run
 -------
 
 No unit layout has finished with the current RTL. The layout of
-ewh_store_buffer (``make pnr PNR_UNITS=ewh_store_buffer``) has not finished
-and has no figures. ewh_wb_buffer, ewh_signature, ewh_fabric,
+ewh_store_buffer (``make pnr PNR_UNITS=ewh_store_buffer``) stopped during
+detailed routing and has no sign-off figures. Its global-route report gave a
+worst setup slack of 107.0 at WC with estimated parasitics and no hold
+violation after repair, which is no substitute for the routed figures. ewh_wb_buffer, ewh_signature, ewh_fabric,
 ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
 from the reduced build, ewh_tag_array and ewh_mshr have not been laid out.
 The reduced build of ewh_l1d has not been synthesized, so its cell count is
