@@ -22,7 +22,7 @@ table=$here/mutants.tsv
 build=${BUILD:-$root/build/mutants}
 jobs=${JOBS:-4}
 row_jobs=2
-minutes=20
+minutes=30
 
 while getopts "t:b:j:m:" option; do
   case $option in
@@ -63,7 +63,16 @@ run_test() {
     echo "no build"
     return
   fi
-  EWH_STOP_ON_FAIL=1 timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" test >> "$log" 2>&1
+  # A test of the known-failure list fails on the unchanged RTL too and cannot kill a row,
+  # so the top-level runs leave those tests out.
+  local tests=()
+  if [ "$test" = dv ]; then
+    grep -v -F -w -f <(awk '{print $1}' "$tree/dv/tests/known_failures.txt") \
+      "$tree/dv/tests/tests.list" > "$tree/mutant_tests.list"
+    tests=(TESTS="$tree/mutant_tests.list")
+  fi
+  EWH_STOP_ON_FAIL=1 timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" \
+    "${tests[@]}" test >> "$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "time-out"
