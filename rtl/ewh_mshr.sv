@@ -397,7 +397,7 @@ module ewh_mshr
     send_req.tx = entries_q[send_index].tx;
   end
 
-  // the fabric clears the tx flag of a dead entry when the request is presented
+  // request register
   assign fab_req_valid_o = out_valid_q;
 
   always_comb begin
