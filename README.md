@@ -74,7 +74,7 @@ Figures of the top-level tests come from `make test` on the RTL of this release,
 | RTL line and branch coverage (Verilator points) | 90% | 98.2% and 98.7% | make coverage |
 | test plan cover points (covergroup bins) | every reachable bin | 101 of 101, 1 bin declared unreachable | make coverage |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 4 of 4 runs pass, the longest 115 s | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 34 rows: 31 killed, M23 proved equivalent by eqy, M22 and M36 waived (known issues) | make mutants |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 34 rows: 31 killed, M23 proved equivalent by eqy, M22 and M36 waived (known issues) | make mutants (the five top-level rows rerun with dv/mutants/run.sh after its suite left out the known failures) |
 
 ## Documents
 
