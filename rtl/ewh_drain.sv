@@ -129,10 +129,6 @@ module ewh_drain
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic slot_mask_t lowest_slot(slot_mask_t value);
-    return value & (~value + 1'b1);
-  endfunction
-
   op_t c1_q;
   op_t c2_q;
   late_t c3_q;
@@ -407,7 +403,17 @@ module ewh_drain
     end
   end
 
-  assign slot_free = lowest_slot(~copy_valid_q);
+  ewh_find_first #(
+      .Cfg  (Cfg),
+      .Width(CopySlots)
+  ) u_slot_free (
+      .bits_i (~copy_valid_q),
+      .first_o(slot_free),
+      // verilator lint_off PINCONNECTEMPTY
+      // the free slot is used as a mask
+      .index_o()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   state_update_t update;
   line_access_t early_access;
