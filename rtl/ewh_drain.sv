@@ -384,10 +384,12 @@ module ewh_drain
         abort_o[other2].valid = 1'b1;
         abort_o[other2].cause = CauseConflict;
         abort_o[other2].line  = line2;
+        abort_o[other2].winner_tx = c2_q.tx;
       end else if (self_abort) begin
         abort_o[thread2].valid = 1'b1;
         abort_o[thread2].cause = CauseConflict;
         abort_o[thread2].line  = line2;
+        abort_o[thread2].winner_tx = 1'b1;
       end
     end
   end

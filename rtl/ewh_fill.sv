@@ -373,6 +373,7 @@ module ewh_fill
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseConflict;
           abort_q[thread].line  <= c2_q.line;
+          abort_q[thread].winner_tx <= 1'b1;
         end else if (c2_q.valid && c2_capacity[thread]) begin
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseCapacity;

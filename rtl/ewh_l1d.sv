@@ -92,6 +92,12 @@ module ewh_l1d
   logic [NumThreads-1:0] tx_abort;
   logic [NumThreads-1:0] tx_release;
   abort_cause_e [NumThreads-1:0] tx_abort_cause;
+  logic [NumThreads-1:0] tx_abort_winner_tx;
+  logic [NumThreads-1:0] tx_ack;
+  logic [NumThreads-1:0] tx_ack_abandon;
+  logic [NumThreads-1:0] begin_hold;
+  logic [NumThreads-1:0][RunWidth-1:0] abort_run;
+  retry_hint_e [NumThreads-1:0] retry_hint;
   age_t [NumThreads-1:0] tx_age;
   logic thread0_older;
   logic [NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts;
@@ -460,6 +466,16 @@ module ewh_l1d
   );
 
   // store buffers and transaction managers
+  // retry predictor, not built yet: no hold, empty run
+  assign begin_hold = '0;
+  assign abort_run = '0;
+  assign retry_hint = '{default: HintRetry};
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_predictor;
+  assign unused_predictor = ^{tx_abort_winner_tx, tx_ack, tx_ack_abandon};
+  // verilator lint_on UNUSEDSIGNAL
+
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread
     logic store_valid;
     logic cmd_valid;
@@ -520,13 +536,19 @@ module ewh_l1d
         .load_presented_i(load_presented[thread]),
         .mode_write_i(mode_write),
         .consecutive_aborts_i(consecutive_aborts[thread]),
+        .begin_hold_i(begin_hold[thread]),
+        .abort_run_i(abort_run[thread]),
+        .retry_hint_i(retry_hint[thread]),
         .state_o(tx_state[thread]),
         .begin_o(tx_begin[thread]),
         .committing_o(tx_committing[thread]),
         .commit_o(tx_commit[thread]),
         .abort_o(tx_abort[thread]),
         .release_o(tx_release[thread]),
-        .abort_cause_o(tx_abort_cause[thread])
+        .abort_cause_o(tx_abort_cause[thread]),
+        .abort_winner_tx_o(tx_abort_winner_tx[thread]),
+        .ack_o(tx_ack[thread]),
+        .ack_abandon_o(tx_ack_abandon[thread])
     );
 
     ewh_signature #(

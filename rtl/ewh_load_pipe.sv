@@ -303,11 +303,13 @@ module ewh_load_pipe
       c2_abort[c2_other].valid = 1'b1;
       c2_abort[c2_other].cause = CauseConflict;
       c2_abort[c2_other].line  = c2_line;
+      c2_abort[c2_other].winner_tx = c2_tx_q;
     end
     if (c2_met && c2_self_abort) begin
       c2_abort[c2_req_q.thread].valid = 1'b1;
       c2_abort[c2_req_q.thread].cause = CauseConflict;
       c2_abort[c2_req_q.thread].line  = c2_line;
+      c2_abort[c2_req_q.thread].winner_tx = 1'b1;
     end
     if (c2_live && c2_req_q.device && c2_tx_q) begin
       c2_abort[c2_req_q.thread].valid = 1'b1;

@@ -629,6 +629,7 @@ module ewh_mshr
       cancel_abort[entries_q[cancel_entry].thread].valid = 1'b1;
       cancel_abort[entries_q[cancel_entry].thread].cause = CauseConflict;
       cancel_abort[entries_q[cancel_entry].thread].line  = entries_q[cancel_entry].line;
+      cancel_abort[entries_q[cancel_entry].thread].winner_tx = 1'b1;
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       abort_o[thread] = cancel_abort[thread].valid ? cancel_abort[thread] : fill_abort[thread];

@@ -41,6 +41,9 @@ package ewh_pkg;
   localparam int unsigned BudgetWidth = 11;
   localparam int unsigned SbIndexWidth = 4;
   localparam int unsigned SbEntries = 2 ** SbIndexWidth;
+  localparam int unsigned RunWidth = 8;
+  localparam int unsigned BackoffLimitWidth = 3;
+  localparam int unsigned HoldWidth = 16;
 
   // configuration, limits checked in ewh_apb_regs
   typedef struct packed {
@@ -167,10 +170,12 @@ package ewh_pkg;
     TxAck    = 2'd3
   } tx_op_e;
 
+  // abandon is read with ACK only
   typedef struct packed {
     thread_t               thread;
     tx_op_e                op;
     logic [CodeWidth-1:0]  code;
+    logic                  abandon;
   } tx_cmd_t;
 
   typedef enum logic [2:0] {
@@ -200,6 +205,11 @@ package ewh_pkg;
 
   localparam int unsigned AbortCauses = 6;
 
+  typedef enum logic {
+    HintRetry    = 1'b0,
+    HintFallBack = 1'b1
+  } retry_hint_e;
+
   typedef struct packed {
     thread_t                    thread;
     tx_rsp_op_e                 op;
@@ -209,6 +219,8 @@ package ewh_pkg;
     line_addr_t                 line;
     logic [DepthWidth-1:0]      depth;
     logic [AbortCountWidth-1:0] consecutive_aborts;
+    retry_hint_e                hint;
+    logic [RunWidth-1:0]        run;
   } tx_rsp_t;
 
   // fabric request channel
@@ -311,6 +323,10 @@ package ewh_pkg;
     overflow_mode_e                  overflow;
     logic [BudgetWidth-1:0]          budget;
     logic [Threads-1:0][Ways-1:0]    way_mask;
+    logic                            predictor;
+    logic [BackoffLimitWidth-1:0]    backoff_limit;
+    logic [RunWidth-1:0]             fallback_run;
+    logic [HoldWidth-1:0]            hold_cap;
   } mode_cfg_t;
 
   // per-thread transaction state seen by every unit
@@ -322,11 +338,14 @@ package ewh_pkg;
     logic [DepthWidth-1:0] depth;
   } tx_state_t;
 
-  // abort request from one source, for one thread
+  // abort request from one source, for one thread; winner_tx marks a conflict lost to a
+  // transactional winner
   typedef struct packed {
     logic         valid;
     abort_cause_e cause;
     line_addr_t   line;
+    epoch_t       epoch;
+    logic         winner_tx;
   } abort_req_t;
 
   // tag array: lookup result of one port

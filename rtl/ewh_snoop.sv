@@ -317,6 +317,7 @@ module ewh_snoop
   // that another cause aborted in C2 is no longer active in C3 and ignores it.
   epoch_t [NumThreads-1:0] abort_epoch_q;
   line_addr_t abort_line_q;
+  logic abort_winner_tx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,6 +329,7 @@ module ewh_snoop
 
   always_ff @(posedge clk_i) begin
     abort_line_q <= c2_line;
+    abort_winner_tx_q <= tx_q[c2_entry_q];
     for (int thread = 0; thread < NumThreads; thread++) begin
       abort_epoch_q[thread] <= tx_state_i[thread].epoch;
     end
@@ -341,6 +343,7 @@ module ewh_snoop
         abort_o[thread].valid = 1'b1;
         abort_o[thread].cause = CauseConflict;
         abort_o[thread].line  = abort_line_q;
+        abort_o[thread].winner_tx = abort_winner_tx_q;
       end
     end
   end

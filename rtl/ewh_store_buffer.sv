@@ -174,6 +174,8 @@ module ewh_store_buffer
   assign abort_o.valid = store_fire && store_i.device && tx_state_i.active;
   assign abort_o.cause = CauseDisallowed;
   assign abort_o.line = line_of(store_i.addr);
+  assign abort_o.epoch = tx_state_i.epoch;
+  assign abort_o.winner_tx = 1'b0;
 
   // line of a mark from the drain
   line_addr_t mark_line;

@@ -29,6 +29,9 @@ module ewh_tx_mgr
     input logic                       load_presented_i,
     input logic                       mode_write_i,
     input logic [AbortCountWidth-1:0] consecutive_aborts_i,
+    input logic                       begin_hold_i,
+    input logic [RunWidth-1:0]        abort_run_i,
+    input retry_hint_e                retry_hint_i,
 
     output tx_state_t    state_o,
     output logic         begin_o,
@@ -36,7 +39,10 @@ module ewh_tx_mgr
     output logic         commit_o,
     output logic         abort_o,
     output logic         release_o,
-    output abort_cause_e abort_cause_o
+    output abort_cause_e abort_cause_o,
+    output logic         abort_winner_tx_o,
+    output logic         ack_o,
+    output logic         ack_abandon_o
 );
 
   typedef logic [DepthWidth-1:0] depth_t;
@@ -59,6 +65,7 @@ module ewh_tx_mgr
   logic pending_q;
   tx_op_e pending_op_q;
   code_t pending_code_q;
+  logic pending_abandon_q;
 
   logic active;
   logic cmd_fire;
@@ -76,6 +83,7 @@ module ewh_tx_mgr
 
   logic [AbortCauses:1] raised;
   line_addr_t [AbortCauses:1] raised_line;
+  logic raised_winner_tx;
   abort_cause_e event_cause;
   line_addr_t event_line;
   logic event_valid;
@@ -97,10 +105,14 @@ module ewh_tx_mgr
   always_comb begin
     raised = '0;
     raised_line = '0;
+    raised_winner_tx = 1'b0;
     for (int source = AbortSources - 1; source >= 0; source--) begin
       if (abort_req_i[source].valid && abort_req_i[source].cause != CauseNone) begin
         raised[abort_req_i[source].cause] = 1'b1;
         raised_line[abort_req_i[source].cause] = abort_req_i[source].line;
+        if (abort_req_i[source].cause == CauseConflict) begin
+          raised_winner_tx = abort_req_i[source].winner_tx;
+        end
       end
     end
     if (interrupt_i) begin
@@ -140,7 +152,8 @@ module ewh_tx_mgr
   assign loads_busy = tx_loads_busy_i || pipe_loads_busy_q || load_presented_i;
   assign outer_commit_presented = cmd_i.op == TxCommit && depth_q == depth_t'(1);
   assign commit_ready = !outer_commit_presented || (sb_tx_owned_i && !loads_busy) || event_valid;
-  assign begin_ready = cmd_i.op != TxBegin || (sb_empty_i && !draining_q && !sb_committed_i);
+  assign begin_ready = cmd_i.op != TxBegin ||
+      (sb_empty_i && !draining_q && !sb_committed_i && !begin_hold_i);
 
   always_comb begin
     if (!running_q || pending_q) begin
@@ -217,6 +230,9 @@ module ewh_tx_mgr
 
   assign abort_o = event_valid || command_abort;
   assign abort_cause_o = cause;
+  assign abort_winner_tx_o = cause == CauseConflict && raised_winner_tx;
+  assign ack_o = execute && aborted_q && is_ack;
+  assign ack_abandon_o = ack_o && pending_abandon_q;
   assign commit_o = execute && active && is_commit && depth_q == depth_t'(1) && !abort_o;
   assign begin_o = execute && !active && !aborted_q && is_begin;
   assign release_o = draining_q && !sb_committed_i;
@@ -281,11 +297,13 @@ module ewh_tx_mgr
       pending_q <= 1'b0;
       pending_op_q <= TxBegin;
       pending_code_q <= '0;
+      pending_abandon_q <= 1'b0;
     end else begin
       if (cmd_fire && !abort_o) begin
         pending_q <= 1'b1;
         pending_op_q <= cmd_i.op;
         pending_code_q <= cmd_i.code;
+        pending_abandon_q <= cmd_i.abandon;
       end else if (execute) begin
         pending_q <= 1'b0;
       end
@@ -354,6 +372,8 @@ module ewh_tx_mgr
   always_comb begin
     rsp_o = rsp_q;
     rsp_o.consecutive_aborts = consecutive_aborts_i;
+    rsp_o.run = abort_run_i;
+    rsp_o.hint = retry_hint_i;
   end
 
   assign rsp_valid_o = rsp_valid_q;
