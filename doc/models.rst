@@ -8,7 +8,8 @@ refusal under a bounded budget and Cancel. The pipeline model
 (``model/ewh_pipe.m``) covers the state flops of one cache cycle by cycle,
 with a load pipe, the control port, fill install, the snoop decision,
 commit, abort, and the age compare and refusal-tracker answer that are
-registered one cycle ahead of the decision. The rules that the models settle
+registered one cycle ahead of the decision. Every abort cause is decided in
+one cycle and applied in the next. The rules that the models settle
 are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
 top-level test.
@@ -32,10 +33,11 @@ Target             Model           Checks
 ``pipe-local``     ``ewh_pipe.m``  local conflicts: read set kept, no aborted
                                    store in a valid line, write set held by
                                    one cache, older wins on registered ages
-                                   and tracker answers
+                                   and tracker answers, registered aborts,
+                                   committed reads current
 ``pipe-remote``    ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                   writing thread, with the snoop's abort and
-                                   tracker take one cycle after its decision
+                                   writing thread, with the snoop's tracker
+                                   take one cycle after its decision
 =================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
@@ -405,25 +407,41 @@ fill install   victim chosen on the live flops, R of an evicted line into
 commit point   R and the signature cleared, speculative contents become
                committed, W kept until the drain ends, the thread's tracker
                holder marks cleared
-abort pulse    W lines invalidated (W set in the same cycle included), R and
-               signature cleared, epoch incremented, the thread's operations
-               of the old epoch dropped at their next state stage
+abort cycle    one cycle after the decision: W lines invalidated, R and
+               signature cleared, epoch incremented, the thread's
+               transactional operations of the old epoch dropped at their
+               next state stage and its transactional miss targets marked
+               dead
 =============  ==============================================================
 
-The snoop's abort leaves from a register. In the decision cycle d the
-snoop is answered and the line's state is changed, and a line with the W
-bit of a losing thread is answered as invalid and invalidated with its R and
-W bits cleared. The losing thread aborts in cycle d+1 (flash clear, epoch
-increment, dead miss targets), unless it has already aborted in cycle d, in
-which case the registered abort is dropped by its epoch. A COMMIT whose
-effect cycle is d is seen by the decision, which treats the thread as
-committed (a W hit is answered SnpRetry as for a committed drain, an R or
-signature hit is no conflict). A COMMIT whose effect cycle is d+1 meets the
-abort and has no effect. A snoop decided in d+1 therefore treats that thread
-as active, because its commit cannot happen. It may refuse the snoop or
-lose to it again, and a second loss adds no abort. Loads, drain writes and
-fills of the losing thread in cycle d still set R, W or M, and the flash
-clear of d+1 removes them.
+Every abort leaves from a register. A decision in cycle d (a load in C2,
+an ownership lookup or drain write in K2, a fill install, a snoop in K2, or
+an interrupt) registers the abort of a thread, and the abort lands in cycle
+d+1, the abort cycle, if the thread is still active in the same epoch. A
+cause decided in the abort cycle itself is dropped. Causes of one cycle give
+one abort, because the model keeps no cause.
+
+In cycle d the snoop is answered and the line's state is changed, and a
+line with the W bit of a losing thread is answered as invalid and
+invalidated with its R and W bits cleared. A local winner does nothing in d
+that the abort would undo. A load replays without setting R, an ownership
+lookup or store is retried, and a fill that beats the other thread installs
+nothing and is presented again in a later cycle. A fill whose own thread
+loses installs the line without W.
+
+A COMMIT whose effect cycle is d is seen by every decision of d, which
+treats the thread as committed. A W hit is a committed drain (replay,
+retry or SnpRetry without budget), and the thread's R bits and signature
+meet nothing, so the other thread's plain store or ownership lookup can take
+effect in the cycle of the commit point. A COMMIT whose effect cycle is d+1
+meets the abort and has no effect. A decision in d+1 therefore treats the
+thread as active. It may refuse the access or lose to it again, and a second
+loss adds no abort. Loads, drain writes and fills of the losing thread in
+cycle d still set R, W or M, and the flash clear of d+1 removes them. An
+MSHR entry that the thread allocates in d is marked dead in d+1. Loads and
+stores of the thread accepted in d+1 carry the old epoch and are dropped,
+and a fill of one of its transactional targets in d+1 installs as an
+ordinary line.
 
 The outer COMMIT takes effect only in a cycle in which no load of its thread
 is in C1 or C2. The acceptance rule, under which a load of the thread
@@ -434,7 +452,8 @@ of the commit timings.
 
 Every transactional operation carries its thread's abort epoch. A state or
 data write of an operation whose epoch is no longer its thread's is dropped,
-and so is one made in the abort cycle itself. The model keeps for each
+and so is one made in the abort cycle itself. Plain stores and their miss
+targets carry no epoch and are never dropped or marked dead by an abort. The model keeps for each
 operation whether its epoch is still current, which is exact while fewer than
 eight aborts of a thread fall within one operation's life. In the model an
 operation lives at most three cycles after the cycle it is accepted in, and
@@ -489,9 +508,12 @@ requester and holder aborts, on the live ages.
 
 Each cycle takes at most one new event (a load, a snoop, a fill, an
 ownership lookup, a drain write, BEGIN, COMMIT or the end of a committed
-drain). An interrupt abort of a thread comes in an idle cycle or, in the
-local run, in the cycle of a fill install. Conflict aborts come from the
-decisions in any cycle. The control port takes a new operation only when K1
+drain). The exception is a load accepted together with the other thread's
+ownership lookup or plain store of the same line, so that the load is in C2
+in the cycle of the store's K2. An interrupt is decided in an idle cycle
+or, in the local run, in the cycle of a fill install. Conflict causes come
+from the decisions in any cycle, and every abort lands beside any event of
+the next cycle. The control port takes a new operation only when K1
 is free, except that a snoop may follow a snoop, so snoop decisions can come
 in back-to-back cycles. An idle cycle is always possible, so rumur's deadlock check cannot fail on this
 model, and the progress of a refused access rests on the budget, which the
@@ -544,9 +566,6 @@ Left out
 * More sets and ways, PLRU and way masks.
 * Store-buffer order, coalescing and forwarding. Drain writes are issued in
   any order to lines that their thread owns.
-* Accepting a load or a store in the abort cycle. An operation of the
-  aborting thread would be stale at once, and one of the other thread is
-  moved a cycle.
 * Requester wins. Its outcome is the requester-older row, which the model
   reaches whenever the requester is older.
 * The tracker's eight entries and its other requesters. One entry and one
@@ -557,9 +576,17 @@ Left out
   so a retried transaction is the younger one. Every order of the two
   stamps is still reached.
 * The write-back buffer and snoop data, which the message model covers.
-* Interrupts in the cycle of a snoop, a BEGIN, a COMMIT or the end of a
-  drain. The snoop and the drain operations do their work in later cycles,
-  which can carry an interrupt.
+* Interrupts decided in the cycle of a snoop, a load, a store, a BEGIN, a
+  COMMIT or the end of a drain. Those operations do their work in later
+  cycles, which can carry an interrupt, and every abort lands beside any
+  event.
+* The other abort causes (explicit, capacity, nesting overflow, disallowed
+  access) and Cancel, the ranking of causes of one cycle, and the abort
+  response and its latency. The interrupt stands for every cause that is
+  not decided against a line.
+* Two loads accepted in one cycle, and a load accepted together with a
+  drain write of the other thread's transaction. Such a drain write needs
+  W, which the load sees on the live flops.
 * Liveness.
 * The drop of a snoop's late take whose entry was freed in the decision
   cycle, and the count of a late allocation starting at 2. The model keeps
@@ -578,17 +605,20 @@ Property                          Kind        Meaning
 ================================  ==========  ==============================================
 read set kept                     invariant   A line from which a running transaction's load
                                               returned data has that thread's R bit or is in
-                                              its signature, unless the thread lost to a
-                                              snoop and aborts in the next cycle.
-snoop loser aborts                invariant   A thread that lost to a snoop is still active
-                                              only with its registered abort pending, so it
-                                              aborts in the next cycle.
-loser never commits               assertion   A COMMIT takes no effect for a thread that lost
-                                              to a snoop.
-counted as committed              assertion   A thread that a snoop decision treats as
+                                              its signature, unless the thread has a
+                                              registered abort.
+registered abort lands            invariant   A thread with a registered abort is still
+                                              active, so the abort lands in the next cycle.
+committed reads current           invariant   A running transaction whose read has been
+                                              overwritten since (by a plain store, a
+                                              SnpUnique or the other thread's commit point)
+                                              has a registered abort, so committed
+                                              transactions serialize in commit order.
+loser never commits               assertion   A COMMIT takes no effect for a thread with a
+                                              registered abort.
+counted as committed              assertion   A thread that the decisions of a cycle treat as
                                               committed reaches its commit point in that
-                                              cycle, unless a local decision of the same
-                                              cycle aborts it.
+                                              cycle, and none of them registers its abort.
 no bits after the abort           invariant   An idle thread has no R or W bit and no
                                               signature bit.
 snoop answer clean                assertion   A snoop is never answered from a line with
@@ -615,7 +645,8 @@ load hit checks                   assertion   A load never hits with a tag that 
                                               speculative data.
 plain store under a read set      assertion   A plain store never lands on a line from which
                                               the other thread's running transaction has
-                                              read.
+                                              read, unless that thread aborts or reaches its
+                                              commit point in the same cycle.
 committed data kept               assertion   An abort never invalidates a line whose
                                               committed data exists only in the way.
 holder active at the query        assertion   A decision never meets a conflict with a thread
@@ -686,17 +717,22 @@ Decisions
    the other thread's R bit or signature aborts the younger of the two, and
    when the requester aborts the line is installed without W (Case PIPE-3).
 5. A load in C2 whose line has a control-port operation of the other thread
-   in K2 or K3 in the same cycle is replayed (Case PIPE-4). The check in
-   K2 cannot see an R bit that is set in its own cycle, and K3 does not check
-   again.
+   in K2 or K3 in the same cycle is replayed without setting R (Case PIPE-4
+   and finding DR-26 of the design review). The compare uses the registered
+   addresses of the two stages. The check in K2 cannot see an R bit that is
+   set in its own cycle, and K3 does not check again. The model accepts a
+   load together with the other thread's store of the same line to reach
+   the K2 case.
 6. A control-port operation in K2 whose line is written from K3 in the same
    cycle is replayed (Case PIPE-5). This also keeps a read-merge-write
    from reading a chunk that the write slot ahead of it is writing.
 7. An operation accepted in the abort cycle of its thread carries the old
    epoch and is dropped.
-8. The flash invalidate of the abort pulse acts on the W bits including
-   those set in the same cycle, so an ownership lookup or fill that sets W
-   in the abort cycle leaves an invalid line.
+8. The flash invalidate of the abort cycle acts on the W bits including
+   those set in the same cycle. In the model nothing sets W for the aborting
+   thread in that cycle, because its ownership lookups are dropped by the
+   epoch and a fill of its transactional target installs as an ordinary
+   line.
 9. The age compare may be registered in C1 and K1. A stamp changes only at
    the outer BEGIN of a thread that is not active, and such a thread has no
    R, W or signature bit in the next cycle, which the model asserts. The
@@ -712,11 +748,33 @@ Decisions
     change the decision, so a refusal can come one cycle after the budget
     has run out. This follows from the registered answer and is not run in
     the model (see Left out).
+13. The load pipe, the drain's K2 decision and the fill path register their
+    aborts as the snoop unit does, and an interrupt is registered in the
+    same way. The abort lands in the next cycle only if the thread is still
+    active, and a cause decided in the abort cycle is dropped.
+14. Every decision treats a thread whose COMMIT takes effect in its cycle
+    as committed, and none of them registers an abort against it. A plain
+    store of the other thread may therefore land on a line of the
+    committing thread's read set in the commit-point cycle. The first form
+    of the new timing reported that store as written under a live read set,
+    which was a fault of the check, not of the timing.
+15. A thread with a registered abort does not reach its commit point in the
+    abort cycle, and its COMMIT is answered as aborted.
+16. A winning load replays and a winning ownership lookup or store is
+    retried, so the winner writes nothing that the pending abort would
+    clear. A fill that beats the other thread takes its cycle on the port,
+    installs nothing and stays in its buffer. Presented again in the abort
+    cycle it decides again, its cause is dropped and it waits once more, so
+    it installs only after the abort has landed.
+17. A fill decision and a fill target carry the epoch of the MSHR entry, so
+    a fill of a dead target neither aborts the other thread nor sets R or W.
+18. The epoch check, the kills and the dead marks apply to transactional
+    operations and targets only. A plain store or plain miss of the thread
+    goes on across its abort.
 
-With rule 8 in place, dropping the writes made in the abort cycle itself
-is not needed by any property of the model. The drop is kept because it
-keeps the data macros free of aborted bytes, which the model does not
-follow. Without any epoch compare, an ownership lookup that was in K1 in
+The drop of writes made in the abort cycle itself also keeps the data
+macros free of aborted bytes, which the model does not follow. Without any
+epoch compare, an ownership lookup that was in K1 in
 its thread's abort cycle sets W for a thread that is no longer in a
 transaction in the next cycle, which an earlier form of the model reported.
 

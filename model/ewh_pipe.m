@@ -27,7 +27,8 @@ type
   CState: enum {I, S, E, M};
   TxState: enum {Idle, Active, Committed};
   Target: enum {TxLoad, PlainStore, TxStore};
-  EventKind: enum {Nothing, Load, Snoop, Fill, Own, Write, BeginTx, CommitTx, DrainEnd};
+  EventKind: enum {Nothing, Load, Snoop, Fill, Own, Write, LoadAndStore, BeginTx, CommitTx,
+                   DrainEnd};
 
   -- ghost contents of the way: committed data or the speculative data of a thread
   Content: record
@@ -98,6 +99,7 @@ type
     unique: boolean;
     position: Position;
     partial: boolean;
+    own: boolean;
   end;
 
 var
@@ -110,9 +112,9 @@ var
   -- the thread with the older stamp
   first: Thread;
 
-  -- the snoop's abort, registered in its decision cycle and applied in the
-  -- next one unless the thread has aborted in between
-  snoopAbort: array[Thread] of boolean;
+  -- every abort cause is registered in its decision cycle and applied in the
+  -- next one, the abort cycle
+  abortReg: array[Thread] of boolean;
 
   -- the snoop's refusal, taken into its kept tracker entry in the next cycle
   lateTake: record
@@ -137,7 +139,7 @@ var
   dirty: boolean;
   consumed: array[Thread] of array[Line] of boolean;
   owned: array[Thread] of array[Line] of boolean;
-  lost: array[Thread] of boolean;
+  stale: array[Thread] of boolean;
 
 function Present(l: Line): boolean;
 begin
@@ -309,6 +311,7 @@ end;
 procedure Clock(ev: Event; abortIn: AbortIn);
 var
   abortNow: array[Thread] of boolean;
+  cause: array[Thread] of boolean;
   snoopLine: boolean;
   snoopAnswers: boolean;
   snoopPresent: boolean;
@@ -345,7 +348,7 @@ var
   loser: array[Thread] of boolean;
   speculative: boolean;
   meets: boolean;
-  pending: array[Thread] of boolean;
+  held: boolean;
   commitPoint: array[Thread] of boolean;
 begin
   txAccept := tx;
@@ -370,14 +373,14 @@ begin
   end;
 
   for t: Thread do
-    abortNow[t] := tx[t] = Active & (abortIn = t | snoopAbort[t]);
-    pending[t] := abortNow[t];
+    abortNow[t] := tx[t] = Active & abortReg[t];
+    cause[t] := abortIn = t;
     commitPoint[t] := false;
 
-    -- The snoop's decision sees the registered COMMIT of its cycle, except
-    -- when the last snoop's abort lands now and the commit cannot happen.
+    -- Every decision sees the COMMIT of its cycle as done, except when a
+    -- registered abort lands now and the commit cannot happen.
     committing[t] := ev.kind = CommitTx & ev.thread = t & tx[t] = Active &
-                     !snoopAbort[t];
+                     !abortReg[t];
     loser[t] := false;
     setR[t] := false;
     setW[t] := false;
@@ -520,7 +523,7 @@ begin
             if way.tag != op.line then
               error "load hit with a stale tag";
             end;
-            if way.w[u] & tx[u] = Committed then
+            if way.w[u] & (tx[u] = Committed | committing[u]) then
               -- the committed drain holds the line, no budget used
               Unpin(op.thread, op.line, op.pinned);
             elsif way.w[u] then
@@ -538,12 +541,13 @@ begin
                 if !holderOlder then
                   error "refused by a younger holder";
                 end;
-                abortNow[op.thread] := true;
+                cause[op.thread] := true;
               else
+                -- the load replays until the holder's abort has landed
                 if holderOlder then
                   error "older holder aborted by a younger transaction";
                 end;
-                abortNow[u] := true;
+                cause[u] := true;
               end;
               Unpin(op.thread, op.line, op.pinned);
             else
@@ -597,9 +601,13 @@ begin
         Unpin(op.thread + 2, op.line, op.pinned);
       else
         hit := op.tagHit & way.state != I;
-        conflict := (hit & (way.w[u] | way.r[u])) | signature[u][op.line];
+        if committing[u] then
+          conflict := hit & way.w[u];
+        else
+          conflict := (hit & (way.w[u] | way.r[u])) | signature[u][op.line];
+        end;
         retry := false;
-        if conflict & tx[u] = Committed then
+        if conflict & (tx[u] = Committed | committing[u]) then
           -- the committed drain holds the line, no budget used
           retry := true;
         elsif conflict & tx[u] = Active then
@@ -618,12 +626,12 @@ begin
             if !holderOlder then
               error "refused by a younger holder";
             end;
-            abortNow[op.thread] := true;
+            cause[op.thread] := true;
           else
             if op.tx & holderOlder then
               error "older holder aborted by a younger transaction";
             end;
-            abortNow[u] := true;
+            cause[u] := true;
           end;
         elsif conflict then
           -- the signature of an idle thread is empty
@@ -684,8 +692,13 @@ begin
     end;
     if !writeTx then
       for t: Thread do
-        if t != writeThread & tx[t] = Active & !abortNow[t] & newConsumed[t][writeLine] then
+        if t != writeThread & tx[t] = Active & !abortNow[t] & !committing[t] &
+           newConsumed[t][writeLine] then
           error "plain store written under a live read set";
+        end;
+        if t != writeThread & tx[t] = Active & !committing[t] &
+           newConsumed[t][writeLine] then
+          stale[t] := true;
         end;
       end;
       dirty := true;
@@ -734,55 +747,64 @@ begin
   -- fill install, victim chosen now
   if fillNow then
     alias m: miss[ev.line] do
-      victim := way.state != I & way.tag != ev.line;
-      keepR := way.state != I & way.tag = ev.line;
-      if victim then
-        for t: Thread do
-          if way.r[t] then
-            signature[t][way.tag] := true;
-          end;
+      -- W never joins the other thread's read set on a line. The fill cannot
+      -- be refused, so the younger of requester and holder aborts. A fill
+      -- that wins waits in its buffer until the holder's abort has landed,
+      -- and one that loses installs without W.
+      held := false;
+      meets := false;
+      if m.target = TxStore & Live(m.thread, m.current, abortNow) &
+         tx[m.thread] = Active then
+        u := Other(m.thread);
+        meets := tx[u] = Active & !committing[u] &
+                 ((Present(ev.line) & way.r[u]) | signature[u][ev.line]);
+        if meets & first = u then
+          cause[m.thread] := true;
+        elsif meets then
+          cause[u] := true;
+          held := true;
         end;
       end;
-      way.tag := ev.line;
-      undefine way.data;
-      way.data.spec := false;
-      dirty := false;
 
-      -- an upgrade lands on the way that holds the line and keeps its R bits
-      for t: Thread do
-        way.r[t] := keepR & way.r[t];
-        way.w[t] := false;
-      end;
-      if m.target = TxStore | m.target = PlainStore | !remote[ev.line] then
-        way.state := E;
-        remote[ev.line] := false;
-      else
-        way.state := S;
-      end;
-      if m.target = TxLoad & m.current & tx[m.thread] = Active & !abortNow[m.thread] then
-        setR[m.thread] := true;
-        newConsumed[m.thread][ev.line] := true;
-      end;
-
-      -- W never joins the other thread's read set on a line. The fill cannot
-      -- be retried, so the younger of requester and holder aborts.
-      if m.target = TxStore & m.current & tx[m.thread] = Active then
-        u := Other(m.thread);
-        if tx[u] = Active & (way.r[u] | signature[u][ev.line]) then
-          if first = u then
-            abortNow[m.thread] := true;
-          else
-            abortNow[u] := true;
-            setW[m.thread] := true;
-            owned[m.thread][ev.line] := true;
+      if !held then
+        victim := way.state != I & way.tag != ev.line;
+        keepR := Present(ev.line);
+        if victim then
+          for t: Thread do
+            if way.r[t] then
+              signature[t][way.tag] := true;
+            end;
           end;
+        end;
+        way.tag := ev.line;
+        undefine way.data;
+        way.data.spec := false;
+        dirty := false;
+
+        -- an upgrade lands on the way that holds the line and keeps its R bits
+        for t: Thread do
+          way.r[t] := keepR & way.r[t];
+          way.w[t] := false;
+        end;
+        if m.target = TxStore | m.target = PlainStore | !remote[ev.line] then
+          way.state := E;
+          remote[ev.line] := false;
         else
+          way.state := S;
+        end;
+        if m.target = TxLoad & Live(m.thread, m.current, abortNow) &
+           tx[m.thread] = Active then
+          setR[m.thread] := true;
+          newConsumed[m.thread][ev.line] := true;
+        end;
+        if m.target = TxStore & Live(m.thread, m.current, abortNow) &
+           tx[m.thread] = Active & !meets then
           setW[m.thread] := true;
           owned[m.thread][ev.line] := true;
         end;
+        undefine m;
+        m.valid := false;
       end;
-      undefine m;
-      m.valid := false;
     end;
   end;
 
@@ -814,6 +836,7 @@ begin
         newConsumed[t][l] := false;
         owned[t][l] := false;
       end;
+      stale[t] := false;
       tx[t] := Idle;
     end;
   end;
@@ -823,6 +846,9 @@ begin
     for t: Thread do
       if tx[t] = Active & !committing[t] & !loser[t] & newConsumed[t][snoopAt] then
         error "read-set line taken without a conflict";
+      end;
+      if tx[t] = Active & !committing[t] & newConsumed[t][snoopAt] then
+        stale[t] := true;
       end;
     end;
   end;
@@ -845,8 +871,8 @@ begin
       k2.age[ev.thread] := true;
     end;
   case CommitTx:
-    if lost[ev.thread] then
-      error "thread that lost to a snoop committed";
+    if abortReg[ev.thread] then
+      error "thread with a registered abort committed";
     end;
     way.r[ev.thread] := false;
     for l: Line do
@@ -855,6 +881,10 @@ begin
     end;
     if way.state != I then
       if way.data.spec & way.data.thread = ev.thread then
+        u := Other(ev.thread);
+        if tx[u] = Active & consumed[u][way.tag] then
+          stale[u] := true;
+        end;
         way.data.spec := false;
         undefine way.data.thread;
         dirty := true;
@@ -885,22 +915,20 @@ begin
   end;
   end;
 
-  -- A thread that the snoop counted as committed reaches its commit point
-  -- now, unless a local decision of this cycle aborts it.
+  -- A thread that the decisions counted as committed reaches its commit
+  -- point now, and none of them aborts it.
   for t: Thread do
-    if snoopLine & committing[t] & !commitPoint[t] & !(abortNow[t] & !pending[t]) then
-      error "snoop counted a thread as committed that does not commit";
+    if committing[t] & !commitPoint[t] then
+      error "decision counted a thread as committed that does not commit";
+    end;
+    if cause[t] & commitPoint[t] then
+      error "abort decided for a thread at its commit point";
     end;
   end;
 
-  -- the snoop's abort leaves from a register
+  -- A cause decided in the abort cycle carries the old epoch and is dropped.
   for t: Thread do
-    snoopAbort[t] := loser[t] & !abortNow[t];
-    if abortNow[t] then
-      lost[t] := false;
-    elsif loser[t] then
-      lost[t] := true;
-    end;
+    abortReg[t] := (cause[t] | loser[t]) & tx[t] = Active & !abortNow[t];
   end;
 
   -- pipeline registers
@@ -968,20 +996,26 @@ begin
 
   -- accepted this cycle
   switch ev.kind
-  case Load:
+  case Load, LoadAndStore:
     alias op: c1[ev.port] do
       op.valid := true;
       op.thread := ev.thread;
       op.line := ev.line;
       op.current := true;
     end;
-  case Own, Write:
+  end;
+  switch ev.kind
+  case Own, Write, LoadAndStore:
+    u := ev.thread;
+    if ev.kind = LoadAndStore then
+      u := Other(ev.thread);
+    end;
     k1.valid := true;
     k1.snoop := false;
-    k1.own := ev.kind = Own;
-    k1.thread := ev.thread;
+    k1.own := ev.kind = Own | (ev.kind = LoadAndStore & ev.own);
+    k1.thread := u;
     k1.line := ev.line;
-    k1.tx := txAccept[ev.thread] != Idle;
+    k1.tx := txAccept[u] != Idle;
     k1.partial := ev.partial;
     k1.current := true;
   case Snoop:
@@ -1016,7 +1050,8 @@ begin
     first := 0;
   end;
 
-  -- epoch increment: everything in flight of an aborted thread is now stale
+  -- epoch increment: the transactional work in flight of an aborted thread is
+  -- now stale
   for t: Thread do
     if abortNow[t] then
       for p: Port do
@@ -1037,7 +1072,7 @@ begin
         k3.current := false;
       end;
       for l: Line do
-        if miss[l].valid & miss[l].thread = t then
+        if miss[l].valid & miss[l].thread = t & miss[l].target != PlainStore then
           miss[l].current := false;
         end;
       end;
@@ -1071,8 +1106,8 @@ begin
   undefine lateTake;
   lateTake.valid := false;
   for t: Thread do
-    snoopAbort[t] := false;
-    lost[t] := false;
+    abortReg[t] := false;
+    stale[t] := false;
     way.r[t] := false;
     way.w[t] := false;
     tx[t] := Idle;
@@ -1100,18 +1135,18 @@ begin
   ClearCtl(k3);
 end;
 
--- Each cycle takes at most one new event. An interrupt abort of either thread
--- (a = 2 is none) comes in an idle cycle or with a fill install, the only
--- event that changes the state in its own cycle beyond a command. Conflict
--- aborts come from the decisions in any cycle. The control port takes one new
--- operation a cycle, and only a snoop of the other line may follow a snoop,
--- because the home node never has two snoops of one line at this cache. The
--- snoop run takes no interrupt with a fill, which the local run covers.
+-- Each cycle takes at most one new event. An interrupt of either thread (a = 2
+-- is none) is decided in an idle cycle or with a fill install, and like every
+-- other cause it lands in the next cycle beside any event. The control port
+-- takes one new operation a cycle, and only a snoop of the other line may
+-- follow a snoop, because the home node never has two snoops of one line at
+-- this cache. The snoop run takes no interrupt with a fill, which the local
+-- run covers.
 
 ruleset a: AbortIn do
 
   rule "idle cycle"
-    a = 2 | tx[a] = Active
+    a = 2 | (tx[a] = Active & !abortReg[a])
   ==>
   begin
     Clock(NoEvent(), a);
@@ -1153,7 +1188,7 @@ ruleset a: AbortIn do
 
   ruleset l: Line do
     rule "fill"
-      (a = 2 | (tx[a] = Active & Scope != 1)) & miss[l].valid &
+      (a = 2 | (tx[a] = Active & !abortReg[a] & Scope != 1)) & miss[l].valid &
       (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
     ==>
     var
@@ -1195,6 +1230,28 @@ ruleset a: AbortIn do
       ev.kind := Write;
       ev.thread := t;
       ev.line := l;
+      ev.partial := partial;
+      Clock(ev, a);
+    end;
+  end;
+
+  -- A load accepted beside the other thread's ownership lookup or plain store
+  -- of the same line meets it with C2 in the cycle of K2.
+  ruleset t: Thread; l: Line; own: boolean; partial: boolean do
+    rule "load and store"
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid &
+      (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l])) &
+      (!own -> (tx[Other(t)] = Idle & Scope != 1))
+    ==>
+    var
+      ev: Event;
+    begin
+      ev := NoEvent();
+      ev.kind := LoadAndStore;
+      ev.port := 0;
+      ev.thread := t;
+      ev.line := l;
+      ev.own := own;
       ev.partial := partial;
       Clock(ev, a);
     end;
@@ -1266,18 +1323,26 @@ invariant "single writer"
 
 invariant "read set kept"
   forall t: Thread do forall l: Line do
-    (consumed[t][l] & tx[t] = Active & !lost[t]) ->
+    (consumed[t][l] & tx[t] = Active & !abortReg[t]) ->
     ((Present(l) & way.r[t]) | signature[t][l])
   end end;
 
 invariant "owned entries pinned"
   forall t: Thread do forall l: Line do
-    (owned[t][l] & !lost[t]) -> (Present(l) & way.w[t])
+    (owned[t][l] & !abortReg[t]) -> (Present(l) & way.w[t])
   end end;
 
-invariant "snoop loser aborted in the next cycle"
+invariant "registered abort lands in the next cycle"
   forall t: Thread do
-    lost[t] -> (snoopAbort[t] & tx[t] = Active)
+    abortReg[t] -> tx[t] = Active
+  end;
+
+-- A transaction whose read value another agent has overwritten has its abort
+-- registered and never commits, so committed transactions serialize in commit
+-- order.
+invariant "committed reads current"
+  forall t: Thread do
+    stale[t] -> (tx[t] = Active & abortReg[t])
   end;
 
 invariant "no R or W bit after the abort cycle"
