@@ -14,8 +14,9 @@ type
 
   -- Scope picks the run. Local conflicts (0) take loads of thread 0, plain
   -- stores of thread 1 and transactional stores of both. Snoops (1) come
-  -- beside transactional loads of thread 0 and stores of thread 1. Scope 2
-  -- takes everything and does not finish within the limit.
+  -- beside transactional loads of thread 0 and stores of thread 1, without
+  -- interrupts. Scope 2 takes everything and does not finish within the
+  -- limit.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -1135,18 +1136,19 @@ begin
   ClearCtl(k3);
 end;
 
--- Each cycle takes at most one new event. An interrupt of either thread (a = 2
--- is none) is decided in an idle cycle or with a fill install, and like every
--- other cause it lands in the next cycle beside any event. The control port
--- takes one new operation a cycle, and only a snoop of the other line may
--- follow a snoop, because the home node never has two snoops of one line at
--- this cache. The snoop run takes no interrupt with a fill, which the local
--- run covers.
+-- Each cycle takes at most one new event, or a load beside a store of the
+-- other thread. An interrupt of either thread (a = 2 is none) is decided in
+-- an idle cycle or with a fill install, and like every other cause it lands
+-- in the next cycle beside any event. The control port takes one new
+-- operation a cycle, and only a snoop of the other line may follow a snoop,
+-- because the home node never has two snoops of one line at this cache. The
+-- snoop run takes no interrupts, which the local run covers, to stay within
+-- the time limit.
 
 ruleset a: AbortIn do
 
   rule "idle cycle"
-    a = 2 | (tx[a] = Active & !abortReg[a])
+    a = 2 | (tx[a] = Active & !abortReg[a] & Scope != 1)
   ==>
   begin
     Clock(NoEvent(), a);
@@ -1372,6 +1374,21 @@ cover "full tracker"
   (k2.valid & k2.queried & !k2.allowed &
    exists t: Thread do tx[t] = Active & k2.older[t] end) |
   (c2[0].valid & c2[0].queried & !c2[0].allowed & c2[0].older);
+
+cover "load beside a store of the same line"
+  c2[0].valid & k2.valid & !k2.snoop & k2.thread != c2[0].thread &
+  k2.line = c2[0].line;
+
+-- A fill meets the other thread's R bit only as an upgrade of a line in S,
+-- and only snoops leave a line in S.
+cover "fill held for a registered abort"
+  Scope = 0 |
+  exists l: Line do
+    miss[l].valid & miss[l].target = TxStore & miss[l].current &
+    tx[miss[l].thread] = Active & abortReg[Other(miss[l].thread)] &
+    ((Present(l) & way.r[Other(miss[l].thread)]) |
+     signature[Other(miss[l].thread)][l])
+  end;
 
 cover "commit under a pending refusal"
   exists i: EntryIndex do
