@@ -57,15 +57,16 @@ time is wall-clock time.
 =================  ==============================================  ==========  ===========  ======  ======
 Run                Configuration                                   States      Rules fired  Time    Result
 =================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``  three caches, two lines, 5 steps                234,767     950,581      19 s    passed
-``msg-older``      as above, budget 2, tracker of one entry,       1,001,752   3,591,377    81 s    passed
+``msg-requester``  three caches, two lines, 5 steps                234,767     950,581      27 s    passed
+``msg-older``      as above, budget 2, tracker of one entry,       1,001,752   3,591,377    128 s   passed
                    progress bound 6
-``pipe-local``     one set, one way, two lines, two threads, one   191,620     1,862,683    22 s    passed
+``pipe-local``     one set, one way, two lines, two threads, one   431,781     4,562,808    109 s   passed
                    load pipe, tracker of one entry, no snoops,
-                   loads of thread 0, plain stores of thread 1
-``pipe-remote``    as above with snoops, loads of thread 0 and     838,266     9,671,345    115 s    passed
-                   stores of thread 1, registered snoop abort,
-                   late tracker take, back-to-back snoops
+                   loads of thread 0, plain stores of thread 1,
+                   registered aborts, load beside a store
+``pipe-remote``    as above with snoops and no interrupts, loads   699,704     6,942,084    141 s   passed
+                   of thread 0 and stores of thread 1, late
+                   tracker take, back-to-back snoops
 =================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error and every cover reached, and ``make model``
@@ -453,9 +454,10 @@ of the commit timings.
 Every transactional operation carries its thread's abort epoch. A state or
 data write of an operation whose epoch is no longer its thread's is dropped,
 and so is one made in the abort cycle itself. Plain stores and their miss
-targets carry no epoch and are never dropped or marked dead by an abort. The model keeps for each
-operation whether its epoch is still current, which is exact while fewer than
-eight aborts of a thread fall within one operation's life. In the model an
+targets carry no epoch and are never dropped or marked dead by an abort.
+The model keeps for each operation whether its epoch is still current, which
+is exact while fewer than eight aborts of a thread fall within one
+operation's life. In the model an
 operation lives at most three cycles after the cycle it is accepted in, and
 two aborts of a thread are at least two cycles apart because a BEGIN comes
 between them.
@@ -526,9 +528,9 @@ Left out
   run has no snoops, and takes loads of thread 0, plain stores of thread 1
   and transactional stores of both threads. The remote run has snoops
   beside transactional loads of thread 0 and transactional stores of
-  thread 1, and no snoop whose requester is older than both threads. The
-  two threads are alike apart from their number, so each conflict between
-  them is run in one direction. Traces in which both threads load are not
+  thread 1, no snoop whose requester is older than both threads, and no
+  interrupts. The two threads are alike apart from their number, so each
+  conflict between them is run in one direction. Traces in which both threads load are not
   run, and Case PIPE-8 is reached only with a holder's W bit.
 * Plain stores of thread 0 and transactional drains of a partial chunk in
   the local run. The write slot K3 is reached by the plain stores of
@@ -544,8 +546,14 @@ Left out
   decided in back-to-back cycles. A SnpUnique meets every bit that a
   SnpShared meets. A remote run with every back-to-back snoop was stopped
   after 1,020,000 states and 300 seconds with its queue still growing.
-* Interrupts in the cycle of a fill install in the remote run. The local
-  run has them.
+* Interrupts in the remote run. Its aborts come from snoops and from the
+  local decisions between the loads of thread 0 and the ownership lookups
+  of thread 1, so a second cause can still meet a snoop's registered abort.
+  The local run has interrupts, also in the cycle of a fill install. With
+  interrupts, a remote run reached the 300-second limit after more than
+  820,000 states, and one without the load accepted beside a store was
+  stopped after 900,000 states and 378 seconds with one verifier thread,
+  each with states still queued.
 * Snoops while no thread is in a transaction, and snoops of a line that is
   neither present, nor missed, nor in a signature. Such a snoop changes no
   state that a later decision reads, other than the flag of the other
@@ -660,8 +668,12 @@ refusal counted                   assertion   Every refusal finds its tracker en
                                               snoop's in the cycle after its decision.
 tracker entries held              invariant   A valid entry is pinned or has a holder.
 scenarios                         cover       Each is reached: a refused snoop, a refused
-                                              load, a decision on a full tracker, and a
-                                              commit of a holder while its entry is pinned.
+                                              load, a decision on a full tracker, a commit
+                                              of a holder while its entry is pinned, a load
+                                              in C2 beside the other thread's store of its
+                                              line in K2, and in the remote run a
+                                              transactional fill held while the holder's
+                                              abort is registered.
 ================================  ==========  ==============================================
 
 Planted faults
@@ -669,7 +681,11 @@ Planted faults
 
 The checks of the snoop's late abort, the committing thread and the late
 tracker take were shown to fire by planting one fault at a time in a copy of
-the model built for the remote run. The copies are not kept.
+the model built for the remote run, before the load, drain, fill and
+interrupt aborts were registered. The compare of a load with the control
+port (decision 5) was then removed from the K2 stage in copies of the local
+run, and the checks that fire first were removed one at a time to show that
+the new invariant also fires on its own. The copies are not kept.
 
 =====================================  ====================================  ==========
 Fault                                  Check that fires                      States
@@ -684,6 +700,12 @@ decision instead of at the take
 no pin at the query (``Pin`` 0)        refusal counted (Case PIPE-7)         10,148
 the registered abort kept without      none, 842,253 states explored         (passed)
 its epoch compare
+no compare of a load with K2           plain store under a read set          3,388
+the same, with that check and the W    committed reads current               3,389
+and R invariant removed
+the same, with only ownership lookups  committed reads current               204,877
+beside loads and the read set kept
+invariant also removed
 =====================================  ====================================  ==========
 
 The first trace is 11 rules long. Thread 0 begins, then thread 1, so thread
@@ -695,10 +717,22 @@ in the decision cycle of the second snoop, in which the registered abort
 lands, so that snoop counts thread 1 as committed and the commit does not
 happen.
 
-The epoch compare of the registered abort cannot be shown to matter in the
-model. A thread that another cause aborts in the decision cycle is idle in
-the next cycle, and the registered abort acts only on an active thread, so
-the fault changes no outcome. The block behaves alike, because the thread
+In the first DR-26 trace thread 0's load and thread 1's plain store of
+line B are accepted in one cycle. The load in C2 sees no W bit and sets R0,
+while the store in K2 sees no R bit and writes B, so thread 0 keeps running
+on a value that was overwritten in its read cycle. In the last trace
+thread 0 is older. Its load and thread 1's ownership lookup of B meet in C2
+and K2, and W1 is set beside R0. An interrupt of thread 1 decided in that
+cycle lands in the next, and its flash invalidate drops B together with R0. Thread 1's later
+plain store of B then misses, fills and lands without a conflict while
+thread 0 still runs.
+
+The epoch compare of the snoop's registered abort could not be shown to
+matter in the earlier form of the model. A thread that another cause aborts
+in the decision cycle is idle in the next cycle, and the registered abort
+acts only on an active thread, so the fault changed no outcome. The same
+holds for every registered cause now, which follows from the model and was
+not run as a planted fault. The block behaves alike, because the thread
 stays in the aborted state until its ACK.
 
 Decisions
