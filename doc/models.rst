@@ -682,7 +682,8 @@ Planted faults
 The checks of the snoop's late abort, the committing thread and the late
 tracker take were shown to fire by planting one fault at a time in a copy of
 the model built for the remote run, before the load, drain, fill and
-interrupt aborts were registered. The compare of a load with the control
+interrupt aborts were registered. A fill that beats the holder was then made
+to install with W at once in a copy of the remote run. The compare of a load with the control
 port (decision 5) was then removed from the K2 stage in copies of the local
 run, and the checks that fire first were removed one at a time to show that
 the new invariant also fires on its own. The copies are not kept.
@@ -700,6 +701,8 @@ decision instead of at the take
 no pin at the query (``Pin`` 0)        refusal counted (Case PIPE-7)         10,148
 the registered abort kept without      none, 842,253 states explored         (passed)
 its epoch compare
+a winning fill installs with W         write set apart from read set         53,608
+beside the registered abort
 no compare of a load with K2           plain store under a read set          3,388
 the same, with that check and the W    committed reads current               3,389
 and R invariant removed
@@ -716,6 +719,11 @@ and an interrupt aborts thread 0 in the same cycle. Thread 1's COMMIT comes
 in the decision cycle of the second snoop, in which the registered abort
 lands, so that snoop counts thread 1 as committed and the commit does not
 happen.
+
+In the fill trace thread 1 is older and sends ReadUnique for line B, which
+is in S after a SnpShared. Thread 0 then loads B and sets R0. The upgrade
+fill of thread 1 registers thread 0's abort and sets W1 in the same cycle,
+so W1 and R0 cover B until the abort lands.
 
 In the first DR-26 trace thread 0's load and thread 1's plain store of
 line B are accepted in one cycle. The load in C2 sees no W bit and sets R0,
