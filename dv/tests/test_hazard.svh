@@ -64,6 +64,7 @@ class ewh_hazard_watch;
   ewh_snoop_decision decisions    [$];
   ewh_refusal_take   takes        [$];
   refuse_query_t     last_query   [Cores][TrackerPorts];
+  refuse_query_t     earlier_query[Cores][TrackerPorts];
   ewh_fill_decision  installs     [Cores][$];
   ewh_fill_decision  fill_started [Cores][$];
   ewh_fill_decision  fills        [$];
@@ -130,17 +131,25 @@ class ewh_hazard_watch;
       by_id[c].delete(int'(fabric.rsp_out.id));
     end
 
-    // tracker takes name the query of the cycle before
+    // A load-pipe or drain take names the query of the cycle before. The snoop records its
+    // refusal a cycle after its decision, so its take names the query two cycles before.
     for (int p = 0; p < TrackerPorts; p++) begin
-      if (probe_refuse_take[c][p] && last_query[c][p].valid) begin
-        ewh_refusal_take take = new();
-        take.cache = c;
-        take.port = p;
-        take.requester = last_query[c][p].requester;
-        take.line = last_query[c][p].line;
-        take.cycle = now;
-        takes.push_back(take);
+      if (probe_refuse_take[c][p]) begin
+        refuse_query_t query = p == TrackerSnoop ? earlier_query[c][p] : last_query[c][p];
+        if (!query.valid) begin
+          env.error("hazard watch", $sformatf("core %0d tracker take on port %0d without its query",
+                                              c, p));
+        end else begin
+          ewh_refusal_take take = new();
+          take.cache = c;
+          take.port = p;
+          take.requester = query.requester;
+          take.line = query.line;
+          take.cycle = now;
+          takes.push_back(take);
+        end
       end
+      earlier_query[c][p] = last_query[c][p];
       last_query[c][p] = probe_refuse_query[c][p];
     end
 
@@ -648,12 +657,23 @@ class test_tracker_aborted_requesters extends ewh_test;
     begin
       line_addr_t later[$];
       bit local_taken = 0, remote_taken = 0;
+      int remote_snoops = 0;
+      foreach (watch.decisions[i]) begin
+        ewh_snoop_decision snoop = watch.decisions[i];
+        if (snoop.cache == 0 && snoop.msg.line == line_of(held_line(9)) &&
+            snoop.msg.age.core == 2 && snoop.decided > aborted_at &&
+            snoop.decided < holder_commit)
+          remote_snoops++;
+      end
+      if (remote_snoops == 0)
+        env.error("test", "case not reached: core 2's store met no active holder at core 0");
       void'(watch.lines_taken(0, 0, 1, aborted_at + 1, holder_commit, later));
       foreach (later[i]) if (later[i] == line_of(held_line(8))) local_taken = 1;
       void'(watch.lines_taken(0, 2, 0, aborted_at + 1, holder_commit, later));
       foreach (later[i]) if (later[i] == line_of(held_line(9))) remote_taken = 1;
-      env.note($sformatf("after the abort: local refusal taken %0d, remote refusal taken %0d",
-                         local_taken, remote_taken));
+      env.note($sformatf(
+               "after the abort: local refusal taken %0d, remote refusal taken %0d over %0d snoops",
+               local_taken, remote_taken, remote_snoops));
       if (!local_taken)
         env.error("test", "thread 1's new load was not refused through a new tracker entry");
       if (!remote_taken)
