@@ -115,7 +115,6 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Layout is unit by unit and partial | Only ewh_tx_mgr has been laid out, before its command register. The ewh_store_buffer layout stopped in detailed routing (after global routing its worst setup slack at WC was +107.0 ps with estimated parasitics, not a sign-off figure), the other units and the reduced ewh_tag_array and ewh_mshr were not laid out, and the reduced ewh_l1d was not synthesized (its units other than the tag array and MSHR already exceed the 60,000-cell limit at full size). |
 | Gate-level check on unit netlists only | make -C syn gate: the synthesized ewh_apb_regs leaves reset with every output known and passes its unit testbench on the netlist. The synthesized ewh_store_buffer leaves X on the address, data and byte-mask fields of head_o and lookup_o while their valid bit is 0, because the entry payload flops have no reset. No netlist with macros and no laid-out netlist was simulated. |
 | The pipeline model is cut down | Each run loads from one thread only, the local run has no snoops, partial-chunk drains or plain stores of thread 0, the snoop run has no two snoops of one line back to back, and budgets never run out by time. The model pins the snoop's tracker entry until the late take, so the RTL case that drops a late take whose entry was freed in the decision cycle is not checked, and the epoch check of the snoop's registered abort cannot be shown to matter in it. The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
-| hazard_tracker_aborted does not reach its case | A remote store that should be refused through a new tracker entry, after the entries of aborted local requesters are freed, is not refused (seed 62). The freeing itself is shown by the tracker's assertions and the formal proof. |
 | A SnpRetry can come without a commit | A snoop decided in the cycle in which an outer COMMIT executes treats the thread as committed (Interface, section Requests that meet). If another cause aborts that thread in the same cycle, a W line was still answered SnpRetry. |
 | A second abort cause in the cycle after a snoop's decision is not tested | The hazard tests land the snoop's decision before, in and after the commit point, but raise no other cause in the abort cycle. |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
