@@ -486,6 +486,10 @@ Transaction commands
    * - ``code``
      - logic [7:0]
      - code of an explicit abort, ignored for other ops
+   * - ``abandon``
+     - logic
+     - with ACK, the core gives the aborted transaction up (section Retry
+       predictor), ignored for other ops
 
 .. list-table:: ``tx_rsp_t``
    :header-rows: 1
@@ -522,6 +526,15 @@ Transaction commands
      - logic [15:0]
      - aborts of the thread since its last commit, counting this one,
        saturating
+   * - ``hint``
+     - ``retry_hint_e``
+     - ``HintRetry`` 0 or ``HintFallBack`` 1, from ``run`` and the fall-back
+       threshold
+   * - ``run``
+     - logic [7:0]
+     - the thread's run of conflict aborts lost to a transactional winner,
+       after this command or event, saturating at 255 (section Retry
+       predictor)
 
 A command is accepted when ``tx_cmd_valid_i`` and
 ``tx_cmd_ready_o[tx_cmd_i.thread]`` are both high. Each thread has its own
@@ -561,8 +574,8 @@ nesting depth before the command.
      - Effect and response
    * - BEGIN
      - idle, depth 0
-     - when the store buffer of the thread is empty and the thread is not
-       draining
+     - when the store buffer of the thread is empty, the thread is not
+       draining and its retry hold is off
      - starts a transaction (the outer BEGIN), depth 1, ``TxOk``
    * - BEGIN
      - active, depth 1 to 6
@@ -599,7 +612,9 @@ nesting depth before the command.
    * - ACK
      - aborted
      - at once
-     - leaves the aborted state, ``TxOk``
+     - leaves the aborted state, ``TxOk``. With ``abandon`` set it also
+       ends the run and the hold, and the next outer BEGIN takes a fresh
+       timestamp.
    * - ACK
      - idle or active
      - at once
@@ -615,9 +630,11 @@ eighth level, so it aborts the transaction. Only the outer BEGIN and the outer C
 inner commits only count down.
 
 In the effect cycle of the outer BEGIN the thread takes its age (section
-Age), and from the next cycle its loads and stores are transactional. Because the store buffer is
-empty at the outer BEGIN, every store-buffer entry of an active thread is
-transactional.
+Age). A thread whose previous transaction ended by a conflict abort keeps
+its earlier timestamp, unless its ACK of that abort had ``abandon`` set, in
+which case it takes a fresh one. From the next cycle its loads and stores
+are transactional. Because the store buffer is empty at the outer BEGIN,
+every store-buffer entry of an active thread is transactional.
 
 At the commit point the thread's read set and signature are cleared and its
 buffered stores are marked committed. The thread then drains them into the
@@ -1319,6 +1336,170 @@ a transaction with cause conflict but never give wrong data. A testbench
 must accept a conflict abort of a thread that has spilled as long as its
 data checks pass.
 
+Retry predictor
+---------------
+
+Each thread has a retry predictor. After the thread loses a conflict to a
+transactional winner, the predictor holds the thread's next outer BEGIN for
+a random back-off, so that a transaction retried against a long holder waits
+for it instead of being refused again. The predictor is enabled by the
+predictor field of CONTROL and is off after reset. The run, the hint, the
+unit and the counters are kept whether or not it is enabled, and only the
+hold depends on it.
+
+Run
+~~~
+
+The run of a thread counts its consecutive conflict aborts lost to a
+transactional winner. It is 8 bits wide and saturates at 255. The events
+below change it in their cycle, and the new value is seen from the next
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Event of thread t
+     - Run
+     - Hold
+   * - abort cycle, cause conflict, transactional winner
+     - plus one
+     - a new hold is drawn when the predictor is enabled
+   * - abort cycle, cause conflict, non-transactional winner
+     - unchanged
+     - none
+   * - abort cycle, any other cause
+     - 0
+     - none
+   * - commit point
+     - 0
+     - none
+   * - effect cycle of an ACK with ``abandon`` set
+     - 0
+     - ends
+   * - effect cycle of an ACK with ``abandon`` clear
+     - unchanged
+     - unchanged
+   * - reset
+     - 0
+     - ends
+
+A conflict abort has a transactional winner when the thread loses to a
+transactional request: a snoop of an older transaction (or of any
+transaction under requester wins), a SnpRefuse or Cancel of the thread's
+own request, and a local conflict lost to the other thread's transaction or
+to the other thread's transactional fill. It has a non-transactional winner
+when it loses to a plain load or store, local or snooped. Such a winner holds
+no lines, so a back-off would not help.
+
+Unit
+~~~~
+
+The unit *u* estimates how long a competing transaction holds its lines. It
+is a running average of the thread's own committed transaction lengths. The
+length *L* of a committed transaction is the commit-point cycle minus the
+effect cycle of its outer BEGIN, clamped to 16 to 1,024. In the commit-point
+cycle the unit becomes
+
+.. math::
+
+   u' = u + \lfloor (L - u) / 8 \rfloor
+
+with the floor taken towards minus infinity (an arithmetic shift right by 3
+of the signed difference). *u* is 64 after reset and stays within 16 to
+1,024. Aborted transactions and the other thread's transactions do not
+change it.
+
+Draw
+~~~~
+
+Each thread has a 16-bit Galois LFSR that steps in every cycle after reset
+by ``s' = (s >> 1) ^ (s[0] ? 16'hB400 : 0)``. Its reset value is
+``16'hACE1 ^ {1'b0, t, core_id_i, 8'h00}``, which differs by core and
+thread and is never zero, because bit 0 is always set.
+
+In an abort cycle that draws a hold, with *k* the run counting this abort,
+*K* the back-off limit of PREDICTOR, *C* the HOLD_CAP value and *s* the LFSR
+state of that cycle:
+
+* *n* = min(*k*, *K*), so 1 to 6;
+* *r* = ``s[n-1:0]``, a number of units in [0, 2^n);
+* the hold lasts *H* = min(*r* · *u*, *C*) cycles.
+
+The hold is on in cycles c+1 to c+H of an abort cycle c, and off from c+H+1.
+*H* may be 0. A checker that does not model the LFSR can test the bound:
+the hold drawn in abort cycle c is on in at most
+
+.. math::
+
+   H_{max} = \min((2^{\min(k, K)} - 1) \cdot u, C)
+
+consecutive cycles, starting at c+1, with *k*, *u*, *K* and *C* of cycle
+c. *k* is the ``run`` of that abort's response.
+
+Hold
+~~~~
+
+While the hold of thread t is on, an outer BEGIN of t is not accepted
+(``tx_cmd_ready_o[t]`` is low for it). Nothing else is held: every command in
+the aborted state is answered at once as before, so only a BEGIN presented
+after the ACK waits, and loads, stores and commands of the other thread run
+as before. Because the hold starts in the cycle after the abort, the time
+the core takes to send its ACK counts against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Hold meets
+     - Outcome
+   * - ``interrupt_i[t]`` high
+     - The hold ends in that cycle. An outer BEGIN presented in that cycle
+       is accepted as without the predictor, and the transaction aborts
+       with cause interrupt in the cycle after the BEGIN takes effect.
+   * - a CONTROL write that clears the predictor field
+     - The hold is off from the cycle after the write's access phase and
+       does not resume.
+   * - any other mode write (CONTROL with the predictor set, BUDGET,
+       WAY_MASK, PREDICTOR, HOLD_CAP)
+     - The hold keeps the length drawn at the abort. A new K, threshold or
+       cap applies to later draws and hints.
+   * - an ACK of t with ``abandon`` set
+     - The hold ends after the ACK's effect cycle.
+   * - an ACK of t with ``abandon`` clear, BEGIN, COMMIT or ABORT in the
+       aborted state
+     - No change. The command is answered at once.
+   * - reset
+     - The hold ends, and the run, the unit and the LFSR take their reset
+       values.
+   * - traffic of the other thread, snoops, fills
+     - No change. A hold never holds the other thread and never changes its
+       run or unit.
+
+A hold never overlaps an active transaction of its thread, because the
+BEGIN that starts one is accepted only when the hold is off, and the hold
+ends whenever a BEGIN is let through early.
+
+Hint
+~~~~
+
+Every response carries the thread's run (``tx_rsp_t.run``) as it stands
+after the command or event that the response answers, and a hint
+(``tx_rsp_t.hint``) that is ``HintFallBack`` when that run is at least the
+fall-back threshold of PREDICTOR and ``HintRetry`` otherwise. On an abort
+response the run counts the abort itself (or is 0 when the abort ended the
+run). The hint binds nothing, and the core may retry or fall back as it
+chooses. A core that falls back sends its ACK with ``abandon`` set.
+
+Counters
+~~~~~~~~
+
+A cycle is a held cycle of thread t when t is idle, a BEGIN of t is presented
+on the command port and the hold of t is on. HELD_CYCLES of t counts held
+cycles, and HELD_BEGINS of t counts the held cycles whose previous cycle was
+not a held cycle of t (one for each BEGIN held, when the core keeps its BEGIN
+presented until it is accepted).
+
 Registers
 ---------
 
@@ -1353,7 +1534,8 @@ ignore writes.
      - RW
      - 0
      - [0] policy (0 requester wins, 1 older wins), [1] capacity (0 shared
-       ways, 1 way masks), [2] overflow (0 abort, 1 spill to signature)
+       ways, 1 way masks), [2] overflow (0 abort, 1 spill to signature),
+       [3] retry predictor (0 off, 1 on)
    * - 0x00C
      - BUDGET
      - RW
@@ -1369,13 +1551,34 @@ ignore writes.
      - RO
      - 0
      - per thread t at bit 16*t: [2:0] depth, [3] active, [4] aborted
-       (awaiting ACK), [5] draining committed stores
+       (awaiting ACK), [5] draining committed stores, [15:8] retry run
    * - 0x018
      - ABORT_RUN
      - RO
      - 0
      - [15:0] thread 0 and [31:16] thread 1 consecutive aborts since the
        last commit, saturating
+   * - 0x01C
+     - PREDICTOR
+     - RW
+     - 0x0000_1005
+     - [2:0] back-off limit K, 2 to 6, [15:8] fall-back threshold of the
+       run, 1 to 255
+   * - 0x020
+     - HOLD_CAP
+     - RW
+     - 0x0000_1000
+     - [15:0] longest hold in cycles, 0 to 65,535 (0 holds nothing)
+   * - 0x024 + 0x8*t
+     - HELD_BEGINS
+     - RO
+     - 0
+     - outer BEGINs of thread t held by the retry predictor
+   * - 0x028 + 0x8*t
+     - HELD_CYCLES
+     - RO
+     - 0
+     - held cycles of thread t
    * - 0x040 + 0x20*t
      - COMMITS
      - RO
@@ -1413,22 +1616,27 @@ ignore writes.
      - with cause disallowed access
 
 The counters are 32 bits and wrap. A commit counts at its commit point and an
-abort at its abort cycle. The STATUS fields of a thread follow its state
+abort at its abort cycle. The held counters count in the held cycle (section
+Retry predictor). They sit at 0x024 to 0x030 rather than in the per-thread
+blocks at 0x040, whose one free slot per thread cannot hold both. The STATUS fields of a thread follow its state
 (section Transaction commands), with active and aborted never both set.
 
 An access is answered with PSLVERR, and changes nothing, in these cases:
 
 * a write to a read-only register;
 * a read or write of an offset not in the table, which includes every offset
-  with bits [1:0] nonzero and the gaps at 0x01C to 0x03C, 0x05C and 0x07C
+  with bits [1:0] nonzero and the gaps at 0x034 to 0x03C, 0x05C and 0x07C
   to 0xFFC;
-* a write to CONTROL, BUDGET or WAY_MASK while either thread is active;
+* a write to CONTROL, BUDGET, WAY_MASK, PREDICTOR or HOLD_CAP while either
+  thread is active;
 * a write to BUDGET whose bits [10:0] are below 16 or above 1,024;
-* a write to WAY_MASK with bits [7:0] or bits [15:8] zero.
+* a write to WAY_MASK with bits [7:0] or bits [15:8] zero;
+* a write to PREDICTOR whose bits [2:0] are below 2 or above 6, or whose
+  bits [15:8] are zero.
 
 A read answered with PSLVERR returns zero. Whether a thread is active is
 taken from its state at the start of the access cycle. A write to CONTROL,
-BUDGET or WAY_MASK that takes effect is a mode write, and no outer BEGIN
+BUDGET, WAY_MASK, PREDICTOR or HOLD_CAP that takes effect is a mode write, and no outer BEGIN
 takes effect in its access cycle (section Transaction commands). A mode write
 therefore always sees both threads outside transactions.
 
