@@ -1413,10 +1413,11 @@ change it.
 Draw
 ~~~~
 
-Each thread has a 16-bit Galois LFSR that steps in every cycle after reset
-by ``s' = (s >> 1) ^ (s[0] ? 16'hB400 : 0)``. Its reset value is
-``16'hACE1 ^ {1'b0, t, core_id_i, 8'h00}``, which differs by core and
-thread and is never zero, because bit 0 is always set.
+Each thread has a 16-bit Galois LFSR. Its state in the first cycle after
+reset (section Reset) is the seed ``16'hACE1 ^ {1'b0, t, core_id_i, 8'h00}``,
+which differs by core and thread and is never zero, because bit 0 is always
+set. In every later cycle it steps by ``s' = (s >> 1) ^ (s[0] ? 16'hB400 :
+16'h0000)``.
 
 In an abort cycle that draws a hold, with *k* the run counting this abort,
 *K* the back-off limit of PREDICTOR, *C* the HOLD_CAP value and *s* the LFSR
