@@ -23,6 +23,7 @@ rtl/ewh_device_write.sv
 rtl/ewh_drain.sv
 rtl/ewh_tx_mgr.sv
 rtl/ewh_age_fair.sv
+rtl/ewh_retry_pred.sv
 rtl/ewh_apb_regs.sv
 rtl/ewh_snoop.sv
 rtl/ewh_fabric.sv

@@ -96,6 +96,8 @@ module ewh_l1d
   logic [NumThreads-1:0] tx_ack;
   logic [NumThreads-1:0] tx_ack_abandon;
   logic [NumThreads-1:0] begin_hold;
+  logic [NumThreads-1:0] held_cycle;
+  logic [NumThreads-1:0] held_begin;
   logic [NumThreads-1:0][RunWidth-1:0] abort_run;
   retry_hint_e [NumThreads-1:0] retry_hint;
   age_t [NumThreads-1:0] tx_age;
@@ -465,17 +467,45 @@ module ewh_l1d
       .line_o(wb_line)
   );
 
-  // store buffers and transaction managers
-  // retry predictor, not built yet: no hold, empty run
-  assign begin_hold = '0;
-  assign abort_run = '0;
-  assign retry_hint = '{default: HintRetry};
-
+  // retry predictors
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_predictor;
-  assign unused_predictor = ^{tx_abort_winner_tx, tx_ack, tx_ack_abandon};
+  // an ACK without the abandon flag changes nothing in the predictor
+  logic unused_ack;
+  assign unused_ack = ^tx_ack;
   // verilator lint_on UNUSEDSIGNAL
 
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_retry_pred
+    logic begin_presented;
+
+    assign begin_presented = tx_cmd_valid_i && (tx_cmd_i.thread == thread_t'(thread)) &&
+        (tx_cmd_i.op == TxBegin);
+
+    ewh_retry_pred #(
+        .Cfg(Cfg)
+    ) u_retry_pred (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .core_id_i(core_id_i),
+        .thread_i(thread_t'(thread)),
+        .mode_i(mode),
+        .interrupt_i(interrupt_i[thread]),
+        .tx_state_i(tx_state[thread]),
+        .begin_i(tx_begin[thread]),
+        .commit_i(tx_commit[thread]),
+        .abort_i(tx_abort[thread]),
+        .abort_cause_i(tx_abort_cause[thread]),
+        .abort_winner_tx_i(tx_abort_winner_tx[thread]),
+        .ack_abandon_i(tx_ack_abandon[thread]),
+        .begin_presented_i(begin_presented),
+        .begin_hold_o(begin_hold[thread]),
+        .run_o(abort_run[thread]),
+        .hint_o(retry_hint[thread]),
+        .held_cycle_o(held_cycle[thread]),
+        .held_begin_o(held_begin[thread])
+    );
+  end
+
+  // store buffers and transaction managers
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_thread
     logic store_valid;
     logic cmd_valid;
@@ -684,6 +714,7 @@ module ewh_l1d
       .tx_commit_i(tx_commit),
       .tx_abort_i(tx_abort),
       .tx_abort_cause_i(tx_abort_cause),
+      .tx_ack_abandon_i(tx_ack_abandon),
       .tx_age_o(tx_age),
       .thread0_older_o(thread0_older),
       .consecutive_aborts_o(consecutive_aborts),
@@ -782,6 +813,9 @@ module ewh_l1d
       .tx_abort_i(tx_abort),
       .tx_abort_cause_i(tx_abort_cause),
       .consecutive_aborts_i(consecutive_aborts),
+      .retry_run_i(abort_run),
+      .held_cycle_i(held_cycle),
+      .held_begin_i(held_begin),
       .mode_o(mode),
       .mode_write_o(mode_write)
   );
