@@ -14,6 +14,7 @@ module ewh_age_fair_formal
     input logic         [NumThreads-1:0] tx_commit_i,
     input logic         [NumThreads-1:0] tx_abort_i,
     input abort_cause_e [NumThreads-1:0] tx_abort_cause_i,
+    input logic         [NumThreads-1:0] tx_ack_abandon_i,
 
     input refuse_query_t [TrackerPorts-1:0] refuse_query_i,
     input logic          [TrackerPorts-1:0] refuse_take_i,
@@ -66,6 +67,7 @@ module ewh_age_fair_formal
       .tx_commit_i         (tx_commit_i),
       .tx_abort_i          (tx_abort_i),
       .tx_abort_cause_i    (tx_abort_cause_i),
+      .tx_ack_abandon_i    (tx_ack_abandon_i),
       .tx_age_o            (tx_age),
       .thread0_older_o     (thread0_older),
       .consecutive_aborts_o(consecutive_aborts),

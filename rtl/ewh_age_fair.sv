@@ -21,6 +21,7 @@ module ewh_age_fair
     input logic         [NumThreads-1:0] tx_commit_i,
     input logic         [NumThreads-1:0] tx_abort_i,
     input abort_cause_e [NumThreads-1:0] tx_abort_cause_i,
+    input logic         [NumThreads-1:0] tx_ack_abandon_i,
 
     output age_t [NumThreads-1:0]                      tx_age_o,
     output logic                                       thread0_older_o,
@@ -83,6 +84,8 @@ module ewh_age_fair
           keep_stamp_q[thread] <= 1'b0;
         end else if (tx_abort_i[thread]) begin
           keep_stamp_q[thread] <= tx_abort_cause_i[thread] == CauseConflict;
+        end else if (tx_ack_abandon_i[thread]) begin
+          keep_stamp_q[thread] <= 1'b0;
         end
 
         if (tx_commit_i[thread]) begin

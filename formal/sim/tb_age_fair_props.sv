@@ -42,6 +42,7 @@ module tb_age_fair_props;
       .tx_commit_i         (tx_commit),
       .tx_abort_i          (tx_abort),
       .tx_abort_cause_i    (tx_abort_cause),
+      .tx_ack_abandon_i    ('0),
       .tx_age_o            (tx_age),
       .thread0_older_o     (thread0_older),
       .consecutive_aborts_o(consecutive_aborts),
@@ -140,7 +141,7 @@ module tb_age_fair_props;
     snoop_refused_by = threads_t'(1 + ($urandom % ((1 << Threads) - 1)));
     for (int port = 0; port < TrackerPorts; port++) begin
       if (port == TrackerSnoop) begin
-        refuse_take[port] = snoop_allowed_last && chance(80);
+        refuse_take[port]  = snoop_allowed_last && chance(80);
         snoop_allowed_last = refuse_allowed[port];
       end else begin
         refuse_take[port] = refuse_allowed[port] && chance(80);
