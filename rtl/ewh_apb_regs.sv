@@ -27,6 +27,9 @@ module ewh_apb_regs
     input logic         [NumThreads-1:0]                      tx_abort_i,
     input abort_cause_e [NumThreads-1:0]                      tx_abort_cause_i,
     input logic         [NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts_i,
+    input logic         [NumThreads-1:0][       RunWidth-1:0] retry_run_i,
+    input logic         [NumThreads-1:0]                      held_cycle_i,
+    input logic         [NumThreads-1:0]                      held_begin_i,
 
     output mode_cfg_t mode_o,
     output logic      mode_write_o
@@ -42,6 +45,13 @@ module ewh_apb_regs
   localparam apb_addr_t AddrWayMask = 12'h010;
   localparam apb_addr_t AddrStatus = 12'h014;
   localparam apb_addr_t AddrAbortRun = 12'h018;
+  localparam apb_addr_t AddrPredictor = 12'h01C;
+  localparam apb_addr_t AddrHoldCap = 12'h020;
+
+  // held counters of thread t at 0x024 + 0x8*t, BEGINs then cycles; the blocks at 0x040 have one
+  // free slot per thread only
+  localparam apb_addr_t HeldBase = 12'h024;
+  localparam apb_addr_t HeldStride = 12'h008;
 
   // counter block of thread t at 0x040 + 0x20*t, slot 0 commits, slot c aborts of cause c
   localparam int unsigned CounterBlockShift = 5;
@@ -59,6 +69,16 @@ module ewh_apb_regs
   localparam logic [BudgetWidth-1:0] BudgetReset = BudgetWidth'(256);
   localparam logic [BudgetWidth-1:0] BudgetMin = BudgetWidth'(Cfg.BudgetMin);
   localparam logic [BudgetWidth-1:0] BudgetMax = BudgetWidth'(Cfg.BudgetMax);
+
+  // retry predictor settings
+  localparam logic [BackoffLimitWidth-1:0] BackoffLimitReset = BackoffLimitWidth'(5);
+  localparam logic [BackoffLimitWidth-1:0] BackoffLimitMin = BackoffLimitWidth'(2);
+  localparam logic [BackoffLimitWidth-1:0] BackoffLimitMax = BackoffLimitWidth'(6);
+  localparam logic [RunWidth-1:0] FallbackRunReset = RunWidth'(16);
+  localparam logic [HoldWidth-1:0] HoldCapReset = HoldWidth'(4096);
+  localparam int unsigned FallbackRunLsb = 8;
+  localparam int unsigned PredictorBit = 3;
+  localparam int unsigned RunLsb = 8;
 
   typedef logic [CounterWidth-1:0] counter_t;
 
@@ -129,6 +149,12 @@ module ewh_apb_regs
   logic [BudgetWidth-1:0] budget_q;
   logic [NumThreads-1:0][Ways-1:0] way_mask_q;
   counter_t [NumThreads-1:0][CounterSlots-1:0] counter_q;
+  logic predictor_q;
+  logic [BackoffLimitWidth-1:0] backoff_limit_q;
+  logic [RunWidth-1:0] fallback_run_q;
+  logic [HoldWidth-1:0] hold_cap_q;
+  counter_t [NumThreads-1:0] held_begins_q;
+  counter_t [NumThreads-1:0] held_cycles_q;
 
   // decode
   logic access;
@@ -140,6 +166,10 @@ module ewh_apb_regs
   logic sel_way_mask;
   logic sel_status;
   logic sel_abort_run;
+  logic sel_predictor;
+  logic sel_hold_cap;
+  logic [NumThreads-1:0] sel_held_begins;
+  logic [NumThreads-1:0] sel_held_cycles;
   logic sel_counter;
   logic [CounterBlockShift-3:0] counter_slot;
   logic counter_thread;
@@ -155,6 +185,14 @@ module ewh_apb_regs
   assign sel_way_mask = paddr_i == AddrWayMask;
   assign sel_status = paddr_i == AddrStatus;
   assign sel_abort_run = paddr_i == AddrAbortRun;
+  assign sel_predictor = paddr_i == AddrPredictor;
+  assign sel_hold_cap = paddr_i == AddrHoldCap;
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_held_select
+    assign sel_held_begins[thread] = paddr_i == HeldBase + apb_addr_t'(thread) * HeldStride;
+    assign sel_held_cycles[thread] = paddr_i == HeldBase + apb_addr_t'(thread) * HeldStride +
+        apb_addr_t'(4);
+  end
 
   assign counter_offset = paddr_i - CounterBase;
   assign apb_addr_in_counters = (paddr_i >= CounterBase) &&
@@ -169,6 +207,9 @@ module ewh_apb_regs
   logic mapped;
   logic budget_ok;
   logic way_mask_ok;
+  logic predictor_ok;
+  logic [BackoffLimitWidth-1:0] backoff_limit_wdata;
+  logic [RunWidth-1:0] fallback_run_wdata;
   logic error;
   logic write_ok;
   logic [BudgetWidth-1:0] budget_wdata;
@@ -184,6 +225,10 @@ module ewh_apb_regs
   assign budget_wdata = pwdata_i[BudgetWidth-1:0];
   assign way_mask_wdata = pwdata_i[NumThreads*Ways-1:0];
   assign budget_ok = (budget_wdata >= BudgetMin) && (budget_wdata <= BudgetMax);
+  assign backoff_limit_wdata = pwdata_i[BackoffLimitWidth-1:0];
+  assign fallback_run_wdata = pwdata_i[FallbackRunLsb+:RunWidth];
+  assign predictor_ok = (backoff_limit_wdata >= BackoffLimitMin) &&
+      (backoff_limit_wdata <= BackoffLimitMax) && (fallback_run_wdata != '0);
 
   always_comb begin
     way_mask_ok = 1'b1;
@@ -194,8 +239,9 @@ module ewh_apb_regs
     end
   end
 
-  assign writable = sel_control || sel_budget || sel_way_mask;
-  assign mapped   = sel_id || sel_version || writable || sel_status || sel_abort_run || sel_counter;
+  assign writable = sel_control || sel_budget || sel_way_mask || sel_predictor || sel_hold_cap;
+  assign mapped = sel_id || sel_version || writable || sel_status || sel_abort_run || sel_counter ||
+      (sel_held_begins != '0) || (sel_held_cycles != '0);
 
   always_comb begin
     error = 1'b0;
@@ -207,6 +253,8 @@ module ewh_apb_regs
       end else if (sel_budget && !budget_ok) begin
         error = 1'b1;
       end else if (sel_way_mask && !way_mask_ok) begin
+        error = 1'b1;
+      end else if (sel_predictor && !predictor_ok) begin
         error = 1'b1;
       end
     end
@@ -223,12 +271,24 @@ module ewh_apb_regs
       overflow_q <= OverflowAbort;
       budget_q <= BudgetReset;
       way_mask_q <= '1;
+      predictor_q <= 1'b0;
+      backoff_limit_q <= BackoffLimitReset;
+      fallback_run_q <= FallbackRunReset;
+      hold_cap_q <= HoldCapReset;
     end else begin
       ready_q <= 1'b1;
       if (write_ok && sel_control) begin
-        policy_q   <= conflict_policy_e'(pwdata_i[0]);
+        policy_q <= conflict_policy_e'(pwdata_i[0]);
         capacity_q <= capacity_mode_e'(pwdata_i[1]);
         overflow_q <= overflow_mode_e'(pwdata_i[2]);
+        predictor_q <= pwdata_i[PredictorBit];
+      end
+      if (write_ok && sel_predictor) begin
+        backoff_limit_q <= backoff_limit_wdata;
+        fallback_run_q  <= fallback_run_wdata;
+      end
+      if (write_ok && sel_hold_cap) begin
+        hold_cap_q <= pwdata_i[HoldWidth-1:0];
       end
       if (write_ok && sel_budget) begin
         budget_q <= budget_wdata;
@@ -257,6 +317,23 @@ module ewh_apb_regs
     end
   end
 
+  // held BEGINs and cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_begins_q <= '0;
+      held_cycles_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (held_begin_i[thread]) begin
+          held_begins_q[thread] <= held_begins_q[thread] + counter_t'(1);
+        end
+        if (held_cycle_i[thread]) begin
+          held_cycles_q[thread] <= held_cycles_q[thread] + counter_t'(1);
+        end
+      end
+    end
+  end
+
   // read data
   apb_data_t status;
   apb_data_t abort_run;
@@ -270,6 +347,7 @@ module ewh_apb_regs
       status[thread*StatusStride+DepthWidth] = tx_state_i[thread].active;
       status[thread*StatusStride+DepthWidth+1] = tx_state_i[thread].aborted;
       status[thread*StatusStride+DepthWidth+2] = tx_state_i[thread].draining;
+      status[thread*StatusStride+RunLsb+:RunWidth] = retry_run_i[thread];
       abort_run[thread*AbortCountWidth+:AbortCountWidth] = consecutive_aborts_i[thread];
     end
   end
@@ -279,14 +357,27 @@ module ewh_apb_regs
     case (1'b1)
       sel_id: read_data = IdValue;
       sel_version: read_data = VersionValue;
-      sel_control: read_data = 32'({overflow_q, capacity_q, policy_q});
+      sel_control: read_data = 32'({predictor_q, overflow_q, capacity_q, policy_q});
       sel_budget: read_data = 32'(budget_q);
       sel_way_mask: read_data = 32'(way_mask_q);
       sel_status: read_data = status;
       sel_abort_run: read_data = abort_run;
       sel_counter: read_data = 32'(counter_q[counter_thread][counter_slot]);
+      sel_predictor: begin
+        read_data[BackoffLimitWidth-1:0] = backoff_limit_q;
+        read_data[FallbackRunLsb+:RunWidth] = fallback_run_q;
+      end
+      sel_hold_cap: read_data = 32'(hold_cap_q);
       default: read_data = '0;
     endcase
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (sel_held_begins[thread]) begin
+        read_data = 32'(held_begins_q[thread]);
+      end
+      if (sel_held_cycles[thread]) begin
+        read_data = 32'(held_cycles_q[thread]);
+      end
+    end
   end
 
   assign prdata_o = (access && !pwrite_i) ? read_data : '0;
@@ -301,10 +392,14 @@ module ewh_apb_regs
     mode_o.overflow = overflow_q;
     mode_o.budget = budget_q;
     mode_o.way_mask = way_mask_q;
+    mode_o.predictor = predictor_q;
+    mode_o.backoff_limit = backoff_limit_q;
+    mode_o.fallback_run = fallback_run_q;
+    mode_o.hold_cap = hold_cap_q;
   end
 
 `ifndef SYNTHESIS
-  logic [7:0] selects;
+  logic [13:0] selects;
   logic [$bits(mode_o)-1:0] mode_q;
 
   assign selects = {
@@ -315,6 +410,10 @@ module ewh_apb_regs
     sel_way_mask,
     sel_status,
     sel_abort_run,
+    sel_predictor,
+    sel_hold_cap,
+    sel_held_begins,
+    sel_held_cycles,
     sel_counter
   };
   assign mode_q = mode_o;
@@ -323,6 +422,9 @@ module ewh_apb_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) mode_write_o |-> !any_active);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (budget_q >= BudgetMin) && (budget_q <= BudgetMax));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (backoff_limit_q >= BackoffLimitMin) && (backoff_limit_q <= BackoffLimitMax));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fallback_run_q != '0);
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_mask_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni) way_mask_q[thread] != '0);
   end

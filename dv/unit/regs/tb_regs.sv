@@ -18,6 +18,8 @@ module tb_regs;
   localparam logic [11:0] OffsetWayMask = 12'h010;
   localparam logic [11:0] OffsetStatus = 12'h014;
   localparam logic [11:0] OffsetAbortRun = 12'h018;
+  localparam logic [11:0] OffsetPredictor = 12'h01C;
+  localparam logic [11:0] OffsetHoldCap = 12'h020;
   localparam logic [31:0] IdValue = 32'h4557_4801;
   localparam logic [31:0] VersionValue = 32'h0000_0100;
   localparam int unsigned CounterKinds = 7;
@@ -34,6 +36,14 @@ module tb_regs;
 
   function automatic logic [11:0] counter_offset(int thread, counter_kind_e kind);
     return 12'h040 + 12'(32 * thread) + 12'(4 * int'(kind));
+  endfunction
+
+  function automatic logic [11:0] held_begins_offset(int thread);
+    return 12'h024 + 12'(8 * thread);
+  endfunction
+
+  function automatic logic [11:0] held_cycles_offset(int thread);
+    return 12'h028 + 12'(8 * thread);
   endfunction
 
   function automatic counter_kind_e kind_of(abort_cause_e cause);
@@ -86,6 +96,10 @@ module tb_regs;
   abort_cause_e [Threads-1:0] tx_cause;
   age_t [Threads-1:0] tx_age;
   logic [Threads-1:0][AbortCountWidth-1:0] consecutive_aborts;
+  logic [Threads-1:0][RunWidth-1:0] retry_run;
+  logic [Threads-1:0] held_cycle;
+  logic [Threads-1:0] held_begin;
+  logic [Threads-1:0] tx_abandon;
   refuse_query_t [Ports-1:0] query;
   refuse_query_t [Ports-1:0] release_req;
   logic [Ports-1:0] allowed;
@@ -118,6 +132,9 @@ module tb_regs;
       .tx_abort_i(tx_abort),
       .tx_abort_cause_i(tx_cause),
       .consecutive_aborts_i(consecutive_aborts),
+      .retry_run_i(retry_run),
+      .held_cycle_i(held_cycle),
+      .held_begin_i(held_begin),
       .mode_o(mode),
       .mode_write_o(mode_write)
   );
@@ -132,6 +149,7 @@ module tb_regs;
       .tx_commit_i(tx_commit),
       .tx_abort_i(tx_abort),
       .tx_abort_cause_i(tx_cause),
+      .tx_ack_abandon_i(tx_abandon),
       .tx_age_o(tx_age),
       .consecutive_aborts_o(consecutive_aborts),
       .refuse_query_i(query),
@@ -179,7 +197,12 @@ module tb_regs;
   endtask
 
   // reference state of the register map and the age unit
-  logic [2:0] model_control;
+  logic [3:0] model_control;
+  logic [2:0] model_backoff_limit;
+  logic [7:0] model_fallback_run;
+  logic [15:0] model_hold_cap;
+  logic [31:0] model_held_begins[Threads];
+  logic [31:0] model_held_cycles[Threads];
   logic [10:0] model_budget;
   logic [15:0] model_way_mask;
   logic [31:0] model_counter[Threads][CounterKinds];
@@ -200,10 +223,15 @@ module tb_regs;
   tracker_entry_t model_tracker[TrackerSize];
 
   task automatic model_reset();
-    model_control  = '0;
-    model_budget   = 11'd256;
+    model_control = '0;
+    model_budget = 11'd256;
     model_way_mask = 16'hFFFF;
+    model_backoff_limit = 3'd5;
+    model_fallback_run = 8'd16;
+    model_hold_cap = 16'd4096;
     for (int thread = 0; thread < Threads; thread++) begin
+      model_held_begins[thread] = '0;
+      model_held_cycles[thread] = '0;
       for (int kind = 0; kind < CounterKinds; kind++) begin
         model_counter[thread][kind] = '0;
       end
@@ -218,10 +246,13 @@ module tb_regs;
 
   function automatic bit mapped(logic [11:0] offset);
     if (offset inside {OffsetId, OffsetVersion, OffsetControl, OffsetBudget, OffsetWayMask,
-                       OffsetStatus, OffsetAbortRun}) begin
+                       OffsetStatus, OffsetAbortRun, OffsetPredictor, OffsetHoldCap}) begin
       return 1;
     end
     for (int thread = 0; thread < Threads; thread++) begin
+      if (offset == held_begins_offset(thread) || offset == held_cycles_offset(thread)) begin
+        return 1;
+      end
       for (int kind = 0; kind < CounterKinds; kind++) begin
         if (offset == counter_offset(thread, counter_kind_e'(kind))) begin
           return 1;
@@ -232,7 +263,8 @@ module tb_regs;
   endfunction
 
   function automatic bit writable(logic [11:0] offset);
-    return offset inside {OffsetControl, OffsetBudget, OffsetWayMask};
+    return offset inside {OffsetControl, OffsetBudget, OffsetWayMask, OffsetPredictor,
+                          OffsetHoldCap};
   endfunction
 
   function automatic logic [31:0] model_status();
@@ -240,9 +272,10 @@ module tb_regs;
     value = '0;
     for (int thread = 0; thread < Threads; thread++) begin
       value[16*thread+:3] = tx_state[thread].depth;
-      value[16*thread+3]  = tx_state[thread].active;
-      value[16*thread+4]  = tx_state[thread].aborted;
-      value[16*thread+5]  = tx_state[thread].draining;
+      value[16*thread+3] = tx_state[thread].active;
+      value[16*thread+4] = tx_state[thread].aborted;
+      value[16*thread+5] = tx_state[thread].draining;
+      value[16*thread+8+:8] = retry_run[thread];
     end
     return value;
   endfunction
@@ -251,13 +284,21 @@ module tb_regs;
     case (offset)
       OffsetId: return IdValue;
       OffsetVersion: return VersionValue;
-      OffsetControl: return {29'd0, model_control};
+      OffsetControl: return {28'd0, model_control};
+      OffsetPredictor: return {16'd0, model_fallback_run, 5'd0, model_backoff_limit};
+      OffsetHoldCap: return {16'd0, model_hold_cap};
       OffsetBudget: return {21'd0, model_budget};
       OffsetWayMask: return {16'd0, model_way_mask};
       OffsetStatus: return model_status();
       OffsetAbortRun: return {16'(model_run[1]), 16'(model_run[0])};
       default: begin
         for (int thread = 0; thread < Threads; thread++) begin
+          if (offset == held_begins_offset(thread)) begin
+            return model_held_begins[thread];
+          end
+          if (offset == held_cycles_offset(thread)) begin
+            return model_held_cycles[thread];
+          end
           for (int kind = 0; kind < CounterKinds; kind++) begin
             if (offset == counter_offset(thread, counter_kind_e'(kind))) begin
               return model_counter[thread][kind];
@@ -281,6 +322,10 @@ module tb_regs;
       return 1;
     end
     if (offset == OffsetWayMask && (data[7:0] == '0 || data[15:8] == '0)) begin
+      return 1;
+    end
+    if (offset == OffsetPredictor && (data[2:0] < 3'd2 || data[2:0] > 3'd6 || data[15:8] == '0))
+    begin
       return 1;
     end
     return 0;
@@ -343,8 +388,13 @@ module tb_regs;
           "write 0x%08h to 0x%03h: mode write %0d", data, offset, pulse));
     if (!expect_error) begin
       case (offset)
-        OffsetControl: model_control = data[2:0];
+        OffsetControl: model_control = data[3:0];
         OffsetBudget: model_budget = data[10:0];
+        OffsetPredictor: begin
+          model_backoff_limit = data[2:0];
+          model_fallback_run  = data[15:8];
+        end
+        OffsetHoldCap: model_hold_cap = data[15:0];
         default: model_way_mask = data[15:0];
       endcase
     end else begin
@@ -359,6 +409,10 @@ module tb_regs;
     check(mode.budget == model_budget, "mode budget");
     check(mode.way_mask[0] == model_way_mask[7:0], "mode way mask of thread 0");
     check(mode.way_mask[1] == model_way_mask[15:8], "mode way mask of thread 1");
+    check(mode.predictor == model_control[3], "mode predictor");
+    check(mode.backoff_limit == model_backoff_limit, "mode back-off limit");
+    check(mode.fallback_run == model_fallback_run, "mode fall-back threshold");
+    check(mode.hold_cap == model_hold_cap, "mode hold cap");
   endtask
 
   task automatic check_all_registers();
@@ -369,7 +423,11 @@ module tb_regs;
     apb_read_check(OffsetWayMask);
     apb_read_check(OffsetStatus);
     apb_read_check(OffsetAbortRun);
+    apb_read_check(OffsetPredictor);
+    apb_read_check(OffsetHoldCap);
     for (int thread = 0; thread < Threads; thread++) begin
+      apb_read_check(held_begins_offset(thread));
+      apb_read_check(held_cycles_offset(thread));
       for (int kind = 0; kind < CounterKinds; kind++) begin
         apb_read_check(counter_offset(thread, counter_kind_e'(kind)));
       end
@@ -408,6 +466,18 @@ module tb_regs;
     tx_commit = '0;
     tx_abort  = '0;
     tx_cause  = '{default: CauseNone};
+  endtask
+
+  // ACK of an aborted transaction, with or without the abandon flag
+  task automatic ack_event(logic [Threads-1:0] abandons);
+    tx_abandon = abandons;
+    for (int thread = 0; thread < Threads; thread++) begin
+      if (abandons[thread]) begin
+        model_keep[thread] = 0;
+      end
+    end
+    @(negedge clk);
+    tx_abandon = '0;
   endtask
 
   task automatic check_ages();
@@ -542,8 +612,8 @@ module tb_regs;
     expect_allowed = model_query(request);
     check(allowed[LocalPort] == expect_allowed, $sformatf(
           "%s: allowed %0d, expected %0d", what, allowed[LocalPort], expect_allowed));
-    check((allowed & ~(Ports'(1) << LocalPort)) == '0, $sformatf(
-          "%s: answer on an idle port", what));
+    check((allowed & ~(Ports'(1) << LocalPort)) == '0, $sformatf("%s: answer on an idle port", what
+          ));
     take_now(Ports'(allowed[LocalPort]) << LocalPort);
   endtask
 
@@ -680,16 +750,87 @@ module tb_regs;
       apb_write_check(OffsetControl, 32'd7);
       apb_write_check(OffsetBudget, 32'd64);
       apb_write_check(OffsetWayMask, 32'h0000_0303);
+      apb_write_check(OffsetPredictor, 32'h0000_0403);
+      apb_write_check(OffsetHoldCap, 32'd77);
       check_mode();
     end
     tx_state = '0;
     tx_state[0].aborted = 1'b1;
     tx_state[1].draining = 1'b1;
     apb_write_check(OffsetBudget, 32'd64);
+    apb_write_check(OffsetControl, 32'd8);
+    apb_write_check(OffsetPredictor, 32'h0000_0403);
+    apb_write_check(OffsetHoldCap, 32'd77);
     check_mode();
+    apb_write_check(OffsetPredictor, 32'h0000_1005);
+    apb_write_check(OffsetHoldCap, 32'd4096);
     tx_state = '0;
     apb_write_check(OffsetControl, 32'd0);
     apb_write_check(OffsetWayMask, 32'h0000_FFFF);
+    check_all_registers();
+    end_test();
+  endtask
+
+  task automatic test_predictor();
+    logic [31:0] values[$] = '{
+        32'h0000_1005,
+        32'h0000_1000,
+        32'h0000_1001,
+        32'h0000_0102,
+        32'h0000_FF06,
+        32'h0000_0107,
+        32'h0000_0006,
+        32'h0000_0003,
+        32'hFFFF_FF04,
+        32'h0001_0005,
+        32'h0000_00F4,
+        32'h0000_08FC,
+        32'h0000_1005
+    };
+    begin_test("predictor");
+    foreach (values[index]) begin
+      apb_write_check(OffsetPredictor, values[index]);
+      check_mode();
+      apb_read_check(OffsetPredictor);
+    end
+    for (int value = 0; value < 8; value++) begin
+      apb_write_check(OffsetPredictor, {
+                      16'($urandom()), 8'($urandom_range(0, 3)), 5'($urandom()), 3'(value)});
+      check_mode();
+    end
+    apb_write_check(OffsetPredictor, 32'h0000_1005);
+    end_test();
+  endtask
+
+  task automatic test_hold_cap();
+    logic [31:0] values[$] = '{32'd0, 32'd1, 32'd65535, 32'h0001_0000, 32'hFFFF_0010, 32'd4096};
+    begin_test("hold_cap");
+    foreach (values[index]) begin
+      apb_write_check(OffsetHoldCap, values[index]);
+      check_mode();
+      apb_read_check(OffsetHoldCap);
+    end
+    end_test();
+  endtask
+
+  task automatic test_held_counters();
+    begin_test("held_counters");
+    repeat (2000) begin
+      for (int thread = 0; thread < Threads; thread++) begin
+        held_cycle[thread] = $urandom_range(0, 2) == 0;
+        held_begin[thread] = held_cycle[thread] && $urandom_range(0, 3) == 0;
+        if (held_cycle[thread]) begin
+          model_held_cycles[thread]++;
+        end
+        if (held_begin[thread]) begin
+          model_held_begins[thread]++;
+        end
+      end
+      @(negedge clk);
+    end
+    held_cycle = '0;
+    held_begin = '0;
+    check(model_held_cycles[0] != 0 && model_held_begins[1] != 0, "no held event was driven");
     check_all_registers();
     end_test();
   endtask
@@ -731,10 +872,12 @@ module tb_regs;
           default: ;
         endcase
         tx_state[thread].epoch = 3'($urandom());
+        retry_run[thread] = 8'($urandom());
       end
       apb_read_check(OffsetStatus);
     end
-    tx_state = '0;
+    tx_state  = '0;
+    retry_run = '0;
     end_test();
   endtask
 
@@ -843,6 +986,28 @@ module tb_regs;
     tx_event('0, 2'b01, '0, CauseNone, CauseNone);
     repeat (7) @(negedge clk);
     tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+
+    // an abandoning ACK after a conflict abort makes the next BEGIN fresh, a plain ACK does not
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    repeat (4) @(negedge clk);
+    ack_event(2'b00);
+    repeat (4) @(negedge clk);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    repeat (4) @(negedge clk);
+    ack_event(2'b01);
+    repeat (4) @(negedge clk);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+    tx_event('0, '0, 2'b11, CauseConflict, CauseConflict);
+    ack_event(2'b10);
+    repeat (3) @(negedge clk);
+    tx_event(2'b11, '0, '0, CauseNone, CauseNone);
     #1;
     check_ages();
 
@@ -1127,6 +1292,10 @@ module tb_regs;
     tx_commit = '0;
     tx_abort = '0;
     tx_cause = '{default: CauseNone};
+    tx_abandon = '0;
+    retry_run = '0;
+    held_cycle = '0;
+    held_begin = '0;
     query = '0;
     release_req = '0;
     take = '0;
@@ -1139,10 +1308,13 @@ module tb_regs;
     test_control();
     test_budget();
     test_way_mask();
+    test_predictor();
+    test_hold_cap();
     test_write_while_active();
     test_setup_only();
     test_status();
     test_counters();
+    test_held_counters();
     test_abort_run_saturation();
     test_timestamps();
     test_tracker_budget();
