@@ -46,6 +46,9 @@ Units
    * - ewh_age_fair
      - transaction timestamps and their registered order, consecutive-abort
        counts, refusal tracker
+   * - ewh_retry_pred
+     - one per thread, the retry run and hint, the average transaction
+       length and the back-off hold of the next outer BEGIN
    * - ewh_signature
      - one per thread, two H3-hashed filters of 1,024 bits
    * - ewh_fabric
@@ -555,7 +558,8 @@ outer BEGIN unless the thread's previous transaction ended by a conflict
 abort. The keep flag is cleared by a commit and set or cleared by each abort
 according to its cause. The transaction age is {timestamp, core ID, thread}.
 A 16-bit consecutive-abort count per thread saturates and is cleared by a
-commit.
+commit. An ACK with the abandon flag clears the keep flag, so the thread's
+next outer BEGIN takes a fresh timestamp.
 
 The order of the two transaction ages (``thread0_older_o``, thread 0 older)
 is a flop loaded every cycle from ``age_older`` and set by reset. The load
@@ -622,6 +626,83 @@ The abort is registered to keep it off the entry update, which is safe
 because the thread's next transaction cannot reach a decision in that
 cycle. A holder's abort frees no entry.
 
+Retry predictor
+---------------
+
+Each thread has an ewh_retry_pred beside the age unit. It watches the
+thread's transaction manager (``begin_o``, ``commit_o``, ``abort_o`` with its
+cause and ``abort_winner_tx_o``, ``ack_abandon_o``) and drives three inputs
+of it: ``begin_hold_i``, which keeps the command ready low for an outer
+BEGIN only, and the run and hint that the manager copies into every
+response. The manager's aborted state still answers every command at once,
+so only a BEGIN after the ACK can be held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Bits
+     - Use
+   * - ``run_q``
+     - 8
+     - conflict aborts lost to a transactional winner since the run last
+       ended, saturating
+   * - ``length_q``
+     - 11
+     - cycles since the outer BEGIN, saturating at 1,024
+   * - ``unit_q``
+     - 11
+     - average committed length, 16 to 1,024, 64 after reset
+   * - ``lfsr_q``, ``seeded_q``
+     - 16, 1
+     - the generator and the flag that loads its seed
+   * - ``units_left_q``
+     - 6
+     - whole units of the hold still to wait
+   * - ``unit_left_q``
+     - 11
+     - cycles left of the current unit
+   * - ``cap_left_q``
+     - 16
+     - cycles left under the hold cap
+   * - ``held_cycle_q``
+     - 1
+     - the previous cycle was a held cycle, for the BEGIN count
+
+The run and the hint come from flops, and the run changes at the edge that
+ends the abort cycle. The manager's response leaves in the next cycle, so
+it carries the run that counts its own abort with no extra path.
+
+The unit update is one subtract, an arithmetic shift by 3 and one add, all
+on 12 bits, in the commit-point cycle. Because the shift floors, the unit
+settles up to 7 cycles below a constant length from below and reaches it
+exactly from above. The convex step keeps the unit between the clamped
+length and its old value, so it never leaves 16 to 1,024.
+
+The LFSR resets to a constant and loads its seed, which contains
+``core_id_i``, in the first cycle after reset. This keeps a constant value
+on the asynchronous reset of every flop. It steps in every later cycle, so
+the draw depends on when the abort happens as well as on how many draws came
+before.
+
+No multiplier forms the hold. A draw loads the number of units, the current
+unit and the cap into the three down-counters, and the hold is on while
+both the units and the cap are nonzero. Each held cycle decrements the cap
+and the current unit, and the last cycle of a unit decrements the units and
+reloads the unit. The hold therefore lasts min(r · u, C) cycles. An
+interrupt, a predictor mode of 0 or an abandoning ACK clears the units and
+the cap. ``begin_hold_o`` is the hold masked by the mode and by
+``interrupt_i`` of the same cycle, so an interrupt lets the BEGIN through in
+the cycle it is raised.
+
+Held cycles and held BEGINs are single-cycle pulses to ewh_apb_regs, which
+counts them beside the commit and abort counters. The module's assertions
+check the hold against a product formed in simulation only: a hold never
+lasts longer than its draw, a draw never exceeds the bound of its run, an
+uninterrupted hold lasts exactly its draw, and no hold overlaps an active
+transaction.
+
 Signatures
 ----------
 
@@ -668,11 +749,13 @@ Registers
 
 ewh_apb_regs decodes the register map of the specification with zero wait
 states. Write checks (read-only target, unmapped offset, a thread active,
-budget range, zero mask) are made in the access phase, and a failing access
-raises PSLVERR and changes nothing. A successful write to CONTROL, BUDGET or
-WAY_MASK pulses the mode-write signal, which holds off an outer BEGIN in the
-same cycle. Commit and abort counters count the commit and abort pulses of
-each thread, the latter by cause.
+budget range, zero mask, back-off limit and threshold range) are made in the
+access phase, and a failing access raises PSLVERR and changes nothing. A successful write to CONTROL, BUDGET,
+WAY_MASK, PREDICTOR or HOLD_CAP pulses the mode-write signal, which holds off
+an outer BEGIN in the same cycle. Commit and abort counters count the commit
+and abort pulses of each thread, the latter by cause. The held counters of
+the retry predictor are placed at 0x024 to 0x030, because each per-thread
+counter block at 0x040 has one free slot only.
 
 Reset
 -----
