@@ -5,7 +5,7 @@ PKG       ?= $(ROOT)/rtl/ewh_pkg.sv
 SEED      ?= 1
 JOBS      ?= 2
 TOP       := tb_retry_pred
-SOURCES   := $(PKG) $(ROOT)/rtl/ewh_retry_pred.sv $(CURDIR)/tb_retry_pred.sv
+SOURCES   := $(PKG) $(ROOT)/rtl/ewh_retry_pred.sv $(ROOT)/rtl/ewh_tx_mgr.sv $(CURDIR)/tb_retry_pred.sv
 SUMMARY   := ^[0-9]+ passed, [0-9]+ failed$$
 
 .PHONY: test build clean

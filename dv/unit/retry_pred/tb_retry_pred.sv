@@ -59,6 +59,90 @@ module tb_retry_pred;
       .held_begin_o(held_begin)
   );
 
+  // a transaction manager and its predictor, wired as in ewh_l1d
+  mode_cfg_t pair_mode;
+  logic pair_cmd_valid;
+  logic pair_cmd_ready;
+  tx_cmd_t pair_cmd;
+  logic pair_rsp_valid;
+  tx_rsp_t pair_rsp;
+  logic pair_interrupt;
+  abort_req_t [AbortSources-1:0] pair_abort_req;
+  tx_state_t pair_state;
+  logic pair_begin;
+  logic pair_committing;
+  logic pair_commit;
+  logic pair_abort;
+  logic pair_release;
+  abort_cause_e pair_cause;
+  logic pair_winner_tx;
+  logic pair_ack;
+  logic pair_abandon;
+  logic pair_hold;
+  logic [RunWidth-1:0] pair_run;
+  retry_hint_e pair_hint;
+  logic pair_held_cycle;
+  logic pair_held_begin;
+  logic pair_begin_presented;
+
+  assign pair_begin_presented = pair_cmd_valid && pair_cmd.op == TxBegin;
+
+  ewh_tx_mgr u_tx_mgr (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .thread_i(ThreadId),
+      .cmd_valid_i(pair_cmd_valid),
+      .cmd_ready_o(pair_cmd_ready),
+      .cmd_i(pair_cmd),
+      .rsp_valid_o(pair_rsp_valid),
+      .rsp_o(pair_rsp),
+      .interrupt_i(pair_interrupt),
+      .abort_req_i(pair_abort_req),
+      .sb_empty_i(1'b1),
+      .sb_tx_owned_i(1'b1),
+      .sb_committed_i(1'b0),
+      .tx_loads_busy_i(1'b0),
+      .pipe_loads_busy_i(1'b0),
+      .load_presented_i(1'b0),
+      .mode_write_i(1'b0),
+      .consecutive_aborts_i('0),
+      .begin_hold_i(pair_hold),
+      .abort_run_i(pair_run),
+      .retry_hint_i(pair_hint),
+      .state_o(pair_state),
+      .begin_o(pair_begin),
+      .committing_o(pair_committing),
+      .commit_o(pair_commit),
+      .abort_o(pair_abort),
+      .release_o(pair_release),
+      .abort_cause_o(pair_cause),
+      .abort_winner_tx_o(pair_winner_tx),
+      .ack_o(pair_ack),
+      .ack_abandon_o(pair_abandon)
+  );
+
+  ewh_retry_pred u_pair_pred (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .core_id_i(CoreId),
+      .thread_i(ThreadId),
+      .mode_i(pair_mode),
+      .interrupt_i(pair_interrupt),
+      .tx_state_i(pair_state),
+      .begin_i(pair_begin),
+      .commit_i(pair_commit),
+      .abort_i(pair_abort),
+      .abort_cause_i(pair_cause),
+      .abort_winner_tx_i(pair_winner_tx),
+      .ack_abandon_i(pair_abandon),
+      .begin_presented_i(pair_begin_presented),
+      .begin_hold_o(pair_hold),
+      .run_o(pair_run),
+      .hint_o(pair_hint),
+      .held_cycle_o(pair_held_cycle),
+      .held_begin_o(pair_held_begin)
+  );
+
   // bookkeeping
   int passed = 0;
   int failed = 0;
@@ -655,6 +739,158 @@ module tb_retry_pred;
     end_test();
   endtask
 
+  // command of the pair: presented until accepted, then its response; returns the cycles waited
+  tx_rsp_t pair_last_rsp;
+
+  task automatic pair_command(tx_op_e op, bit abandon, output int unsigned waited);
+    pair_cmd = '0;
+    pair_cmd.thread = ThreadId;
+    pair_cmd.op = op;
+    pair_cmd.abandon = abandon;
+    pair_cmd_valid = 1'b1;
+    waited = 0;
+    #1;
+    while (!pair_cmd_ready) begin
+      @(negedge clk);
+      waited++;
+      #1;
+    end
+    @(negedge clk);
+    pair_cmd_valid = 1'b0;
+    #1;
+    while (!pair_rsp_valid) begin
+      @(negedge clk);
+      #1;
+    end
+    pair_last_rsp = pair_rsp;
+    @(negedge clk);
+  endtask
+
+  // one-cycle conflict abort request against the active pair
+  task automatic pair_conflict(bit winner_tx);
+    pair_abort_req = '0;
+    pair_abort_req[0].valid = 1'b1;
+    pair_abort_req[0].cause = CauseConflict;
+    pair_abort_req[0].line = line_addr_t'(34'h155);
+    pair_abort_req[0].epoch = pair_state.epoch;
+    pair_abort_req[0].winner_tx = winner_tx;
+    @(negedge clk);
+    pair_abort_req = '0;
+    #1;
+    check(pair_rsp_valid && pair_rsp.op == RspAbortEvent, "no abort event after a conflict");
+    pair_last_rsp = pair_rsp;
+    @(negedge clk);
+  endtask
+
+  task automatic pair_reset();
+    pair_cmd_valid = 1'b0;
+    pair_cmd = '0;
+    pair_interrupt = 1'b0;
+    pair_abort_req = '0;
+    pair_mode = '0;
+    pair_mode.backoff_limit = 3'd5;
+    pair_mode.fallback_run = 8'd16;
+    pair_mode.hold_cap = 16'd4096;
+    do_reset();
+  endtask
+
+  // the response carries the run that counts its own abort, and the hint follows the threshold
+  task automatic test_pair_response_run();
+    int unsigned waited;
+    begin_test("pair_response_run");
+    pair_reset();
+    pair_mode.fallback_run = 8'd3;
+    for (int count = 1; count <= 4; count++) begin
+      pair_command(TxBegin, 1'b0, waited);
+      pair_conflict(1'b1);
+      check(pair_last_rsp.run == 8'(count), $sformatf(
+            "abort %0d: run %0d in the response", count, pair_last_rsp.run));
+      check(pair_last_rsp.hint == ((count >= 3) ? HintFallBack : HintRetry), $sformatf(
+            "abort %0d: hint %0d", count, pair_last_rsp.hint));
+      pair_command(TxAck, 1'b0, waited);
+    end
+
+    // a plain winner leaves the run, an explicit abort ends it
+    pair_command(TxBegin, 1'b0, waited);
+    pair_conflict(1'b0);
+    check(pair_last_rsp.run == 8'd4, "run changed by a conflict lost to a plain store");
+    pair_command(TxAck, 1'b0, waited);
+    pair_command(TxBegin, 1'b0, waited);
+    pair_command(TxAbort, 1'b0, waited);
+    check(pair_last_rsp.result == TxAborted && pair_last_rsp.run == 8'd0, $sformatf(
+          "explicit abort: result %0d run %0d", pair_last_rsp.result, pair_last_rsp.run));
+    check(pair_last_rsp.hint == HintRetry, "hint after the run ended");
+    pair_command(TxAck, 1'b0, waited);
+
+    // the abandon flag ends the run
+    pair_command(TxBegin, 1'b0, waited);
+    pair_conflict(1'b1);
+    pair_command(TxAck, 1'b1, waited);
+    check(pair_last_rsp.run == 8'd0, "run after an abandoning ACK");
+    end_test();
+  endtask
+
+  // commands in the aborted state are answered at once, only the BEGIN after the ACK waits
+  task automatic test_pair_hold();
+    int unsigned waited;
+    int unsigned held_begin;
+    begin_test("pair_hold");
+    pair_reset();
+    pair_mode.predictor = 1'b1;
+    pair_mode.backoff_limit = 3'd6;
+    pair_mode.hold_cap = 16'hFFFF;
+    held_begin = 0;
+    repeat (12) begin
+      pair_command(TxBegin, 1'b0, waited);
+      pair_conflict(1'b1);
+      #1;
+      if (pair_hold) begin
+        pair_command(TxBegin, 1'b0, waited);
+        check(waited == 0, "BEGIN in the aborted state waited");
+        check(pair_last_rsp.result == TxAborted, "BEGIN in the aborted state not answered aborted");
+        pair_command(TxCommit, 1'b0, waited);
+        check(waited == 0, "COMMIT in the aborted state waited");
+        pair_command(TxAck, 1'b0, waited);
+        check(waited == 0, "ACK waited");
+        #1;
+        if (pair_hold) begin
+          pair_command(TxBegin, 1'b0, waited);
+          check(waited != 0, "BEGIN after the ACK was not held");
+          check(pair_last_rsp.result == TxOk, "held BEGIN not answered");
+          held_begin++;
+          pair_command(TxCommit, 1'b0, waited);
+        end
+      end else begin
+        pair_command(TxAck, 1'b0, waited);
+      end
+    end
+    check(held_begin != 0, "no BEGIN was held");
+
+    // an interrupt lets the held BEGIN through and the transaction aborts with cause interrupt
+    pair_command(TxBegin, 1'b0, waited);
+    for (int tries = 0; tries < 40; tries++) begin
+      pair_conflict(1'b1);
+      pair_command(TxAck, 1'b0, waited);
+      #1;
+      if (pair_hold) break;
+      pair_command(TxBegin, 1'b0, waited);
+    end
+    check(pair_hold, "no hold before the interrupt");
+    pair_interrupt = 1'b1;
+    pair_command(TxBegin, 1'b0, waited);
+    check(waited == 0, "BEGIN held with the interrupt high");
+    #1;
+    while (!pair_rsp_valid) begin
+      @(negedge clk);
+      #1;
+    end
+    check(pair_rsp.cause == CauseInterrupt, $sformatf(
+          "cause %0d after the interrupt", pair_rsp.cause));
+    pair_interrupt = 1'b0;
+    @(negedge clk);
+    end_test();
+  endtask
+
   // random traffic against the model, with mode writes outside transactions
   task automatic test_random();
     begin_test("random");
@@ -722,6 +958,11 @@ module tb_retry_pred;
     clear_inputs();
     tx_state = '0;
     mode = '0;
+    pair_cmd_valid = 1'b0;
+    pair_cmd = '0;
+    pair_interrupt = 1'b0;
+    pair_abort_req = '0;
+    pair_mode = '0;
     test_reset_values();
     test_average();
     test_run();
@@ -730,6 +971,8 @@ module tb_retry_pred;
     test_seeds();
     test_hold_ends();
     test_random();
+    test_pair_response_run();
+    test_pair_hold();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $stop;
