@@ -94,7 +94,9 @@ module ewh_tx_mgr_formal
       .rsp_i      (rsp),
       .state_i    (state),
       .commit_i   (commit_pulse),
-      .abort_i    (abort_pulse)
+      .abort_i    (abort_pulse),
+      .interrupt_i(interrupt_i),
+      .abort_req_i(abort_req_i)
   );
 
 endmodule

@@ -21,7 +21,9 @@ module ewh_tx_mgr_props
     input tx_rsp_t   rsp_i,
     input tx_state_t state_i,
     input logic      commit_i,
-    input logic      abort_i
+    input logic      abort_i,
+    input logic      interrupt_i,
+    input abort_req_t [AbortSources-1:0] abort_req_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -46,15 +48,26 @@ module ewh_tx_mgr_props
   expect_t expect_new;
   logic    expect_pop;
   logic    response_matches;
+  logic    command_open;
 
   expect_t [Slots-1:0] expect_q;
   count_t expect_count_q;
 
   assign accepted = cmd_valid_i && cmd_ready_i;
 
-  // A command accepted in the abort cycle, or acting in it, is answered with the abort, so no
-  // event follows. A command acts in the cycle after acceptance whenever the thread is active.
-  assign expect_push = accepted || (abort_i && !accepted_q);
+  // A command accepted in the abort cycle, acting in it, or whose own abort lands in it, is
+  // answered with the abort, so no event follows. Such a command is still awaiting its answer.
+  always_comb begin
+    command_open = 1'b0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if ((count_t'(slot) < expect_count_q) && !expect_q[slot].event_only &&
+          !((slot == 0) && expect_pop)) begin
+        command_open = 1'b1;
+      end
+    end
+  end
+
+  assign expect_push = accepted || (abort_i && !command_open);
   assign expect_new = '{event_only: !accepted, op: cmd_i.op, age: age_t'(1)};
   assign expect_pop = rsp_valid_i && (expect_count_q != '0);
 
@@ -119,6 +132,44 @@ module ewh_tx_mgr_props
       accepted_op_q <= cmd_i.op;
     end
   end
+
+  // causes of this cycle as the sources registered them, and the interrupt and commands before
+  logic source_live;
+  logic interrupt_q;
+  logic accepted_abort_q;
+  logic accepted_abort_d_q;
+
+  always_comb begin
+    source_live = 1'b0;
+    for (int source = 0; source < AbortSources; source++) begin
+      if (abort_req_i[source].valid && (abort_req_i[source].cause != CauseNone) &&
+          (int'(abort_req_i[source].cause) <= AbortCauses) &&
+          (abort_req_i[source].epoch == state_i.epoch)) begin
+        source_live = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interrupt_q <= 1'b0;
+      accepted_abort_q <= 1'b0;
+      accepted_abort_d_q <= 1'b0;
+    end else begin
+      interrupt_q <= interrupt_i;
+      accepted_abort_q <= accepted && !abort_i && (cmd_i.op inside {TxAbort, TxBegin});
+      accepted_abort_d_q <= accepted_abort_q;
+    end
+  end
+
+  // a registered cause of the current epoch aborts an active thread in the cycle it arrives
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(source_live && state_i.active) || abort_i);
+
+  // an abort follows a cause: a source's of this epoch, the interrupt a cycle before, or an
+  // ABORT or BEGIN accepted two cycles before
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !abort_i || source_live || interrupt_q || accepted_abort_d_q);
 
   // abort is a one-cycle pulse
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(abort_i && abort_q));

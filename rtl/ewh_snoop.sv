@@ -229,7 +229,6 @@ module ewh_snoop
   logic [NumThreads-1:0] holds_write;
   logic [NumThreads-1:0] committed_write;
   logic [NumThreads-1:0] commits;
-  logic [NumThreads-1:0] abort_valid_q;
   logic [NumThreads-1:0] meets;
   logic [NumThreads-1:0] defends;
   logic [NumThreads-1:0] loses;
@@ -248,10 +247,9 @@ module ewh_snoop
   assign c2_set = set_of(c2_line);
   assign c2_unique = op_q[c2_entry_q] == SnpUnique;
 
-  // A thread whose outer COMMIT executes in this cycle counts as committed, so an abort decided
-  // here, which leaves a cycle late, never meets a commit point. The last snoop's own abort of
-  // the thread lands in this cycle and stops that commit, so the thread is then still active.
-  assign commits = committing_i & ~abort_valid_q;
+  // A thread at its commit point in this cycle counts as committed, so an abort decided here,
+  // which leaves a cycle late, never meets a commit point.
+  assign commits = committing_i;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -313,40 +311,28 @@ module ewh_snoop
     end
   end
 
-  // Aborts leave from flops in C3. Each is tied to the epoch it was decided in, and a thread
-  // that another cause aborted in C2 is no longer active in C3 and ignores it.
-  epoch_t [NumThreads-1:0] abort_epoch_q;
-  line_addr_t abort_line_q;
-  logic abort_winner_tx_q;
+  // Aborts leave from flops in C3, each with the epoch it was decided in. The manager drops one
+  // whose thread another cause aborted in C2.
+  abort_req_t [NumThreads-1:0] abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_valid_q <= '0;
+      abort_q <= '0;
     end else begin
-      abort_valid_q <= c2_valid_q ? loses : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    abort_line_q <= c2_line;
-    abort_winner_tx_q <= tx_q[c2_entry_q];
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      abort_epoch_q[thread] <= tx_state_i[thread].epoch;
-    end
-  end
-
-  always_comb begin
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      abort_o[thread] = '0;
-      if (abort_valid_q[thread] && tx_state_i[thread].active &&
-          (tx_state_i[thread].epoch == abort_epoch_q[thread])) begin
-        abort_o[thread].valid = 1'b1;
-        abort_o[thread].cause = CauseConflict;
-        abort_o[thread].line  = abort_line_q;
-        abort_o[thread].winner_tx = abort_winner_tx_q;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        abort_q[thread] <= '0;
+        if (c2_valid_q && loses[thread]) begin
+          abort_q[thread].valid <= 1'b1;
+          abort_q[thread].cause <= CauseConflict;
+          abort_q[thread].line <= c2_line;
+          abort_q[thread].epoch <= tx_state_i[thread].epoch;
+          abort_q[thread].winner_tx <= tx_q[c2_entry_q];
+        end
       end
     end
   end
+
+  assign abort_o = abort_q;
 
   // C2 line read, write-back, signature and MSHR lookups
   always_comb begin
@@ -649,11 +635,10 @@ module ewh_snoop
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         c2_valid_q && commits[thread] |-> !meets[thread] && !loses[thread]);
 
-    // the registered abort reaches only the thread's transaction of its decision
+    // the registered abort names the thread's transaction of its decision
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        abort_o[thread].valid |-> tx_state_i[thread].active &&
-        $past(c2_valid_q && loses[thread] && tx_state_i[thread].active) &&
-        (tx_state_i[thread].epoch == $past(tx_state_i[thread].epoch)));
+        abort_o[thread].valid |-> $past(c2_valid_q && loses[thread] && tx_state_i[thread].active) &&
+        (abort_o[thread].epoch == $past(tx_state_i[thread].epoch)));
   end
 `endif
 

@@ -81,33 +81,37 @@ module ewh_tx_mgr
   logic commit_ready;
   logic begin_ready;
 
+  // registered causes of other units, the interrupt and the commands
   logic [AbortCauses:1] raised;
   line_addr_t [AbortCauses:1] raised_line;
   logic raised_winner_tx;
-  abort_cause_e event_cause;
-  line_addr_t event_line;
-  logic event_valid;
-  logic command_abort;
-  abort_cause_e command_cause;
-  code_t command_code;
   abort_cause_e cause;
   line_addr_t cause_line;
   code_t cause_code;
+
+  logic interrupt_q;
+  epoch_t interrupt_epoch_q;
+  logic command_abort;
+  abort_cause_e command_cause;
+  logic command_abort_q;
+  abort_cause_e command_cause_q;
+  tx_op_e command_op_q;
+  code_t command_code_q;
 
   logic rsp_load;
   tx_rsp_t rsp_next;
 
   assign active = depth_q != '0;
 
-  // Causes from the other units are sorted by code in parallel, with the first source's line
-  // kept for each code. The abort pulse needs only their OR, which keeps the ranking off the
-  // path into the flash clear.
+  // The abort cycle takes only causes registered for the transaction of this epoch. A cause
+  // decided in an abort cycle carries the old epoch and is dropped here.
   always_comb begin
     raised = '0;
     raised_line = '0;
     raised_winner_tx = 1'b0;
     for (int source = AbortSources - 1; source >= 0; source--) begin
-      if (abort_req_i[source].valid && abort_req_i[source].cause != CauseNone) begin
+      if (abort_req_i[source].valid && abort_req_i[source].cause != CauseNone &&
+          abort_req_i[source].epoch == epoch_q) begin
         raised[abort_req_i[source].cause] = 1'b1;
         raised_line[abort_req_i[source].cause] = abort_req_i[source].line;
         if (abort_req_i[source].cause == CauseConflict) begin
@@ -115,24 +119,31 @@ module ewh_tx_mgr
         end
       end
     end
-    if (interrupt_i) begin
+    if (interrupt_q && interrupt_epoch_q == epoch_q) begin
       raised[CauseInterrupt] = 1'b1;
     end
+    if (command_abort_q) begin
+      raised[command_cause_q] = 1'b1;
+    end
   end
+
+  assign abort_o = active && (raised != '0);
 
   // lowest code wins
   always_comb begin
-    event_cause = CauseNone;
-    event_line  = '0;
+    cause = CauseNone;
+    cause_line = '0;
     for (int code = AbortCauses; code >= 1; code--) begin
       if (raised[code]) begin
-        event_cause = abort_cause_e'(code);
-        event_line  = raised_line[code];
+        cause = abort_cause_e'(code);
+        cause_line = raised_line[code];
       end
     end
+    if (!(cause inside {CauseConflict, CauseCapacity, CauseDisallowed})) begin
+      cause_line = '0;
+    end
+    cause_code = cause == CauseExplicit ? command_code_q : '0;
   end
-
-  assign event_valid = active && (raised != '0);
 
   // The load pipes' busy flags are taken a cycle late, because this cycle's load acceptance
   // hangs on the macro scheduler. A load presented for the thread stands in for that acceptance.
@@ -151,12 +162,13 @@ module ewh_tx_mgr
 
   assign loads_busy = tx_loads_busy_i || pipe_loads_busy_q || load_presented_i;
   assign outer_commit_presented = cmd_i.op == TxCommit && depth_q == depth_t'(1);
-  assign commit_ready = !outer_commit_presented || (sb_tx_owned_i && !loads_busy) || event_valid;
+  assign commit_ready = !outer_commit_presented || (sb_tx_owned_i && !loads_busy) || abort_o;
   assign begin_ready = cmd_i.op != TxBegin ||
       (sb_empty_i && !draining_q && !sb_committed_i && !begin_hold_i);
 
+  // a command that raised an abort waits for its answer in the abort cycle
   always_comb begin
-    if (!running_q || pending_q) begin
+    if (!running_q || pending_q || command_abort_q) begin
       cmd_ready_o = 1'b0;
     end else if (aborted_q) begin
       cmd_ready_o = 1'b1;
@@ -180,55 +192,45 @@ module ewh_tx_mgr
   assign cmd_hold = is_begin && !active && !aborted_q && mode_write_i;
   assign execute = pending_q && !cmd_hold;
 
-  // causes carried by the command in its effect cycle
-  assign command_abort = execute && active && (is_abort || (is_begin && depth_q == MaxDepth));
-
-  // A command accepted in an abort cycle is ranked with the causes of that cycle. Its cause
-  // selects the reported cause only and never reaches the abort pulse.
+  // ABORT and BEGIN at the deepest level decide an abort in their effect cycle, which lands in
+  // the next cycle like any other cause. In an abort cycle the command is answered with that
+  // abort instead.
   always_comb begin
     command_cause = CauseNone;
-    command_code  = pending_code_q;
-    if (execute && active) begin
+    if (execute && active && !abort_o) begin
       if (is_abort) begin
         command_cause = CauseExplicit;
       end else if (is_begin && depth_q == MaxDepth) begin
         command_cause = CauseNesting;
       end
-    end else if (cmd_fire && event_valid) begin
-      command_code = cmd_i.code;
-      if (cmd_i.op == TxAbort) begin
-        command_cause = CauseExplicit;
-      end else if (cmd_i.op == TxBegin && depth_q == MaxDepth) begin
-        command_cause = CauseNesting;
+    end
+  end
+
+  assign command_abort = command_cause != CauseNone;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interrupt_q <= 1'b0;
+      interrupt_epoch_q <= '0;
+      command_abort_q <= 1'b0;
+      command_cause_q <= CauseNone;
+      command_op_q <= TxBegin;
+      command_code_q <= '0;
+    end else begin
+      interrupt_q <= interrupt_i && active;
+      interrupt_epoch_q <= epoch_q;
+      command_abort_q <= command_abort;
+      if (command_abort) begin
+        command_cause_q <= command_cause;
+        command_op_q <= pending_op_q;
+        command_code_q <= pending_code_q;
       end
     end
   end
 
-  // winning cause of this cycle
-  always_comb begin
-    cause = CauseNone;
-    cause_line = '0;
-    cause_code = '0;
-    if (active) begin
-      if (event_cause != CauseNone &&
-          (command_cause == CauseNone || event_cause < command_cause)) begin
-        cause = event_cause;
-        if (event_cause inside {CauseConflict, CauseCapacity, CauseDisallowed}) begin
-          cause_line = event_line;
-        end
-      end else if (command_cause != CauseNone) begin
-        cause = command_cause;
-        if (command_cause == CauseExplicit) begin
-          cause_code = command_code;
-        end
-      end
-    end
-  end
+  // the registered outer COMMIT reaches its commit point, unless an abort lands
+  assign committing_o = pending_q && is_commit && depth_q == depth_t'(1) && !abort_o;
 
-  // the registered outer COMMIT ends this cycle in the commit point or in an abort
-  assign committing_o = pending_q && is_commit && depth_q == depth_t'(1);
-
-  assign abort_o = event_valid || command_abort;
   assign abort_cause_o = cause;
   assign abort_winner_tx_o = cause == CauseConflict && raised_winner_tx;
   assign ack_o = execute && aborted_q && is_ack;
@@ -237,10 +239,19 @@ module ewh_tx_mgr
   assign begin_o = execute && !active && !aborted_q && is_begin;
   assign release_o = draining_q && !sb_committed_i;
 
-  // A command accepted in an abort cycle never reaches the register. It is answered with
-  // that abort at once, which also stands for the abort event.
-  assign answer = execute || (cmd_fire && abort_o);
-  assign answer_op = pending_q ? pending_op_q : cmd_i.op;
+  // A command that acts in an abort cycle, or is accepted in one, never reaches the register.
+  // It is answered with that abort at once, which also stands for the abort event.
+  assign answer = execute || (cmd_fire && abort_o) || command_abort_q;
+
+  always_comb begin
+    if (command_abort_q) begin
+      answer_op = command_op_q;
+    end else if (pending_q) begin
+      answer_op = pending_op_q;
+    end else begin
+      answer_op = cmd_i.op;
+    end
+  end
 
   // response of this cycle, driven in the next
   always_comb begin
@@ -265,7 +276,7 @@ module ewh_tx_mgr
       rsp_next.code   = cause_code;
       rsp_next.line   = cause_line;
       rsp_next.depth  = '0;
-    end else if (execute) begin
+    end else if (execute && !command_abort) begin
       rsp_load = 1'b1;
       if (aborted_q) begin
         rsp_next.depth = '0;
@@ -331,7 +342,7 @@ module ewh_tx_mgr
         cause_q <= cause;
         line_q <= cause_line;
         code_q <= cause_code;
-      end else if (execute) begin
+      end else if (execute && !command_abort) begin
         if (aborted_q) begin
           if (is_ack) begin
             aborted_q <= 1'b0;
@@ -468,14 +479,29 @@ module ewh_tx_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(begin_o && !sb_empty_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_o && !sb_tx_owned_i));
 
-  // committing comes from flops and ends in the commit point or an abort
-  assert property (@(posedge clk_i) disable iff (!rst_ni) committing_o |-> commit_o || abort_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> committing_o);
+  // committing marks exactly the commit point
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committing_o == commit_o);
 
-  // no commit point while the snoop's registered abort is raised
+  // no commit point beside a registered cause of this transaction
+  for (genvar source = 0; source < AbortSources; source++) begin : g_source_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     abort_req_i[source].valid && abort_req_i[source].cause != CauseNone &&
+                     abort_req_i[source].epoch == epoch_q && active |-> abort_o && !commit_o);
+  end
+
+  // abort only from a source cause of this epoch or from the interrupt or a command a cycle ago
+  logic source_live;
+
+  always_comb begin
+    source_live = 1'b0;
+    for (int source = 0; source < AbortSources; source++) begin
+      source_live = source_live || (abort_req_i[source].valid &&
+          abort_req_i[source].cause != CauseNone && abort_req_i[source].epoch == epoch_q);
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   abort_req_i[SourceSnoop].valid && (abort_req_i[SourceSnoop].cause != CauseNone) &&
-                   active |-> !commit_o);
+                   abort_o |-> source_live || $past(interrupt_i || command_abort));
 `endif
 
 endmodule

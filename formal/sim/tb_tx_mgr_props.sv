@@ -69,7 +69,9 @@ module tb_tx_mgr_props;
       .rsp_i      (rsp),
       .state_i    (state),
       .commit_i   (commit_pulse),
-      .abort_i    (abort_pulse)
+      .abort_i    (abort_pulse),
+      .interrupt_i(interrupt),
+      .abort_req_i(abort_req)
   );
 
   function automatic logic chance(int unsigned percent);
@@ -116,6 +118,8 @@ module tb_tx_mgr_props;
       abort_req[source].valid = chance(1);
       abort_req[source].cause = abort_cause_e'($urandom % (AbortCauses + 1));
       abort_req[source].line  = line_addr_t'({$urandom, $urandom});
+      abort_req[source].epoch = chance(75) ? state.epoch : epoch_t'($urandom);
+      abort_req[source].winner_tx = 1'($urandom);
     end
     sb_empty = chance(70);
     sb_tx_owned = chance(70);

@@ -34,6 +34,7 @@ module tb_tx_mgr;
   logic abort_pulse;
   logic release_pulse;
   abort_cause_e abort_cause;
+  logic abort_winner_tx;
 
   ewh_tx_mgr u_dut (
       .clk_i(clk),
@@ -60,7 +61,8 @@ module tb_tx_mgr;
       .commit_o(commit_pulse),
       .abort_o(abort_pulse),
       .release_o(release_pulse),
-      .abort_cause_o(abort_cause)
+      .abort_cause_o(abort_cause),
+      .abort_winner_tx_o(abort_winner_tx)
   );
 
   // reference model of one thread, from the command and abort tables of the specification
@@ -88,6 +90,14 @@ module tb_tx_mgr;
   logic [CodeWidth-1:0] model_pending_code;
   longint model_pending_cycle;
   bit model_pipe_busy;
+  // causes registered in the previous cycle by the interrupt input and by a command
+  bit model_interrupt;
+  epoch_t model_interrupt_epoch;
+  bit model_command_abort;
+  abort_cause_e model_command_cause;
+  tx_op_e model_command_op;
+  logic [CodeWidth-1:0] model_command_code;
+  longint model_command_cycle;
   int unsigned committed_left;
   int unsigned cycles_out_of_reset;
   longint cycle;
@@ -110,6 +120,8 @@ module tb_tx_mgr;
   int unsigned seen_begin_waited;
   int unsigned seen_commit_aborted;
   int unsigned seen_pipe_wait;
+  int unsigned seen_stale;
+  int unsigned seen_late_command;
 
   function automatic tx_rsp_op_e op_answer(tx_op_e op);
     case (op)
@@ -159,10 +171,16 @@ module tb_tx_mgr;
       bit release_expected;
       bit hold;
       bit execute;
+      bit stale;
+      bit winner;
+      epoch_t epoch_now;
+      abort_cause_e command_cause;
       int unsigned distinct;
 
       cycle++;
       active = model_depth != 0;
+      epoch_now = model_epoch;
+      stale = 0;
 
       // responses due from earlier cycles
       if (rsp_valid) begin
@@ -219,29 +237,44 @@ module tb_tx_mgr;
              ));
       end
 
-      // causes of this cycle
+      // causes registered in the previous cycle, taken while the thread is active in their epoch
       cause = CauseNone;
       line = '0;
       code = '0;
+      winner = 0;
       distinct = 0;
       if (active) begin
         for (int source = 0; source < AbortSources; source++) begin
           if (abort_req[source].valid && abort_req[source].cause != CauseNone) begin
-            if (cause != CauseNone && abort_req[source].cause != cause) distinct++;
-            if (cause == CauseNone || abort_req[source].cause < cause) begin
-              cause = abort_req[source].cause;
-              line  = abort_req[source].line;
+            if (abort_req[source].epoch != model_epoch) begin
+              stale = 1;
+            end else begin
+              if (cause != CauseNone && abort_req[source].cause != cause) distinct++;
+              if (cause == CauseNone || abort_req[source].cause < cause) begin
+                cause = abort_req[source].cause;
+                line = abort_req[source].line;
+                winner = abort_req[source].winner_tx;
+              end
             end
           end
         end
-        if (interrupt && (cause == CauseNone || CauseInterrupt < cause)) begin
-          cause = CauseInterrupt;
-          line  = '0;
+        if (model_interrupt) begin
+          if (model_interrupt_epoch != model_epoch) begin
+            stale = 1;
+          end else if (cause == CauseNone || CauseInterrupt < cause) begin
+            if (cause != CauseNone) distinct++;
+            cause = CauseInterrupt;
+          end
+        end
+        if (model_command_abort && (cause == CauseNone || model_command_cause < cause)) begin
+          if (cause != CauseNone) distinct++;
+          cause = model_command_cause;
         end
       end
+      if (cause == CauseExplicit) code = model_command_code;
 
       // readiness
-      if (cycles_out_of_reset == 0 || model_pending) begin
+      if (cycles_out_of_reset == 0 || model_pending || model_command_abort) begin
         ready_expected = 0;
       end else if (model_aborted) begin
         ready_expected = 1;
@@ -272,42 +305,35 @@ module tb_tx_mgr;
       execute = model_pending && !hold;
       if (hold) seen_begin_waited++;
 
-      // causes carried by the command
-      if (execute && active) begin
-        if (model_pending_op == TxAbort && (cause == CauseNone || CauseExplicit < cause)) begin
-          cause = CauseExplicit;
-          line  = '0;
-          code  = model_pending_code;
-        end else if (model_pending_op == TxBegin && model_depth == 7 &&
-                     (cause == CauseNone || CauseNesting < cause)) begin
-          cause = CauseNesting;
-          line  = '0;
-        end
-      end else if (fire && active && cause != CauseNone) begin
-        // accepted in an abort cycle, ranked with the causes of that cycle
-        if (cmd.op == TxAbort && CauseExplicit < cause) begin
-          cause = CauseExplicit;
-          line  = '0;
-          code  = cmd.code;
-        end else if (cmd.op == TxBegin && model_depth == 7 && CauseNesting < cause) begin
-          cause = CauseNesting;
-          line  = '0;
-        end
-      end
       if (!(cause inside {CauseConflict, CauseCapacity, CauseDisallowed})) line = '0;
-      if (cause != CauseExplicit) code = '0;
 
       abort_expected = active && cause != CauseNone;
+
+      // ABORT and the eighth BEGIN decide an abort in their effect cycle, which lands in the next
+      command_cause = CauseNone;
+      if (execute && active && !abort_expected) begin
+        if (model_pending_op == TxAbort) begin
+          command_cause = CauseExplicit;
+        end else if (model_pending_op == TxBegin && model_depth == 7) begin
+          command_cause = CauseNesting;
+        end
+      end
       commit_expected = execute && active && model_pending_op == TxCommit && model_depth == 1 &&
           !abort_expected;
       begin_expected = execute && !active && !model_aborted && model_pending_op == TxBegin;
       release_expected = model_draining && !sb_committed;
 
-      // an outer COMMIT in its effect cycle, which ends in the commit point or an abort
-      if (committing != (execute && active && model_pending_op == TxCommit && model_depth == 1)) begin
+      // the commit point itself
+      if (committing != commit_expected) begin
         fail($sformatf("committing %0b", committing));
       end
-      if (committing && abort_expected) seen_commit_aborted++;
+      if (execute && active && model_pending_op == TxCommit && model_depth == 1 && abort_expected) begin
+        seen_commit_aborted++;
+      end
+      if (abort_expected && abort_winner_tx != (cause == CauseConflict && winner)) begin
+        fail($sformatf("winner flag %0b", abort_winner_tx));
+      end
+      if (stale && !abort_expected) seen_stale++;
 
       if (abort_pulse != abort_expected) fail($sformatf("abort %0b", abort_pulse));
       if (abort_expected && abort_cause != cause) begin
@@ -321,7 +347,11 @@ module tb_tx_mgr;
       // effects and expected responses
       if (abort_expected) begin
         model_count++;
-        if (execute) begin
+        if (model_command_abort) begin
+          seen_late_command++;
+          push_expect(op_answer(model_command_op), TxAborted, cause, code, line, 0,
+                      model_command_cycle);
+        end else if (execute) begin
           push_expect(op_answer(model_pending_op), TxAborted, cause, code, line, 0,
                       model_pending_cycle);
         end else if (fire) begin
@@ -338,7 +368,7 @@ module tb_tx_mgr;
         model_cause = cause;
         model_line  = line;
         model_code  = code;
-      end else if (execute) begin
+      end else if (execute && command_cause == CauseNone) begin
         longint accepted = model_pending_cycle;
         if (model_aborted) begin
           if (model_pending_op == TxAck) begin
@@ -377,6 +407,17 @@ module tb_tx_mgr;
       end
       if (release_expected) model_draining = 0;
       model_pipe_busy = pipe_busy;
+
+      // causes registered now, taken in the next cycle
+      model_interrupt = interrupt && active;
+      model_interrupt_epoch = epoch_now;
+      model_command_abort = command_cause != CauseNone;
+      if (model_command_abort) begin
+        model_command_cause = command_cause;
+        model_command_op = model_pending_op;
+        model_command_code = model_pending_code;
+        model_command_cycle = model_pending_cycle;
+      end
 
       // command register
       if (fire && !abort_expected) begin
@@ -449,6 +490,8 @@ module tb_tx_mgr;
         default: abort_req[source].cause = CauseNone;
       endcase
       abort_req[source].line = line_addr_t'({$urandom, $urandom});
+      abort_req[source].epoch = ($urandom_range(0, 3) == 0) ? model_epoch - epoch_t'(1) : model_epoch;
+      abort_req[source].winner_tx = 1'($urandom);
     end
     sb_tx_owned = $urandom_range(0, 99) < p_owned;
     loads_busy = $urandom_range(0, 99) < 20;
@@ -487,10 +530,20 @@ module tb_tx_mgr;
     cmd_valid = 0;
   endtask
 
+  // a registered cause of the current transaction, as a source drives it
+  function automatic abort_req_t cause_of(abort_cause_e cause, line_addr_t line,
+                                          logic winner_tx = 1'b0);
+    abort_req_t request;
+    request.valid = 1'b1;
+    request.cause = cause;
+    request.line = line;
+    request.epoch = model_epoch;
+    request.winner_tx = winner_tx;
+    return request;
+  endfunction
+
   task automatic raise(abort_source_e source, abort_cause_e cause, line_addr_t line);
-    abort_req[source].valid = 1;
-    abort_req[source].cause = cause;
-    abort_req[source].line  = line;
+    abort_req[source] = cause_of(cause, line);
     @(negedge clk);
     abort_req[source] = '0;
   endtask
@@ -522,6 +575,8 @@ module tb_tx_mgr;
     model_count = 0;
     model_pending = 0;
     model_pipe_busy = 0;
+    model_interrupt = 0;
+    model_command_abort = 0;
     committed_left = 0;
     consecutive_aborts = '0;
     expected.delete();
@@ -549,7 +604,7 @@ module tb_tx_mgr;
       command(TxBegin);
       command(TxBegin);
       step(1);
-      abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h12345};
+      abort_req[SourceSnoop] = cause_of(CauseConflict, 34'h12345);
       if (gap == 0) begin
         // in the abort cycle itself
         cmd_valid = 1;
@@ -621,14 +676,14 @@ module tb_tx_mgr;
     command(TxBegin);
     command(TxCommit);
     if (!committing) fail("no committing flag in the commit effect cycle");
-    abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h5};
+    abort_req[SourceSnoop] = cause_of(CauseConflict, 34'h5);
     @(negedge clk);
     abort_req = '0;
     command(TxAck);
     command(TxBegin);
     command(TxAbort, 8'h3c);
-    abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h6};
-    abort_req[SourceLoad] = '{valid: 1, cause: CauseConflict, line: 34'h7};
+    abort_req[SourceSnoop] = cause_of(CauseConflict, 34'h6);
+    abort_req[SourceLoad] = cause_of(CauseConflict, 34'h7);
     interrupt = 1;
     @(negedge clk);
     abort_req = '0;
@@ -637,7 +692,7 @@ module tb_tx_mgr;
     command(TxBegin);
     command(TxAbort, 8'h3d);
     @(negedge clk);
-    abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h8};
+    abort_req[SourceSnoop] = cause_of(CauseConflict, 34'h8);
     @(negedge clk);
     abort_req = '0;
     command(TxAck);
@@ -646,13 +701,13 @@ module tb_tx_mgr;
     // ranking within one cycle and first cause across cycles
     command(TxBegin);
     @(negedge clk);
-    abort_req[SourceStore] = '{valid: 1, cause: CauseDisallowed, line: 34'h1};
-    abort_req[SourceLoad] = '{valid: 1, cause: CauseConflict, line: 34'h2};
-    abort_req[SourceDrain] = '{valid: 1, cause: CauseConflict, line: 34'h3};
+    abort_req[SourceStore] = cause_of(CauseDisallowed, 34'h1);
+    abort_req[SourceLoad] = cause_of(CauseConflict, 34'h2);
+    abort_req[SourceDrain] = cause_of(CauseConflict, 34'h3);
     interrupt = 1;
     @(negedge clk);
     abort_req = '0;
-    abort_req[SourceSnoop] = '{valid: 1, cause: CauseConflict, line: 34'h4};
+    abort_req[SourceSnoop] = cause_of(CauseConflict, 34'h4);
     @(negedge clk);
     abort_req = '0;
     interrupt = 0;
@@ -663,6 +718,48 @@ module tb_tx_mgr;
     interrupt = 0;
     command(TxAck);
     finish_scenario("cause ranking");
+
+    // causes in adjacent cycles: the second is decided in the abort cycle of the first and
+    // carries the old epoch, so the reported cause is the first in both orders
+    command(TxBegin);
+    interrupt = 1;
+    @(negedge clk);
+    interrupt = 0;
+    abort_req[SourceDrain] = cause_of(CauseConflict, 34'h21, 1'b1);
+    @(negedge clk);
+    abort_req = '0;
+    command(TxAck);
+    command(TxBegin);
+    abort_req[SourceMshr] = cause_of(CauseCapacity, 34'h22);
+    interrupt = 1;
+    @(negedge clk);
+    abort_req = '0;
+    @(negedge clk);
+    interrupt = 0;
+    command(TxAck);
+    finish_scenario("causes in adjacent cycles");
+
+    // a cause of an earlier epoch never aborts, and the winner flag follows the reported cause
+    command(TxBegin);
+    abort_req[SourceMshr] = cause_of(CauseConflict, 34'h31, 1'b1);
+    abort_req[SourceMshr].epoch = model_epoch - epoch_t'(1);
+    step(1);
+    abort_req = '0;
+    step(2);
+    if (!state.active) fail("a cause of an earlier epoch aborted the transaction");
+    abort_req[SourceLoad] = cause_of(CauseConflict, 34'h32, 1'b0);
+    abort_req[SourceMshr] = cause_of(CauseConflict, 34'h33, 1'b1);
+    abort_req[SourceStore] = cause_of(CauseDisallowed, 34'h34);
+    @(negedge clk);
+    abort_req = '0;
+    command(TxAck);
+    command(TxBegin);
+    abort_req[SourceSnoop] = cause_of(CauseCapacity, 34'h35, 1'b1);
+    abort_req[SourceDrain] = cause_of(CauseConflict, 34'h36, 1'b1);
+    @(negedge clk);
+    abort_req = '0;
+    command(TxAck);
+    finish_scenario("epoch and winner flag");
 
     // BEGIN held by a committed drain and a busy store buffer, then delayed by mode writes
     command(TxBegin);
@@ -713,19 +810,19 @@ module tb_tx_mgr;
     if (seen_nesting == 0 || seen_aborted_answer == 0 || seen_abort_cycle_command == 0 ||
         seen_commit_wait == 0 || seen_commit == 0 || seen_event == 0 || seen_rank == 0 ||
         seen_begin_held == 0 || seen_begin_waited == 0 || seen_commit_aborted == 0 ||
-        seen_pipe_wait == 0) begin
+        seen_pipe_wait == 0 || seen_stale == 0 || seen_late_command == 0) begin
       $display(
-          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d",
+          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d stale %0d late-command %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
           seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited,
-          seen_commit_aborted, seen_pipe_wait);
+          seen_commit_aborted, seen_pipe_wait, seen_stale, seen_late_command);
       failed++;
     end else begin
       $display(
-          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d",
+          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d stale %0d late-command %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
           seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited,
-          seen_commit_aborted, seen_pipe_wait);
+          seen_commit_aborted, seen_pipe_wait, seen_stale, seen_late_command);
       passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
