@@ -45,6 +45,7 @@ module ewh_drain
 
     input  tx_state_t  [NumThreads-1:0] tx_state_i,
     input  logic       [NumThreads-1:0] tx_abort_i,
+    input  logic       [NumThreads-1:0] committing_i,
     input  age_t       [NumThreads-1:0] tx_age_i,
     input  logic                        thread0_older_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -350,8 +351,9 @@ module ewh_drain
   assign thread2 = c2_q.thread;
   assign other2 = ~c2_q.thread;
   assign line2 = op_line(c2_q);
-  assign epoch_ok2 = c2_q.epoch == tx_state_i[thread2].epoch;
-  assign write_ok2 = epoch_ok2 && !tx_abort_i[thread2];
+  // plain operations outlive an abort of their thread
+  assign epoch_ok2 = !c2_q.tx || c2_q.epoch == tx_state_i[thread2].epoch;
+  assign write_ok2 = epoch_ok2 && !(c2_q.tx && tx_abort_i[thread2]);
   assign owned_state = ctrl_result_i.hit &&
       (ctrl_result_i.state == MesiE || ctrl_result_i.state == MesiM);
   assign own_write = ctrl_result_i.write[thread2];
@@ -371,28 +373,49 @@ module ewh_drain
   assign self_abort = older_wins && holder_older && !refuse_allowed_i && c2_q.tx;
   assign holder_abort = !refuse && !self_abort;
 
-  assign refuse_take_o = conflict && !tx_state_i[other2].draining && refuse;
+  // a holder at its commit point counts as committed, like one that drains
+  logic other_settled;
+
+  assign other_settled = tx_state_i[other2].draining || committing_i[other2];
+  assign refuse_take_o = conflict && !other_settled && refuse;
   assign refuse_tx_o = refuse_take_o && c2_q.tx;
 
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
   assign sig_query_line_o = c1_q.valid ? op_line(c1_q) : '0;
 
+  // The decision is registered and reaches the manager in the next cycle. The operation is
+  // retried, so it writes nothing that the abort will clear.
+  abort_req_t [NumThreads-1:0] abort_d;
+  abort_req_t [NumThreads-1:0] abort_q;
+
   always_comb begin
-    abort_o = '0;
-    if (conflict && !tx_state_i[other2].draining) begin
+    abort_d = '0;
+    if (conflict && !other_settled) begin
       if (holder_abort) begin
-        abort_o[other2].valid = 1'b1;
-        abort_o[other2].cause = CauseConflict;
-        abort_o[other2].line  = line2;
-        abort_o[other2].winner_tx = c2_q.tx;
+        abort_d[other2].valid = 1'b1;
+        abort_d[other2].cause = CauseConflict;
+        abort_d[other2].line = line2;
+        abort_d[other2].epoch = tx_state_i[other2].epoch;
+        abort_d[other2].winner_tx = c2_q.tx;
       end else if (self_abort) begin
-        abort_o[thread2].valid = 1'b1;
-        abort_o[thread2].cause = CauseConflict;
-        abort_o[thread2].line  = line2;
-        abort_o[thread2].winner_tx = 1'b1;
+        abort_d[thread2].valid = 1'b1;
+        abort_d[thread2].cause = CauseConflict;
+        abort_d[thread2].line = line2;
+        abort_d[thread2].epoch = c2_q.epoch;
+        abort_d[thread2].winner_tx = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= abort_d;
+    end
+  end
+
+  assign abort_o = abort_q;
 
   // copy slot of the line
   slot_mask_t slot_match;
@@ -612,8 +635,8 @@ module ewh_drain
 
   assign thread3 = c3_q.op.thread;
   assign line3 = op_line(c3_q.op);
-  assign epoch_ok3 = c3_q.op.epoch == tx_state_i[thread3].epoch;
-  assign write_ok3 = epoch_ok3 && !tx_abort_i[thread3];
+  assign epoch_ok3 = !c3_q.op.tx || c3_q.op.epoch == tx_state_i[thread3].epoch;
+  assign write_ok3 = epoch_ok3 && !(c3_q.op.tx && tx_abort_i[thread3]);
   assign macro3 = op_macro(c3_q.op);
 
   always_comb begin
@@ -748,13 +771,17 @@ module ewh_drain
 
   // refusals only under older wins and never beside an abort
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   refuse_take_o |-> older_wins && refuse_allowed_i && abort_o == '0);
+                   refuse_take_o |-> older_wins && refuse_allowed_i && abort_d == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(refuse_take_o && live));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !older_wins |-> !refuse_query_o.valid && !refuse_take_o &&
                                    !refuse_release_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {abort_o[0].valid, abort_o[1].valid}));
+      {abort_d[0].valid, abort_d[1].valid}));
+
+  // a decided abort leaves the conflicting operation for a retry
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (abort_d != '0) |-> !performed && !update.valid && !miss_req_o.valid);
 
   // one pending copy per thread and line
   logic copy_twice;

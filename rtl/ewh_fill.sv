@@ -54,6 +54,7 @@ module ewh_fill
     output line_addr_t                  own_grant_line_o,
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
+    input logic      [NumThreads-1:0] committing_i,
     input age_t      [NumThreads-1:0] tx_age_i,
     input logic                       thread0_older_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -148,6 +149,7 @@ module ewh_fill
   logic c2_hit;
   logic c2_way_found;
   logic c2_install;
+  logic c2_defer;
   logic c2_drop;
   logic c2_evict;
   logic c2_dirty;
@@ -174,9 +176,9 @@ module ewh_fill
   assign c2_own = entry_own_i[c2_entry];
   assign c2_hit = ctrl_result_i.hit;
   assign c2_way_found = c2_hit || victim_i.valid;
-  assign c2_install = c2_way_found;
+  assign c2_install = c2_way_found && !c2_defer;
   assign c2_drop = !c2_way_found && c2_q.tx && !c2_live;
-  assign c2_evict = !c2_hit && victim_i.valid && (victim_i.state != MesiI);
+  assign c2_evict = !c2_hit && victim_i.valid && (victim_i.state != MesiI) && !c2_defer;
   assign c2_dirty = c2_evict && (victim_i.state == MesiM);
   assign c2_way = c2_hit ? ctrl_result_i.way : victim_i.way;
   assign c2_victim_line = {victim_i.tag, c2_set};
@@ -193,22 +195,30 @@ module ewh_fill
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
+      // a holder at its commit point counts as committed, so only its W bit meets the fill
       c2_holder[thread] = c2_wants_write && (thread_t'(thread) != c2_q.thread) &&
-          (tx_state_i[thread].active || tx_state_i[thread].draining) &&
-          (sig_query_hit_i[thread] ||
-           (c2_hit && (ctrl_result_i.read[thread] || ctrl_result_i.write[thread])));
+          ((tx_state_i[thread].active && !committing_i[thread] &&
+            (sig_query_hit_i[thread] ||
+             (c2_hit && (ctrl_result_i.read[thread] || ctrl_result_i.write[thread])))) ||
+           ((tx_state_i[thread].draining || committing_i[thread]) &&
+            c2_hit && ctrl_result_i.write[thread]));
       c2_holder_wins[thread] = c2_holder[thread] && (tx_state_i[thread].draining ||
+          committing_i[thread] ||
           ((mode_i.policy == PolicyOlderWins) && !c2_requester_older));
     end
   end
 
   assign c2_lost = |c2_holder_wins;
 
+  // A fill that aborts a holder is retried, and installs once the abort has landed.
+  assign c2_defer = c2_way_found && !c2_lost && (c2_holder != '0);
+
   logic [NumThreads-1:0] c2_abortable;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      c2_abortable[thread] = tx_state_i[thread].active && !tx_state_i[thread].draining;
+      c2_abortable[thread] = tx_state_i[thread].active && !tx_state_i[thread].draining &&
+          !committing_i[thread];
     end
   end
 
@@ -232,7 +242,7 @@ module ewh_fill
     end
 
     for (int thread = 0; thread < NumThreads; thread++) begin
-      c2_conflict[thread] = c2_install && c2_holder[thread] && !c2_lost;
+      c2_conflict[thread] = c2_defer && c2_holder[thread];
       c2_spilled[thread]  = c2_evict && victim_i.read[thread];
     end
     if (c2_install && c2_lost) begin
@@ -373,11 +383,13 @@ module ewh_fill
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseConflict;
           abort_q[thread].line  <= c2_q.line;
+          abort_q[thread].epoch <= tx_state_i[thread].epoch;
           abort_q[thread].winner_tx <= 1'b1;
         end else if (c2_q.valid && c2_capacity[thread]) begin
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseCapacity;
           abort_q[thread].line  <= c2_capacity_line;
+          abort_q[thread].epoch <= tx_state_i[thread].epoch;
         end
       end
 
@@ -418,6 +430,10 @@ module ewh_fill
   // a plain fill with no evictable way finds a W line in every candidate way
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_q.valid && !c2_way_found && !c2_q.tx |-> candidate_write_i != '0);
+
+  // a fill that aborts a holder changes nothing until a retry
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c2_q.valid && c2_defer |-> !ctrl_update_o.valid && (sig_insert_o == '0));
 
   // a capacity abort of a plain fill only meets threads with W in the candidate ways
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -22,6 +22,7 @@ module ewh_load_pipe
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input logic      [NumThreads-1:0] tx_abort_i,
+    input logic      [NumThreads-1:0] committing_i,
     input age_t      [NumThreads-1:0] tx_age_i,
     input logic                       older_wins_i,
     input logic                       thread0_older_i,
@@ -41,6 +42,8 @@ module ewh_load_pipe
     // only the line address of an update is compared
     input state_update_t ctrl_update_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic          ctrl_line_valid_i,
+    input line_addr_t    ctrl_line_i,
 
     output paddr_t                    forward_addr_o,
     input  forward_t [NumThreads-1:0] forward_i,
@@ -244,11 +247,14 @@ module ewh_load_pipe
   assign c2_live = c2_valid_q && !c2_dead_q && !c2_killed;
   assign c2_hit = c2_valid_q && !c2_req_q.device && tag_result_i.hit;
 
-  // the state changes under the load in this cycle, so its view is not ordered
+  // The state changes under the load in this cycle, so its view is not ordered. A
+  // transactional load also steps aside for any control-port operation on its line, because
+  // a W bit set there now is not seen on the live flops.
   assign c2_update_set = ctrl_update_i.valid && (ctrl_update_i.set == set_of(c2_line));
   assign c2_update_way = tag_result_i.hit && (ctrl_update_i.way == tag_result_i.way);
   assign c2_update_tag = ctrl_update_i.tag_write && (ctrl_update_i.tag == tag_of(c2_line));
-  assign c2_update_clash = c2_update_set && (c2_update_way || c2_update_tag);
+  assign c2_update_clash = (c2_update_set && (c2_update_way || c2_update_tag)) ||
+      (c2_tx_q && ctrl_line_valid_i && (ctrl_line_i == c2_line));
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -261,7 +267,8 @@ module ewh_load_pipe
 
   // local conflict decision
   assign c2_other = ~c2_req_q.thread;
-  assign c2_met = c2_live && c2_conflict && !c2_update_clash && !tx_state_i[c2_other].draining;
+  assign c2_met = c2_live && c2_conflict && !c2_update_clash && !tx_state_i[c2_other].draining &&
+      !committing_i[c2_other];
   assign c2_holder_older = !c2_tx_q || ((c2_other == thread_t'(0)) == thread0_older_i);
   assign c2_refuse = older_wins_i && c2_holder_older && refuse_allowed_i;
   assign c2_self_abort = older_wins_i && c2_holder_older && !refuse_allowed_i && c2_tx_q;
@@ -303,18 +310,21 @@ module ewh_load_pipe
       c2_abort[c2_other].valid = 1'b1;
       c2_abort[c2_other].cause = CauseConflict;
       c2_abort[c2_other].line  = c2_line;
+      c2_abort[c2_other].epoch = tx_state_i[c2_other].epoch;
       c2_abort[c2_other].winner_tx = c2_tx_q;
     end
     if (c2_met && c2_self_abort) begin
       c2_abort[c2_req_q.thread].valid = 1'b1;
       c2_abort[c2_req_q.thread].cause = CauseConflict;
       c2_abort[c2_req_q.thread].line  = c2_line;
+      c2_abort[c2_req_q.thread].epoch = c2_epoch_q;
       c2_abort[c2_req_q.thread].winner_tx = 1'b1;
     end
     if (c2_live && c2_req_q.device && c2_tx_q) begin
       c2_abort[c2_req_q.thread].valid = 1'b1;
       c2_abort[c2_req_q.thread].cause = CauseDisallowed;
       c2_abort[c2_req_q.thread].line  = c2_line;
+      c2_abort[c2_req_q.thread].epoch = c2_epoch_q;
     end
   end
 

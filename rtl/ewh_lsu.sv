@@ -37,6 +37,9 @@ module ewh_lsu
     input  ctrl_req_t     [CtrlAgents-1:0] ctrl_req_i,
     output logic          [CtrlAgents-1:0] ctrl_gnt_o,
     input  state_update_t                  ctrl_update_i,
+    input  logic                           ctrl_lookup_i,
+    input  set_t                           ctrl_set_i,
+    input  tag_t                           ctrl_tag_i,
     input  line_access_t  [CtrlAgents-1:0] agent_access_i,
 
     output logic       [Macros-1:0]                 macro_req_o,
@@ -57,6 +60,7 @@ module ewh_lsu
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input logic      [NumThreads-1:0] tx_abort_i,
+    input logic      [NumThreads-1:0] committing_i,
     input age_t      [NumThreads-1:0] tx_age_i,
     input logic                       thread0_older_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -122,6 +126,25 @@ module ewh_lsu
       .macro_wdata_o(macro_wdata_o)
   );
 
+  // control-port line in its decision stage, from the agents' registered addresses
+  logic ctrl_line_valid_q;
+  set_t ctrl_set_q;
+  line_addr_t ctrl_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_line_valid_q <= 1'b0;
+    end else begin
+      ctrl_line_valid_q <= ctrl_lookup_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ctrl_set_q <= ctrl_set_i;
+  end
+
+  assign ctrl_line = {ctrl_tag_i, ctrl_set_q};
+
   // load pipes
   for (genvar port = 0; port < LoadPorts; port++) begin : g_port
     ewh_load_pipe #(
@@ -138,6 +161,7 @@ module ewh_lsu
         .time_i(time_i),
         .tx_state_i(tx_state_i),
         .tx_abort_i(tx_abort_i),
+        .committing_i(committing_i),
         .tx_age_i(tx_age_i),
         .older_wins_i(older_wins),
         .thread0_older_i(thread0_older_i),
@@ -149,6 +173,8 @@ module ewh_lsu
         .tag_thread_o(tag_thread_o[port]),
         .tag_touch_o(tag_touch_o[port]),
         .ctrl_update_i(ctrl_update_i),
+        .ctrl_line_valid_i(ctrl_line_valid_q),
+        .ctrl_line_i(ctrl_line),
         .forward_addr_o(forward_addr_o[port]),
         .forward_i(port_forward[port]),
         .macro_read_o(load_read[port]),

@@ -63,6 +63,7 @@ module ewh_mshr
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
     input logic      [NumThreads-1:0] tx_abort_i,
+    input logic      [NumThreads-1:0] committing_i,
     input age_t      [NumThreads-1:0] tx_age_i,
     input logic                       thread0_older_i,
     input mode_cfg_t                  mode_i,
@@ -527,6 +528,7 @@ module ewh_mshr
       .own_grant_o(own_grant_o),
       .own_grant_line_o(own_grant_line_o),
       .tx_state_i(tx_state_i),
+      .committing_i(committing_i),
       .tx_age_i(tx_age_i),
       .thread0_older_i(thread0_older_i),
       .mode_i(mode_i),
@@ -617,22 +619,34 @@ module ewh_mshr
   end
 
   // Cancel
+  // The abort carries the epoch the entry was allocated in and leaves from a flop, so a Cancel
+  // of an entry whose transaction ended raises nothing against the next one.
   logic [EntryWidth-1:0] cancel_entry;
-  abort_req_t [NumThreads-1:0] cancel_abort;
+  abort_req_t [NumThreads-1:0] cancel_abort_q;
 
   assign cancel_entry = cancel_txn_i[EntryWidth-1:0];
 
-  always_comb begin
-    cancel_abort = '0;
-    if (cancel_valid_i && entry_current[cancel_entry] &&
-        tx_state_i[entries_q[cancel_entry].thread].active) begin
-      cancel_abort[entries_q[cancel_entry].thread].valid = 1'b1;
-      cancel_abort[entries_q[cancel_entry].thread].cause = CauseConflict;
-      cancel_abort[entries_q[cancel_entry].thread].line  = entries_q[cancel_entry].line;
-      cancel_abort[entries_q[cancel_entry].thread].winner_tx = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_abort_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        cancel_abort_q[thread] <= '0;
+        if (cancel_valid_i && entry_current[cancel_entry] &&
+            entries_q[cancel_entry].thread == thread_t'(thread)) begin
+          cancel_abort_q[thread].valid <= 1'b1;
+          cancel_abort_q[thread].cause <= CauseConflict;
+          cancel_abort_q[thread].line <= entries_q[cancel_entry].line;
+          cancel_abort_q[thread].epoch <= entries_q[cancel_entry].epoch;
+          cancel_abort_q[thread].winner_tx <= 1'b1;
+        end
+      end
     end
+  end
+
+  always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      abort_o[thread] = cancel_abort[thread].valid ? cancel_abort[thread] : fill_abort[thread];
+      abort_o[thread] = cancel_abort_q[thread].valid ? cancel_abort_q[thread] : fill_abort[thread];
     end
   end
 
@@ -658,10 +672,13 @@ module ewh_mshr
     entries_d = entries_q;
     targets_d = targets_q;
 
-    // the dead flag keeps an entry dead once its thread's epoch has wrapped
+    // The dead flag keeps an entry dead once its thread's epoch has wrapped. A transactional
+    // entry also dies when its transaction commits, since the thread may begin again in the
+    // same epoch and a late Cancel must not reach that transaction.
     for (int entry = 0; entry < Entries; entry++) begin
       if (entry_valid[entry] && entries_q[entry].tx &&
-          (entries_q[entry].epoch != tx_state_i[entries_q[entry].thread].epoch)) begin
+          ((entries_q[entry].epoch != tx_state_i[entries_q[entry].thread].epoch) ||
+           !tx_state_i[entries_q[entry].thread].active)) begin
         entries_d[entry].dead = 1'b1;
       end
     end

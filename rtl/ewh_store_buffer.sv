@@ -171,11 +171,24 @@ module ewh_store_buffer
 
   assign allocate = store_fire && !store_drop && !merge;
 
-  assign abort_o.valid = store_fire && store_i.device && tx_state_i.active;
-  assign abort_o.cause = CauseDisallowed;
-  assign abort_o.line = line_of(store_i.addr);
-  assign abort_o.epoch = tx_state_i.epoch;
-  assign abort_o.winner_tx = 1'b0;
+  // a device store in a transaction is dropped and aborts it a cycle later
+  abort_req_t abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= '0;
+      if (store_fire && store_i.device && tx_state_i.active) begin
+        abort_q.valid <= 1'b1;
+        abort_q.cause <= CauseDisallowed;
+        abort_q.line <= line_of(store_i.addr);
+        abort_q.epoch <= tx_state_i.epoch;
+      end
+    end
+  end
+
+  assign abort_o = abort_q;
 
   // line of a mark from the drain
   line_addr_t mark_line;
@@ -411,9 +424,10 @@ module ewh_store_buffer
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // stores reach this buffer already routed by thread, and only active and aborted matter here
+  // stores reach this buffer already routed by thread, and only active, aborted and the epoch
+  // matter here
   logic unused_inputs;
-  assign unused_inputs = ^{store_i.thread, tx_state_i.draining, tx_state_i.epoch, tx_state_i.depth};
+  assign unused_inputs = ^{store_i.thread, tx_state_i.draining, tx_state_i.depth};
   // verilator lint_on UNUSEDSIGNAL
 
   if (Entries != 2 ** SbIndexWidth) begin : g_size_check

@@ -142,6 +142,7 @@ module tb_mshr;
       .own_grant_line_o(own_grant_line),
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
+      .committing_i('0),
       .tx_age_i(tx_age),
       .thread0_older_i(thread0_older),
       .mode_i(mode),
@@ -198,6 +199,7 @@ module tb_mshr;
   int refusals;
   int cancels;
   int drops;
+  int deferred;
   int aborts_seen[NumThreads][8];
   int held_misses;
   int repeated_write_backs;
@@ -988,6 +990,30 @@ module tb_mshr;
       end
       way = find_way(line);
 
+      // the new W bit on a present line meets the other thread's R or W bit: the holder aborts,
+      // or would refuse (older holder in older-wins mode), and then the requester aborts and
+      // the line is installed without W
+      holder = -1;
+      holder_wins = 0;
+      if (live && has_own[entry.thread]) begin
+        int other;
+        bit bits;
+        other = 1 - entry.thread;
+        bits = (way >= 0) && (tag_mem[c2_set][way].read[other] || tag_mem[c2_set][way].write[other]);
+        if ((bits || sig_query_hit[other]) && thread_active[other]) begin
+          holder = other;
+          holder_wins = (mode.policy == PolicyOlderWins) && (thread_stamp[other] < thread_stamp[entry.thread]);
+        end
+      end
+
+      // a fill that aborts the holder waits for that abort and is installed on a later try
+      if (((way >= 0) || victim.valid) && (holder >= 0) && !holder_wins) begin
+        if (ctrl_update.valid || (sig_insert != '0)) fail("install beside the abort of a holder");
+        expect_abort(holder, CauseConflict, line);
+        deferred++;
+        return;
+      end
+
       if (!ctrl_update.valid) begin
         // no evictable way
         if ((way >= 0) || victim.valid) begin
@@ -1030,22 +1056,6 @@ module tb_mshr;
       if (!ctrl_update.state_write || (ctrl_update.state != entry.grant))
         fail("installed state is not the grant");
 
-      // the new W bit on a present line meets the other thread's R or W bit: the holder aborts,
-      // or would refuse (older holder in older-wins mode), and then the requester aborts and
-      // the line is installed without W
-      holder = -1;
-      holder_wins = 0;
-      if (live && has_own[entry.thread]) begin
-        int other;
-        bit bits;
-        other = 1 - entry.thread;
-        bits = (way >= 0) && (tag_mem[c2_set][way].read[other] || tag_mem[c2_set][way].write[other]);
-        if ((bits || sig_query_hit[other]) && thread_active[other]) begin
-          holder = other;
-          holder_wins = (mode.policy == PolicyOlderWins) && (thread_stamp[other] < thread_stamp[entry.thread]);
-        end
-      end
-
       read_bits  = '0;
       write_bits = '0;
       grant_bits = '0;
@@ -1071,7 +1081,7 @@ module tb_mshr;
         fail("bits of a refilled line were cleared");
       end
 
-      if (holder >= 0) expect_abort(holder_wins ? entry.thread : holder, CauseConflict, line);
+      if (holder >= 0) expect_abort(entry.thread, CauseConflict, line);
 
       if (grant_bits != '0)
         grant_expects.push_back('{cycle: cycle, bits: grant_bits, line: line});
@@ -1909,6 +1919,7 @@ module tb_mshr;
     refusals = 0;
     cancels = 0;
     drops = 0;
+    deferred = 0;
     aborts_seen = '{default: '{default: 0}};
     held_misses = 0;
     repeated_write_backs = 0;
@@ -1976,9 +1987,9 @@ module tb_mshr;
     end
     passed = errors == start_errors;
     $display(
-        "%-16s %s  installs %0d evictions %0d responses %0d merges %0d refusals %0d cancels %0d drops %0d held %0d repeated %0d max in flight %0d (%0d/%0d)",
+        "%-16s %s  installs %0d evictions %0d responses %0d merges %0d refusals %0d cancels %0d drops %0d deferred %0d held %0d repeated %0d max in flight %0d (%0d/%0d)",
         knobs.name, passed ? "pass" : "FAIL", installs, evictions, responses, merges, refusals,
-        cancels, drops, held_misses, repeated_write_backs, max_sent, max_sent_thread[0],
+        cancels, drops, deferred, held_misses, repeated_write_backs, max_sent, max_sent_thread[0],
         max_sent_thread[1]);
   endtask
 

@@ -94,6 +94,7 @@ module tb_mshr_tx_flag;
       .own_grant_line_o(),
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
+      .committing_i('0),
       .tx_age_i(tx_age),
       .mode_i('0),
       .abort_o(abort_req),

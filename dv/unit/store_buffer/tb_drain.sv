@@ -137,6 +137,7 @@ module tb_drain;
       .sig_query_hit_i(sig_hit),
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
+      .committing_i(tx_commit),
       .tx_age_i(tx_age),
       .thread0_older_i(thread0_older),
       .mode_i(mode),
@@ -356,14 +357,16 @@ module tb_drain;
     end
   end
 
-  // abort and commit in the cycle of their cause
+  // The drain and store buffer register their causes, which abort in the next cycle while the
+  // thread is active in their epoch. The planned causes stand for those of other units.
   always_comb begin
     for (int t = 0; t < T; t++) begin
       tx_age[t].timestamp = stamp[t];
       tx_age[t].core = CoreId;
       tx_age[t].thread = thread_t'(t);
       tx_abort[t] = tx_state[t].active &&
-          (cause[t] || drain_abort[t].valid || store_abort[t].valid);
+          (cause[t] || (drain_abort[t].valid && drain_abort[t].epoch == epoch[t]) ||
+           (store_abort[t].valid && store_abort[t].epoch == epoch[t]));
       tx_commit[t] = commit_plan[t] && !tx_abort[t];
       release_pulse[t] = phase[t] == PhaseDraining && !sb_committed[t];
       tx_state[t].active = phase[t] == PhaseActive;
@@ -405,6 +408,7 @@ module tb_drain;
   always @(posedge clk) begin
     if (!rst_n) begin
       grant_history <= '0;
+      expect_abort_q = '0;
     end else begin
       cycle++;
       grant_history <= {grant_history[1:0], ctrl_req.valid && ctrl_gnt};
@@ -846,6 +850,8 @@ module tb_drain;
   end
 
   // conflict decision of the operation in C2, from the model's state and the policy
+  abort_req_t [T-1:0] expect_abort_q = '0;
+
   task automatic check_decision();
     bit older_wins;
     bit checked;
@@ -856,33 +862,38 @@ module tb_drain;
     abort_req_t [T-1:0] expect_abort;
     bit expect_take;
     older_wins = mode.policy == PolicyOlderWins;
+
+    // the decision of the previous cycle leaves from the drain's register now
+    if (drain_abort != expect_abort_q) begin
+      fail($sformatf("drain abort %p, expected %p", drain_abort, expect_abort_q));
+    end
     expect_abort = '0;
     expect_take = 0;
     t = int'(u_drain.c2_q.thread);
     o = 1 - t;
     i = line_index(line_of({u_drain.c2_q.chunk, 4'h0}));
+    // plain operations outlive an abort of their thread
     checked = u_drain.c2_q.valid && !(u_drain.c2_q.kind == 2'd1 && u_drain.c2_q.tx) &&
-        u_drain.c2_q.epoch == epoch[t];
+        (!u_drain.c2_q.tx || u_drain.c2_q.epoch == epoch[t]);
     conflict = checked && i >= 0 &&
         ((present[i] && (read_bit[i][o] || write_bit[i][o])) || signature[i][o]);
-    if (conflict && phase[o] != PhaseDraining) begin
+    // a holder at its commit point counts as committed
+    if (conflict && phase[o] != PhaseDraining && !tx_commit[o]) begin
       bit holder_older;
       holder_older = !u_drain.c2_q.tx || older_than(stamp[o], o, stamp[t], t);
       if (older_wins && holder_older && refuse_allowed) begin
         expect_take = 1;
         seen_refused++;
       end else if (older_wins && holder_older && u_drain.c2_q.tx) begin
-        expect_abort[t] = '{1'b1, CauseConflict, line_addr[i]};
+        expect_abort[t] = '{1'b1, CauseConflict, line_addr[i], epoch[t], 1'b1};
         seen_spent_tx++;
       end else begin
-        expect_abort[o] = '{1'b1, CauseConflict, line_addr[i]};
+        expect_abort[o] = '{1'b1, CauseConflict, line_addr[i], epoch[o], u_drain.c2_q.tx};
         if (older_wins && holder_older) seen_spent_plain++;
         if (older_wins && !holder_older) seen_requester_older++;
       end
     end
-    if (drain_abort != expect_abort) begin
-      fail($sformatf("drain abort %p, expected %p", drain_abort, expect_abort));
-    end
+    expect_abort_q = expect_abort;
     if (refuse_take != expect_take) begin
       fail($sformatf("refusal take %0d, expected %0d", refuse_take, expect_take));
     end

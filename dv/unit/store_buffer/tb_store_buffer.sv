@@ -37,8 +37,12 @@ module tb_store_buffer;
   logic committed;
   abort_req_t store_abort;
 
-  // a device store of an active thread aborts it in the same cycle
-  assign tx_abort = tx_state.active && (abort_plan || store_abort.valid);
+  // A device store of an active thread registers an abort, which lands in the next cycle
+  // while the thread is active in its epoch.
+  logic device_abort;
+
+  assign device_abort = tx_state.active && store_abort.valid && store_abort.epoch == tx_state.epoch;
+  assign tx_abort = tx_state.active && (abort_plan || device_abort);
 
   ewh_store_buffer u_dut (
       .clk_i(clk),
@@ -160,9 +164,12 @@ module tb_store_buffer;
     end
   endtask
 
+  abort_req_t expect_abort_q = '0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cycles_out_of_reset = 0;
+      expect_abort_q = '0;
     end else begin
       bit fire;
       bit drop;
@@ -179,14 +186,17 @@ module tb_store_buffer;
       if (store_ready != ready_expected) fail($sformatf("store ready %0b", store_ready));
       fire = store_valid && store_ready;
       tx   = tx_state.active;
-      if (store_abort.valid != (fire && store.device && tx_state.active) ||
-          (store_abort.valid && (store_abort.cause != CauseDisallowed ||
-                                 store_abort.line != line_of(
-              store.addr
-          )))) begin
-        fail("disallowed-access abort");
+      if (store_abort != expect_abort_q) begin
+        fail($sformatf("disallowed-access abort %p, expected %p", store_abort, expect_abort_q));
       end
       if (store_abort.valid) seen_device_abort++;
+      expect_abort_q = '0;
+      if (fire && store.device && tx_state.active) begin
+        expect_abort_q.valid = 1'b1;
+        expect_abort_q.cause = CauseDisallowed;
+        expect_abort_q.line = line_of(store.addr);
+        expect_abort_q.epoch = tx_state.epoch;
+      end
       if (model.size() == Depth && store_valid && !tx_state.aborted) seen_full++;
 
       // head, lookup candidate and status
@@ -451,9 +461,14 @@ module tb_store_buffer;
 
     // the drain: write an owned head or a device head
     pop = model.size() != 0 && (model[0].owned || model[0].device) && $urandom_range(0, 99) < p_pop;
+    // no commit point beside a registered abort
+    if (tx_state.active && store_abort.valid && store_abort.epoch == tx_state.epoch) begin
+      tx_commit = 0;
+    end
+
     // the drain drops a transactional write in the abort cycle
     if (model.size() != 0 && model[0].tx && !model[0].committed &&
-        (abort_plan || (store_valid && store.device && tx_state.active))) begin
+        (abort_plan || (tx_state.active && store_abort.valid && store_abort.epoch == tx_state.epoch))) begin
       pop = 0;
     end
 
