@@ -393,8 +393,10 @@ module ewh_fill
         end
       end
 
-      // a retried install waits for the aborts it raised to take effect
-      if (c2_q.valid && !c2_install && !c2_drop) begin
+      // A retried install without a way waits for the capacity aborts it raised to take effect.
+      // One that waits for a holder's abort comes back at once, to meet the line before the
+      // aborted holder can begin again and read it.
+      if (c2_q.valid && !c2_way_found && !c2_drop) begin
         backoff_q <= BackoffWidth'(Cfg.ReserveWait);
       end else if (backoff_q != '0) begin
         backoff_q <= backoff_q - 1'b1;
