@@ -39,6 +39,11 @@ module tb_lsu;
   ctrl_req_t [CtrlAgents-1:0] ctrl_req;
   logic [CtrlAgents-1:0] ctrl_gnt;
   state_update_t ctrl_update;
+  logic ctrl_lookup;
+  set_t ctrl_set;
+  tag_t ctrl_tag;
+  bit ctrl_c2_valid;
+  line_addr_t ctrl_c2_line;
   line_access_t [CtrlAgents-1:0] agent_access;
   logic [Macros-1:0] macro_req;
   logic [Macros-1:0] macro_write;
@@ -97,6 +102,9 @@ module tb_lsu;
       .ctrl_req_i(ctrl_req),
       .ctrl_gnt_o(ctrl_gnt),
       .ctrl_update_i(ctrl_update),
+      .ctrl_lookup_i(ctrl_lookup),
+      .ctrl_set_i(ctrl_set),
+      .ctrl_tag_i(ctrl_tag),
       .agent_access_i(agent_access),
       .macro_req_o(macro_req),
       .macro_write_o(macro_write),
@@ -112,6 +120,7 @@ module tb_lsu;
       .fill_rsp_ready_o(fill_rsp_ready),
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
+      .committing_i('0),
       .tx_age_i(tx_age),
       .thread0_older_i(thread0_older),
       .mode_i(mode),
@@ -342,6 +351,7 @@ module tb_lsu;
     CovForwardFull,
     CovForwardPartialMiss,
     CovUpdateReplay,
+    CovLineReplay,
     CovConflictAbort,
     CovConflictDraining,
     CovDeviceTx,
@@ -1115,6 +1125,25 @@ module tb_lsu;
       agent_access[agent] = '0;
     end
     ctrl_update = '0;
+
+    // the control port's line: set in C1, tag in C2
+    ctrl_lookup = 1'b0;
+    ctrl_set = '0;
+    ctrl_tag = '0;
+    ctrl_c2_valid = 1'b0;
+    ctrl_c2_line = '0;
+    foreach (flight[i]) begin
+      if (flight[i].grant == cycle - 1) begin
+        ctrl_lookup = 1'b1;
+        ctrl_set = set_of(flight[i].line);
+      end
+      if (flight[i].grant == cycle - 2) begin
+        ctrl_tag = tag_of(flight[i].line);
+        ctrl_c2_valid = 1'b1;
+        ctrl_c2_line = flight[i].line;
+      end
+    end
+
     foreach (flight[i]) begin
       if (flight[i].grant == cycle - 2) begin
         op_t op;
@@ -1369,6 +1398,11 @@ module tb_lsu;
             clash = ctrl_update.valid && ctrl_update.set == set_of(line) &&
                 ((result.hit && ctrl_update.way == result.way) ||
                  (ctrl_update.tag_write && ctrl_update.tag == tag_of(line)));
+            // a transactional load steps aside for any control-port operation on its line
+            if (!clash && rec.tx && ctrl_c2_valid && ctrl_c2_line == line) begin
+              clash = 1'b1;
+              cov[CovLineReplay]++;
+            end
             holder = result.hit && result.write[other];
             expect_release = older_wins_phase() && !clash && !holder &&
                 (result.hit || forward_all || !forward_any) && !(result.hit && result.read[other]);
@@ -1651,6 +1685,10 @@ module tb_lsu;
     tag_result = '0;
     ctrl_req = '0;
     ctrl_update = '0;
+    ctrl_lookup = 1'b0;
+    ctrl_set = '0;
+    ctrl_tag = '0;
+    ctrl_c2_valid = 1'b0;
     agent_access = '0;
     macro_rdata = '0;
     forward = '0;
