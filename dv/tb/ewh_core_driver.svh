@@ -691,6 +691,13 @@ class ewh_core_driver;
     return "";
   endfunction
 
+  // A command acts in the cycle after its acceptance, and an abort it raises lands a cycle
+  // later. A cause decided earlier lands by the command's effect cycle and answers it alone,
+  // with its response at most two cycles after the acceptance.
+  function bit landed_by_effect(ewh_thread_state st, longint now);
+    return now - st.cmd_accepted <= 2;
+  endfunction
+
   // an abort reported by an event, or as the answer to a command accepted in the abort cycle
   function void take_abort(ewh_thread_state st, tx_rsp_t rsp, longint now, bit command);
     string unit = $sformatf("core %0d tx response %0d", core, st.thread);
@@ -704,9 +711,11 @@ class ewh_core_driver;
         );
     end else if (command && st.cmd_op == TxBegin && st.depth == 7 && rsp.cause == CauseNesting) begin
       failure = "";
-    end else if (command && st.cmd_op == TxAbort && rsp.cause > CauseExplicit) begin
+    end else if (command && st.cmd_op == TxAbort && rsp.cause > CauseExplicit &&
+                 !landed_by_effect(st, now)) begin
       failure = $sformatf("ABORT answered with lower-ranked cause %s", rsp.cause.name());
-    end else if (command && st.cmd_op == TxBegin && st.depth == 7 && rsp.cause > CauseNesting) begin
+    end else if (command && st.cmd_op == TxBegin && st.depth == 7 && rsp.cause > CauseNesting &&
+                 !landed_by_effect(st, now)) begin
       failure = $sformatf("eighth BEGIN answered with lower-ranked cause %s", rsp.cause.name());
     end else begin
       failure = judge_abort(st, rsp.cause, rsp.line, now);
