@@ -631,17 +631,23 @@ not take effect, and neither does a command whose effect cycle is an abort
 cycle. A waiting outer COMMIT is accepted in an abort cycle for this reason.
 Such a command is answered ``TxAborted`` with the abort's cause and reports
 that abort, so no ``RspAbortEvent`` is given for it. This covers an outer
-COMMIT whose effect cycle raises an abort cause, which aborts instead of
-committing.
+COMMIT whose effect cycle is an abort cycle, which aborts instead of
+committing. ABORT and the eighth BEGIN decide their abort in their effect
+cycle. The abort cycle is the next cycle, no other command is accepted in
+between, and the command is answered from the abort cycle.
 
 Aborts
 ~~~~~~
 
-An abort cause raised for an active thread aborts its transaction in the
-same cycle, the abort cycle. Causes raised for a thread that is not active
-(idle, draining or already aborted) are ignored, so the first cause wins.
-When several causes are raised for one thread in one cycle, the one listed
-first in the table below wins.
+Every abort is decided in one cycle and applied in the next, the abort cycle.
+The unit that decides it registers the cause, the line, the epoch of the
+transaction it aborts and, for a conflict, whether the winner is
+transactional. In the abort cycle the thread's transaction manager takes
+every registered cause of the thread that is still active in that epoch.
+Causes registered in one cycle rank by the table below. A cause decided in
+an abort cycle carries the old epoch and is dropped, as is a cause for a
+thread that is not active (idle, draining or already aborted), so the first
+abort wins and only causes decided in one cycle rank against each other.
 
 .. list-table::
    :header-rows: 1
@@ -649,21 +655,23 @@ first in the table below wins.
 
    * - Rank
      - Cause
-     - Raised by
+     - Decided by
      - Extra field
    * - 1
      - ``CauseConflict`` 1
-     - a snoop or the other thread's access that the holder loses, or a
-       Cancel of the thread's miss
+     - a snoop or the other thread's access that the holder loses, decided
+       in the C2 stage of the snoop unit, a load pipe, the store drain or
+       the fill path, or a Cancel of the thread's miss in the cycle it
+       arrives
      - line
    * - 2
      - ``CauseCapacity`` 2
      - a fill that finds no evictable way, or the eviction of a read-set line
-       with overflow mode abort
+       with overflow mode abort, in the fill path's C2
      - line
    * - 3
      - ``CauseExplicit`` 3
-     - the ABORT command
+     - the ABORT command in its effect cycle
      - code
    * - 4
      - ``CauseInterrupt`` 4
@@ -671,48 +679,88 @@ first in the table below wins.
      - none
    * - 5
      - ``CauseNesting`` 5
-     - the eighth nested BEGIN
+     - the eighth nested BEGIN in its effect cycle
      - none
    * - 6
      - ``CauseDisallowed`` 6
-     - a device load or store of an active thread
+     - a device load of an active thread in a load pipe's C2, or a device
+       store at its acceptance
      - line
 
 The line of a capacity abort is the line being filled when no way is
 evictable, and the evicted line when a read-set line leaves the cache. When
-one cause comes from several places in one cycle, the line is taken from the
-first of the snoop unit, the load pipes, the store drain, the fill path and
-the store port.
+one cause comes from several places in one cycle, the line and the winner
+flag are taken from the first of the snoop unit, the load pipes, the store
+drain, the MSHR file (Cancel, then the fill path) and the store port. A
+Cancel carries the epoch its MSHR entry was allocated in, and a
+transactional entry dies when its transaction commits or aborts, so a Cancel
+that arrives later raises nothing, also when the thread has begun a new
+transaction.
+
+The abort is answered on ``tx_rsp_o`` in the cycle after the abort cycle.
+Measured from the cause, the latencies are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Cause
+     - Abort response
+   * - conflict or capacity of the snoop unit, a load pipe, the store drain
+       or the fill path, device load
+     - two cycles after the C2 decision
+   * - Cancel
+     - two cycles after the Cancel is accepted
+   * - device store
+     - two cycles after the store is accepted
+   * - interrupt
+     - two cycles after ``interrupt_i`` is first high in the transaction
+   * - ABORT, eighth BEGIN
+     - three cycles after the command is accepted
+   * - snoop conflict, from the snoop's acceptance on ``fab_snp_valid_i``
+     - six cycles at the earliest, because the snoop is decided four cycles
+       after its acceptance at the earliest
+
+The cycle between the decision and the abort cycle is handled in the same
+way for every cause:
+
+* A thread whose outer COMMIT reaches its commit point in a decision cycle
+  counts as committed in that decision. A thread with a registered cause of
+  its transaction never reaches its commit point.
+* The winning access writes nothing that the abort will clear. A load
+  replays, a drained store or ownership lookup is retried, and a fill waits
+  in its buffer and installs after the abort, on the new state.
+* Transactional operations of the losing thread that complete between the
+  decision and the abort carry the old epoch and are dropped. A
+  transactional miss allocated then is marked dead by the abort and its
+  fill lands as an ordinary line.
+* In the abort cycle the thread's loads, stores and commands are handled
+  from the registered abort. A store accepted then is discarded and no
+  ownership request is made for it, and a BEGIN accepted then is answered
+  ``TxAborted``.
 
 In the abort cycle the thread's write-set lines are invalidated, its R bits
-and signature are cleared, its buffered stores are discarded, its
-transactional loads and store writes in flight are dropped and its
-transactional miss targets are marked dead. Write-set lines that were dirty
+and signature are cleared, its transactional buffered stores are discarded,
+its transactional loads and store writes in flight are dropped and its
+transactional miss targets are marked dead. Non-transactional work of the
+thread is never dropped, so a plain store entered before BEGIN and a plain
+miss issued before it complete normally. Write-set lines that were dirty
 before the transaction keep their old data in a WriteClean (section Fabric
 interface), so no committed data is lost.
 
 An abort that no command caused is reported by an ``RspAbortEvent`` with
-result ``TxAborted``, within the same bound after the abort cycle as a
-command response after acceptance. The abort counter of its cause and the
+result ``TxAborted``. The abort counter of its cause and the
 consecutive-abort count of the thread count it in the abort cycle.
 
-A snoop raises its conflict cause in the cycle after its decision, so the
-holder's abort cycle is the cycle after the snoop's decision. The snoop
-changes the line's state and gives its answer as decided, and the holder is
-still active in the decision cycle. Operations of the holder that complete in
-the decision cycle stand as if the snoop came after them: a load response of
-that cycle reaches the core, and an R or W bit, a signature entry or a fill
-installed in that cycle is removed by the abort in the next cycle. A holder
-that another cause aborted in the decision cycle keeps that abort, and the
-snoop's conflict is ignored. The abort is answered on ``tx_rsp_o`` two
-cycles after the decision (an ``RspAbortEvent``, or the answer of a command).
-The snoop's own answer leaves on ``fab_rsp_out_o`` two cycles after the
-decision at the earliest, so the holder's abort response appears no later
-than the snoop's answer, and in the same cycle when the response channel
-does not hold the answer back. A snoop accepted on ``fab_snp_valid_i`` is
-decided four cycles after its acceptance at the earliest, so the abort
-response of its holder comes six cycles after that acceptance at the
-earliest.
+A snoop changes the line's state and gives its answer as decided, and the
+holder is still active in the decision cycle. Operations of the holder that
+complete in the decision cycle stand as if the snoop came after them: a load
+response of that cycle reaches the core, and an R or W bit, a signature
+entry or a fill installed in that cycle is removed by the abort in the next
+cycle. The snoop's own answer leaves on ``fab_rsp_out_o`` two cycles after
+the decision at the earliest, so the holder's abort response appears no
+later than the snoop's answer, and in the same cycle when the response
+channel does not hold the answer back.
 
 From the abort cycle until its ACK is accepted the thread is in the aborted
 state. Its loads and stores are accepted and discarded and every command
@@ -724,9 +772,10 @@ Interrupts
 ~~~~~~~~~~
 
 ``interrupt_i[t]`` is a level. In every cycle in which it is high and thread
-t is active, an interrupt cause is raised for t. It has no effect on a thread
-that is idle, draining or aborted. A BEGIN is accepted while the interrupt is
-high, and the transaction aborts in the cycle after the BEGIN takes effect.
+t is active, an interrupt cause is registered for t, and t aborts in the next
+cycle. It has no effect on a thread that is idle, draining or aborted. A
+BEGIN is accepted while the interrupt is high, and the transaction aborts two
+cycles after the BEGIN takes effect.
 
 Device accesses
 ~~~~~~~~~~~~~~~
@@ -1533,6 +1582,11 @@ accept both.
    * - Load and a store drain write to its line
      - Free. The load returns the old or new bytes, or replays when the write
        changes the line's state in the load's tag-compare cycle.
+   * - Transactional load and a control-port operation (ownership lookup,
+       drain, fill or snoop) on its line in one cycle
+     - The load compares its line with the control port's line of that cycle
+       and replays without setting R on a match, whichever thread the
+       operation belongs to.
    * - Store drain and snoop on one line
      - Free. With the snoop first the store loses ownership and asks again.
        With the drain first the store is written and the snoop takes the new
@@ -1568,24 +1622,27 @@ accept both.
      - The thread counts as committed. A line with its W bit is answered
        SnpRetry. A line with its R bit, or a signature hit, is no conflict
        and is answered from the line's state, and SnpUnique invalidates the
-       line. No abort and no refusal come from the thread. The commit happens
-       unless another cause aborts the thread in that cycle, and the answer
-       is the same either way, so such a SnpRetry can come without a commit,
-       under either policy. The one exception is a thread that a snoop
-       decided in the cycle before has lost to (the previous row). It counts
+       line. No abort and no refusal come from the thread, and the commit
+       happens. A thread with a cause registered in the cycle
+       before does not reach its commit point (the previous row). It counts
        as active and is decided as in any other cycle, and it is already
-       aborting, so the snoop's own conflict is ignored.
+       aborting, so the snoop's own conflict is dropped.
    * - Snoop decided after the commit point
      - A line with the committed W bit gets SnpRetry until the last committed
        store is written. Each committed store takes at most two data-macro
        slots, so the wait is bounded by the store-buffer depth. The read set
        and signature were cleared at the commit point.
-   * - Snoop conflict and another abort cause
-     - A cause raised for the holder in the snoop's decision cycle aborts it
-       in that cycle with that cause, and the snoop's conflict is ignored. A
-       cause raised in the cycle after the decision, the abort cycle, ranks
-       with the snoop's conflict. Conflict ranks first, so the abort reports
-       cause conflict with the snoop's line.
+   * - Local conflict (load pipe, store drain, fill) decided in the holder's
+       commit-point cycle
+     - The holder counts as committed. The load replays and the drained
+       store retries, and they find the committed W bit later. A fill whose
+       line holds the committed W bit aborts its own transaction and
+       installs the line without W. An R bit or signature hit of the holder
+       is no conflict for the fill.
+   * - Winning access and the losing thread's abort in the next cycle
+     - The load replays and the drained store or ownership lookup is
+       retried. A fill that aborts a holder is not installed, and its install
+       is tried again at once, after the abort has landed.
    * - Other thread's access and a committed drain
      - The load replays and the store retries until the drain ends.
    * - Abort and transactional loads in flight
@@ -1593,6 +1650,9 @@ accept both.
    * - Abort and transactional store writes in flight
      - Dropped, including a write in the abort cycle. A W bit set in the
        abort cycle is cleared with the invalidate.
+   * - Abort and non-transactional work of the thread
+     - Unaffected. A plain partial store in its read-merge-write is written,
+       and a plain miss issued before BEGIN is answered.
    * - Abort and a pending fill
      - The targets of the thread's transaction are dead. The fill installs
        as an ordinary line with the granted state and no R or W bit, and
@@ -1615,12 +1675,16 @@ accept both.
    * - Mode write and outer BEGIN
      - The mode write takes effect and the BEGIN waits for the next cycle.
        A mode write while a thread is active gets PSLVERR.
-   * - Abort causes in one cycle
-     - The highest-ranked cause wins. A snoop's conflict counts in the cycle
-       after its decision. Causes after the abort cycle are ignored until the
-       thread's next transaction.
-   * - Abort cause and a command of the thread in one cycle
-     - The abort wins and answers the command.
+   * - Abort causes of one thread in one or adjacent cycles
+     - Causes decided in one cycle land together and the highest-ranked
+       wins. A cause decided in the abort cycle of another carries the old
+       epoch and is dropped, so the abort reports the first cause, in either
+       order of two causes in adjacent cycles.
+   * - Abort cycle and a command of the thread
+     - The abort answers a command accepted in the abort cycle or acting in
+       it. An ABORT or eighth BEGIN acting in the abort cycle is answered with
+       the registered cause, also when that ranks lower, because its own
+       cause is decided in the abort cycle.
    * - Fill with no evictable way
      - See section Capacity and way masks.
    * - Miss and an MSHR entry of the line
@@ -1634,8 +1698,11 @@ accept both.
      - The entry ends without a fill or CompAck. If it belongs to the
        thread's running transaction, the thread aborts with cause conflict
        and the line and keeps its timestamp. If that transaction has
-       already ended, nothing else happens.
-   * - Store and an abort in the same cycle
-     - A store accepted in the abort cycle is transactional and discarded.
+       already ended, committed or aborted, nothing else happens, also when
+       the thread has begun a new transaction since.
+   * - Store or BEGIN and an abort in the same cycle
+     - A store accepted in the abort cycle is transactional and discarded,
+       and no ownership request is made for it. A BEGIN accepted in the abort
+       cycle is answered ``TxAborted``.
    * - Two snoops to different lines
      - Independent, answered in any order.

@@ -334,7 +334,11 @@ operation in place of the replay. A plain lookup or store write is younger
 than every holder. A transactional lookup or copy compares ages through the
 registered age order of ewh_age_fair. The refusal query is made in C1 with
 the thread, line and other thread as holder, and the answer is read in C2,
-where the take strobe and the abort requests are driven without a register.
+where the take strobe is driven without a register. The abort requests are
+registered in C2 with the epoch of the aborted transaction and leave in C3.
+A holder at its commit point in C2 counts as committed, like a draining one.
+Plain operations carry no epoch check, so an abort of their thread never
+drops them.
 An operation that is performed (an owned mark, an accepted ownership miss, a
 store write or a decided copy) releases its thread's tracker entry on the
 line.
@@ -359,7 +363,10 @@ set from the epoch compare, one flop per entry, and keeps the entry dead
 after the 3-bit epoch wraps. The allocation does not look at the abort
 pulse either. A transactional miss in its abort cycle is taken and is dead
 from the next cycle. Only the fill path reads the abort of the current
-cycle, for the R and W bits of an install. A request carries the
+cycle, for the R and W bits of an install. A transactional entry also dies
+when its thread is no longer active, which covers a commit followed by a new
+transaction in the same epoch. A Cancel of a live entry is registered with
+the entry's epoch and raises its conflict in the next cycle. A request carries the
 transactional flag of its entry's allocation, also after the transaction has
 aborted.
 
@@ -392,9 +399,13 @@ shared read.
 
 A live transactional ReadUnique install checks the other thread for an R or
 W bit on a hit way and for a signature hit, whether the line hits or goes to
-a new way. Where the other thread is draining, or is older under older-wins,
-the requester aborts and the line is installed without W. Otherwise the
-other thread aborts. Both aborts have cause conflict.
+a new way. A thread at its commit point counts as committed, and only its W
+bit meets the install. Where the other thread is draining or committing, or
+is older under older-wins, the requester aborts and the line is installed
+without W. Otherwise the other thread aborts, and the install is not made.
+It is retried at once, with no backoff, and meets the line after the abort
+has cleared the holder's bits. Both aborts have cause conflict and are
+registered in C2 with the current epoch of the aborted thread.
 
 When the tag array reports no evictable way, a live transactional fill aborts
 its own thread with cause capacity and a dead one is dropped. A plain fill
@@ -497,8 +508,8 @@ a register in C3. Answers and data beats leave in snoop order, and the two
 beats of one snoop are not separated.
 
 The abort of a losing thread is registered in C2 with the thread's epoch and
-raised in C3 only while the thread is active in that epoch, so a thread that
-another cause aborted in C2 never sees it. The abort therefore reaches the
+taken by the transaction manager in C3 only while the thread is active in
+that epoch, so a thread that another cause aborted in C2 never sees it. The abort therefore reaches the
 transaction manager, the MSHR file, the tracker, the drain, the load pipes and
 the flash clear one cycle after the decision. In C3 the losing thread is
 still active. Its C3 is its abort cycle, which drops every operation of the
@@ -525,21 +536,64 @@ Transaction manager
 
 Each thread's manager holds the nesting depth, the aborted and draining
 flags, the cause, line and code of the last abort, and a 3-bit abort epoch.
-The thread is active while the depth is nonzero. The manager ranks the abort
-requests of its sources (snoop unit, load pipes, drain, fill path, store
-port) and the interrupt by cause code, the first source winning a tie, in
-parallel with the abort pulse, which is the OR of the requests of an active
-thread. A command accepted in the abort cycle is answered with the abort.
-The epoch increments with each abort. An accepted command is registered and
-acts in the next cycle, so the commit pulse comes in the cycle after the
-outer COMMIT is accepted, and the release pulse when no committed store
-remains. Responses are registered and leave in the
-cycle after the command or abort.
+The thread is active while the depth is nonzero. An accepted command is
+registered and acts in the next cycle, so the commit pulse comes in the
+cycle after the outer COMMIT is accepted, and the release pulse when no
+committed store remains. Responses are registered and leave in the cycle
+after the command or abort.
 
-``committing_o`` is high while the registered command is an outer COMMIT of
-an active thread. It comes from flops, and the cycle ends either in the
-commit point or in an abort. The snoop unit treats such a thread as
-committed.
+Every abort source drives its request from a flop, in the cycle after its
+decision, with the cause, the line, the epoch of the aborted transaction and
+the winner flag. The manager registers the interrupt input and the causes of
+ABORT and of the eighth BEGIN in the same way. The abort pulse is the OR of
+the requests of an active thread whose epoch equals the thread's, so it
+comes from flops through one 3-bit compare, and the flash clear, the
+store-buffer discard, the kills in the pipes and the MSHR dead marks all
+follow it. The requests are ranked by cause code, the first source winning
+a tie, in parallel with the pulse. ``abort_winner_tx_o`` follows the winner
+flag of the reported conflict. A command accepted in the abort cycle, or
+acting in it, is answered with the abort. After an ABORT or eighth BEGIN has
+acted the command ready stays low for one cycle, so the abort cycle answers
+that command. The epoch increments with each abort.
+
+``committing_o`` is high in the commit point itself: the registered command
+is an outer COMMIT of an active thread and no registered cause of its
+transaction arrives. The snoop unit, the load pipes, the drain and the fill
+path treat such a thread as committed.
+
+The decision and abort cycles of each source can be found on these signals
+(instance paths below ``ewh_l1d``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Cycle
+   * - ``u_snoop.abort_o[t].valid``
+     - snoop decision + 1 (the snoop's C3)
+   * - ``u_lsu.g_port[p].u_load_pipe.abort_o[t].valid``
+     - load decision + 1 (the load's C3), ``u_lsu.abort_o`` merges both ports
+   * - ``u_drain.abort_o[t].valid``
+     - drain decision + 1 (the operation's C3)
+   * - ``u_mshr.u_fill.abort_o[t].valid``
+     - fill decision + 1 (the install's C3)
+   * - ``u_mshr.abort_o[t].valid``
+     - Cancel acceptance + 1, or the fill's request
+   * - ``g_thread[t].u_store_buffer.abort_o.valid``
+     - device-store acceptance + 1
+   * - ``g_thread[t].u_tx_mgr.interrupt_q``
+     - interrupt cycle + 1
+   * - ``g_thread[t].u_tx_mgr.command_abort_q``
+     - effect cycle of the ABORT or eighth BEGIN + 1
+   * - ``g_thread[t].u_tx_mgr.abort_o``
+     - the abort cycle, response on ``tx_rsp_o`` one cycle later
+   * - ``g_thread[t].u_tx_mgr.committing_o``
+     - the commit point
+
+A source request that is valid while its thread is active, with the
+thread's current epoch (``g_thread[t].u_tx_mgr.state_o.epoch``), marks the
+abort cycle.
 
 The load-pipe part of the COMMIT condition is registered so that the command
 ready does not wait for the load acceptance of the same cycle, which depends

@@ -38,7 +38,7 @@ This is release 1.0. The VERSION register reads 0x0000_0100.
 | BEGIN, COMMIT, ABORT, ACK with nesting flattened to depth 7 | built, top-level tests |
 | requester-wins conflicts, snoop and local (two threads of one core) | built, top-level tests |
 | older-wins conflicts with refusal budgets, SnpRetry, SnpRefuse and Cancel, snoop and local | built, top-level tests, formal proof of the refusal bound |
-| snoop conflict aborts from a register a cycle after the decision, commit ordered before a snoop decided in its commit-point cycle | built, top-level tests (hazard_snoop_commit, hazard_snoop_commit_older), pipeline model |
+| every abort cause registered with its epoch and applied a cycle after the decision, commit ordered before a conflict decided in its commit-point cycle | built, unit tests, formal proof of the transaction manager, top-level tests (hazard_snoop_commit, hazard_snoop_commit_older) |
 | requests of an aborted transaction keep their transactional flag and age | built, unit and top-level tests |
 | read-set overflow: abort, or spill to two H3 1,024-bit filters, checked by snoops, stores and fills | built, top-level tests |
 | age unit: 48-bit timestamps kept across conflict aborts, wrap-safe compare, one registered thread order for the load pipes, drain and fill path | built, top-level tests |
@@ -58,7 +58,7 @@ Figures of the top-level tests come from `make test` on the RTL of this release,
 | loads per cycle, random hits, store one cycle in four, 1,024 lines | 1.8 | 1.909 | make test (perf_load_throughput_full) |
 | the same with a snoop of a line not held every 8 cycles at each core | 1.8 | 1.906 (1.912 without snoops in the same run, 1.910 expected from the claimed cycles) | make test (perf_load_throughput_snoops) |
 | commit latency | 4 cycles | 2 cycles | make test (perf_tx_latency) |
-| explicit and interrupt abort latency | 4 cycles | 2 and 1 cycles | make test (perf_tx_latency) |
+| explicit and interrupt abort latency | 4 cycles | 3 and 2 cycles | make test (perf_tx_latency) |
 | snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
 | fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.893 (seed 64) | make test (fairness_single_16_1 to _5) |
 | fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 11 | make test (fairness_single_16_1 to _5) |
@@ -111,13 +111,12 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | --- | --- |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 68 and 192 conflict aborts of one transaction against 16, and 14 to 48 commits per thread in the 200,000-cycle window, so the commit ratio (0.88 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good: by the immediate SnpRefuse of a holder whose own miss of the line waits at the home node, by a fill that meets an older sibling's set, or at the end of its budget. Two causes were found and removed, with the first run of seed 61 at budget 16 as the measure: a request of an aborted transaction went out with tx 0 and aborted the oldest transaction once its budget was spent (420 conflict aborts of one transaction, then 120), and a local requester's tracker entry outlived its abort (120, then 68). The one-counter runs meet both targets on every seed. Meeting the target on this workload needs a change of the protocol or of the core's retry policy (a back-off before retrying, or a refused transactional requester that waits instead of aborting), which was not made. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. |
-| Timing at 320 MHz is not met | With the snoop's abort, refusal take and release leaving from flops, the worst setup slack after pre-placement buffering went from -953.2 ps over 4,068 endpoints to -697.3 ps over 3,915, and the release RTL gives -825.1 ps over 3,764 (make synth). The remaining paths start at the control port's tag compare in C2 and run through the drain's local-conflict decision, the transaction manager's abort OR, the drain's kill of its own thread's operations and the MSHR allocation into the MSHR target write (doc/physical.rst). The drain's local-conflict abort must leave from a register as the snoop's does; that change was not made. |
+| Timing at 320 MHz is not met | With the snoop's abort, refusal take and release leaving from flops, the worst setup slack after pre-placement buffering went from -953.2 ps over 4,068 endpoints to -697.3 ps over 3,915, and the release RTL gives -825.1 ps over 3,764 (make synth). Those paths started at the control port's tag compare in C2 and ran through the drain's local-conflict decision and the transaction manager's abort OR into the kills and the MSHR target write (doc/physical.rst). Every abort source now leaves from a register and the abort pulse from flops, but make synth has not been run on this RTL. |
 | Layout is unit by unit and partial | Only ewh_tx_mgr has been laid out, before its command register. The ewh_store_buffer layout stopped in detailed routing (after global routing its worst setup slack at WC was +107.0 ps with estimated parasitics, not a sign-off figure), the other units and the reduced ewh_tag_array and ewh_mshr were not laid out, and the reduced ewh_l1d was not synthesized (its units other than the tag array and MSHR already exceed the 60,000-cell limit at full size). |
 | Gate-level check on unit netlists only | make -C syn gate: the synthesized ewh_apb_regs leaves reset with every output known and passes its unit testbench on the netlist. The synthesized ewh_store_buffer leaves X on the address, data and byte-mask fields of head_o and lookup_o while their valid bit is 0, because the entry payload flops have no reset. No netlist with macros and no laid-out netlist was simulated. |
 | The pipeline model is cut down | Each run loads from one thread only, the local run has no snoops, partial-chunk drains or plain stores of thread 0, the snoop run has no two snoops of one line back to back, and budgets never run out by time. The model pins the snoop's tracker entry until the late take, so the RTL case that drops a late take whose entry was freed in the decision cycle is not checked, and the epoch check of the snoop's registered abort cannot be shown to matter in it. The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
 | hazard_tracker_aborted does not reach its case | A remote store that should be refused through a new tracker entry, after the entries of aborted local requesters are freed, is not refused (seed 62). The freeing itself is shown by the tracker's assertions and the formal proof. |
-| A SnpRetry can come without a commit | A snoop decided in the cycle in which an outer COMMIT executes treats the thread as committed (Interface, section Requests that meet). If another cause aborts that thread in the same cycle, a W line was still answered SnpRetry. |
-| A second abort cause in the cycle after a snoop's decision is not tested | The hazard tests land the snoop's decision before, in and after the commit point, but raise no other cause in the abort cycle. |
+| A second abort cause in the cycle after a decision is tested in the unit testbench only | The transaction manager's unit testbench raises causes in adjacent cycles in both orders. The top-level hazard tests land the snoop's decision before, in and after the commit point, but raise no other cause in the abort cycle. |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
 | Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. Runs before this release compared the unchanged RTL with itself in eqy, so the former proof of M36 did not hold. M23 is proved equivalent by eqy. |
