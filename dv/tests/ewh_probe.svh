@@ -28,5 +28,17 @@
       probe_fill_sig_hit[c] = gen_core[c].dut.u_mshr.u_fill.sig_query_hit_i;
       probe_fill_abort[c][0] = gen_core[c].dut.u_mshr.u_fill.abort_o[0].valid;
       probe_fill_abort[c][1] = gen_core[c].dut.u_mshr.u_fill.abort_o[1].valid;
+      probe_tx_interrupt[c][0] = gen_core[c].dut.g_thread[0].u_tx_mgr.interrupt_i;
+      probe_tx_interrupt[c][1] = gen_core[c].dut.g_thread[1].u_tx_mgr.interrupt_i;
+      for (int s = 0; s < AbortSources; s++) begin
+        probe_abort_req[c][0][s] = gen_core[c].dut.g_thread[0].u_tx_mgr.abort_req_i[s];
+        probe_abort_req[c][1][s] = gen_core[c].dut.g_thread[1].u_tx_mgr.abort_req_i[s];
+      end
+      probe_drain_grant[c] = gen_core[c].dut.u_drain.ctrl_gnt_i;
+      probe_drain_req[c] = gen_core[c].dut.u_drain.ctrl_req_o;
+      probe_drain_set[c] = gen_core[c].dut.u_drain.ctrl_set_o;
+      probe_drain_tag[c] = gen_core[c].dut.u_drain.ctrl_tag_o;
+      probe_drain_miss[c] = gen_core[c].dut.u_drain.miss_req_o;
+      probe_drain_miss_ack[c] = gen_core[c].dut.u_drain.miss_ack_i;
     end
   end

@@ -13,6 +13,7 @@ package ewh_tests_pkg;
   `include "test_isolation.svh"
   `include "test_device.svh"
   `include "test_coverage.svh"
+  `include "test_abort_timing.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     case (name)
@@ -299,6 +300,50 @@ package ewh_tests_pkg;
       end
       "perf_load_throughput_snoops": begin
         test_perf_load_throughput test = new(env, 1024, 8);
+        return test;
+      end
+      "abort_commit_load": begin
+        test_abort_commit_point test = new(env, 0, 0);
+        return test;
+      end
+      "abort_commit_load_older": begin
+        test_abort_commit_point test = new(env, 0, 1);
+        return test;
+      end
+      "abort_commit_drain": begin
+        test_abort_commit_point test = new(env, 1, 0);
+        return test;
+      end
+      "abort_commit_drain_older": begin
+        test_abort_commit_point test = new(env, 1, 1);
+        return test;
+      end
+      "abort_commit_fill": begin
+        test_abort_commit_point test = new(env, 2, 0);
+        return test;
+      end
+      "abort_commit_fill_older": begin
+        test_abort_commit_point test = new(env, 2, 1);
+        return test;
+      end
+      "abort_cycle_entries": begin
+        test_abort_cycle_entries test = new(env);
+        return test;
+      end
+      "abort_plain_work": begin
+        test_abort_plain_work test = new(env);
+        return test;
+      end
+      "abort_load_lookup": begin
+        test_abort_load_lookup test = new(env);
+        return test;
+      end
+      "abort_stale_cancel": begin
+        test_abort_stale_cancel test = new(env);
+        return test;
+      end
+      "abort_two_causes": begin
+        test_abort_two_causes test = new(env);
         return test;
       end
       default: return null;
