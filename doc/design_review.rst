@@ -241,3 +241,72 @@ failing top-level test and DR-22 by the fairness runs.
      - The entry of a transactional local requester is freed in the cycle
        after the requester's abort.
      - hazard_tracker_aborted; formal proof age_fair_refusal
+
+The abort-timing change decides every abort cause in one cycle and applies it
+in the next, from a register of the deciding unit. Working the change through
+concrete cases before its RTL was written added the findings below. The
+commit-point rule of the change (a thread whose outer COMMIT executes in a
+decision cycle counts as committed in that decision) is covered for the load
+pipes, the store drain and the fill path by abort_commit_load,
+abort_commit_drain and abort_commit_fill and their ``_older`` variants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 34 16
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-24
+     - critical
+     - An abort of thread 0 is decided in cycle D and applied in D+1. In
+       D+1 the thread still reads as active, so a store accepted then is
+       taken as transactional after the discard, gets the new epoch, sets W
+       and is written later. The aborted store becomes visible and the stale
+       W bit pins the line. An ownership request first issued in D+1 and a
+       nested BEGIN accepted in D+1 fail the same way.
+     - In the abort cycle the thread's store, load and command acceptances
+       follow the registered abort. A store or BEGIN accepted then is
+       discarded, and no ownership request of a discarded entry is issued.
+     - abort_cycle_entries
+   * - DR-25
+     - critical
+     - A plain partial store of thread 0, entered before BEGIN, is in its
+       read-merge-write when the thread aborts. The epoch check drops it and
+       nothing retries it, so a plain store is lost. A plain miss issued
+       before BEGIN has its target marked dead and is never answered.
+     - The epoch check, the kills and the dead marks apply to transactional
+       operations and targets only.
+     - abort_plain_work (the miss in flight; the store is written just
+       before the BEGIN, because an outer BEGIN waits for an empty store
+       buffer)
+   * - DR-26
+     - critical
+     - In one cycle thread 1's ownership lookup sets W on line A on the
+       control port while thread 0's transactional load of A sets R on load
+       port 0. Neither sees the other on the state flops. Thread 1 commits,
+       then thread 0 commits with the old value.
+     - The load compares its line with the control port's operation of the
+       same cycle, from registered addresses, and replays without setting R
+       on a match.
+     - abort_load_lookup; the pipeline model
+   * - DR-27
+     - major
+     - Thread 0's refused ReadUnique stays at the home node after the thread
+       aborts on an interrupt. The thread begins again, and the Cancel that
+       arrives later raises a conflict in the current epoch. The new
+       transaction aborts on a line it never touched.
+     - A cause raised from an MSHR entry carries the epoch in which the
+       entry was allocated.
+     - abort_stale_cancel
+   * - DR-28
+     - minor
+     - An interrupt is registered in D and a snoop conflict decided in D+1
+       reaches the transaction manager in D+2, when the thread is no longer
+       active in that epoch. A rule that ranks the later cause with the first
+       cannot be met.
+     - Only causes decided in one cycle rank against each other. A cause
+       decided in the abort cycle carries the old epoch and is dropped.
+     - abort_two_causes
