@@ -594,12 +594,12 @@ class test_abort_commit_point extends ewh_abort_test;
     end
     holder.signal(flag(round, 3));
 
-    // the requester: older when it begins first
+    // the requester: older when it begins first. Its COMMIT waits for the
+    // holder, so that it takes no command slot from the holder's COMMIT.
     if (source == 2) begin
       requester.wait_for(flag(round, 9));
       requester.tx_begin();
       requester.store_random(line + 16, 16'hF00F);
-      // held back so that its waiting COMMIT takes no command slot of the holder
       requester.wait_for(flag(round, 11));
       requester.tx_commit(1, 0);
     end else begin
@@ -610,7 +610,10 @@ class test_abort_commit_point extends ewh_abort_test;
       requester.wait_for(flag(round, 2));
       if (source == 0) requester.load(line + 32);
       else requester.store_random(line + 48, 16'hF00F);
-      if (older) requester.tx_commit(1, 0);
+      if (older) begin
+        requester.wait_for(flag(round, 11));
+        requester.tx_commit(1, 0);
+      end
     end
     requester.fence();
     requester.signal(flag(round, 4));
