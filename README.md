@@ -38,7 +38,7 @@ This is release 1.0. The VERSION register reads 0x0000_0100.
 | BEGIN, COMMIT, ABORT, ACK with nesting flattened to depth 7 | built, top-level tests |
 | requester-wins conflicts, snoop and local (two threads of one core) | built, top-level tests |
 | older-wins conflicts with refusal budgets, SnpRetry, SnpRefuse and Cancel, snoop and local | built, top-level tests, formal proof of the refusal bound |
-| every abort cause registered with its epoch and applied a cycle after the decision, commit ordered before a conflict decided in its commit-point cycle | built, unit tests, formal proof of the transaction manager, top-level tests (hazard_snoop_commit, hazard_snoop_commit_older) |
+| every abort cause registered with its epoch and applied a cycle after the decision, commit ordered before a conflict decided in its commit-point cycle | built, unit tests, formal proof of the transaction manager, top-level tests (hazard_snoop_commit, hazard_snoop_commit_older, abort_commit_load, abort_commit_drain and abort_commit_fill with their older-wins variants, abort_cycle_entries, abort_plain_work, abort_load_lookup, abort_stale_cancel, abort_two_causes) |
 | requests of an aborted transaction keep their transactional flag and age | built, unit and top-level tests |
 | read-set overflow: abort, or spill to two H3 1,024-bit filters, checked by snoops, stores and fills | built, top-level tests |
 | age unit: 48-bit timestamps kept across conflict aborts, wrap-safe compare, one registered thread order for the load pipes, drain and fill path | built, top-level tests |
@@ -116,7 +116,6 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Gate-level check on unit netlists only | make -C syn gate: the synthesized ewh_apb_regs leaves reset with every output known and passes its unit testbench on the netlist. The synthesized ewh_store_buffer leaves X on the address, data and byte-mask fields of head_o and lookup_o while their valid bit is 0, because the entry payload flops have no reset. No netlist with macros and no laid-out netlist was simulated. |
 | The pipeline model is cut down | Each run loads from one thread only, the local run has no snoops, partial-chunk drains or plain stores of thread 0, the snoop run has no two snoops of one line back to back, and budgets never run out by time. The model pins the snoop's tracker entry until the late take, so the RTL case that drops a late take whose entry was freed in the decision cycle is not checked, and the epoch check of the snoop's registered abort cannot be shown to matter in it. The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
 | hazard_tracker_aborted does not reach its case | A remote store that should be refused through a new tracker entry, after the entries of aborted local requesters are freed, is not refused (seed 62). The freeing itself is shown by the tracker's assertions and the formal proof. |
-| A second abort cause in the cycle after a decision is tested in the unit testbench only | The transaction manager's unit testbench raises causes in adjacent cycles in both orders. The top-level hazard tests land the snoop's decision before, in and after the commit point, but raise no other cause in the abort cycle. |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
 | Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. Runs before this release compared the unchanged RTL with itself in eqy, so the former proof of M36 did not hold. M23 is proved equivalent by eqy. |
