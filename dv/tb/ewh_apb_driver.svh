@@ -1,4 +1,9 @@
 class ewh_apb_driver;
+  localparam logic [11:0] ControlOffset = 12'h008;
+  localparam logic [11:0] StatusOffset = 12'h014;
+  localparam logic [11:0] PredictorOffset = 12'h01C;
+  localparam logic [11:0] HoldCapOffset = 12'h020;
+
   ewh_env            env;
   virtual ewh_apb_if vif;
   int                core;
@@ -58,6 +63,22 @@ class ewh_apb_driver;
       env.error(
           $sformatf("core %0d apb", core), $sformatf(
           "write %h to offset %h answered PSLVERR %0d, expected %0d", data, addr, error, refused));
+  endtask
+
+  function logic [11:0] held_begins_offset(int thread);
+    return 12'h024 + 12'(8 * thread);
+  endfunction
+
+  function logic [11:0] held_cycles_offset(int thread);
+    return 12'h028 + 12'(8 * thread);
+  endfunction
+
+  task read_held(int thread, output logic [31:0] begins, output logic [31:0] cycles);
+    bit error;
+    read(held_begins_offset(thread), begins, error);
+    if (error) env.error($sformatf("core %0d apb", core), "HELD_BEGINS read answered PSLVERR");
+    read(held_cycles_offset(thread), cycles, error);
+    if (error) env.error($sformatf("core %0d apb", core), "HELD_CYCLES read answered PSLVERR");
   endtask
 
   task read_expect(logic [11:0] addr, logic [31:0] expected, bit refused = 0);

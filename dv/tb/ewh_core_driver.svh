@@ -67,6 +67,22 @@ class ewh_thread_state;
   longint               interrupt_deadline      = Never;
   longint               interrupt_first         = Never;
 
+  // retry predictor
+  int unsigned          run;
+  int                   unit                    = 64;
+  bit                   cmd_abandon;
+  bit                   after_abort;
+  longint               abort_cycle             = -1;
+  longint               hold_end                = -1;
+  int unsigned          hold_bound;
+  bit                   hold_due;
+  bit             [2:0] empty_history;
+  bit                   held_last;
+  int unsigned          held_cycles;
+  int unsigned          held_begins;
+  int unsigned          held_span;
+  int unsigned          held_span_max;
+
   function bit quiet();
     return loads.size() == 0 && replays.size() == 0;
   endfunction
@@ -89,6 +105,12 @@ class ewh_abort_note;
   abort_cause_e cause;
   line_addr_t   line;
   longint       cycle;
+  int unsigned  run;
+  retry_hint_e  hint;
+  int unsigned  consecutive;
+  bit [1:0]     winners;
+  int unsigned  hold_bound;
+  bit           hold_due;
 endclass
 
 class ewh_core_driver;
@@ -104,6 +126,7 @@ class ewh_core_driver;
   int                 store_index           [            2];
   int                 cmd_thread                                 = -1;
   bit                 enabled                                    = 1;
+  bit                 predictor_on;
 
   // figures
   longint unsigned    loads_accepted;
@@ -130,6 +153,12 @@ class ewh_core_driver;
   longint unsigned    aborted_cycles        [            2];
   ewh_abort_note      abort_log             [            $];
   longint unsigned    thread_bytes          [            2];
+  int unsigned        holds_drawn           [            2];
+  int unsigned        ambiguous_winners;
+  int unsigned        abandons              [            2];
+  int unsigned        abandons_after_conflict [          2];
+  int unsigned        aborted_answers_hold_due [         2];
+  bit                 begin_presented       [            2];
 
   bit                 trace;
 
@@ -153,6 +182,7 @@ class ewh_core_driver;
     for (int p = 0; p < LoadPorts; p++) load_present[p] = null;
     store_thread = -1;
     cmd_thread   = -1;
+    predictor_on = 0;
     abort_log.delete();
     for (int t = 0; t < 2; t++) begin
       thread_commits[t] = 0;
@@ -179,6 +209,19 @@ class ewh_core_driver;
   // sampling at the end of cycle `now`
 
   function void sample (longint now);
+    bit begin_taken[2];
+    for (int t = 0; t < 2; t++) begin
+      ewh_thread_state st = threads[t];
+      begin_presented[t] = cmd_thread == t && st.cmd_op == TxBegin && st.state == ThreadIdle &&
+          !st.ack_needed && !st.cmd_waiting;
+      begin_taken[t] = vif.tx_cmd_ready[t];
+      if (cmd_thread == t && st.state == ThreadAborted && !st.cmd_waiting && !vif.tx_cmd_ready[t])
+        env.error($sformatf("core %0d command port", core), $sformatf(
+                  "%s of thread %0d in the aborted state not accepted at once", st.cmd_op.name(), t));
+      if (cmd_thread == t && st.state == ThreadAborted && !st.cmd_waiting && st.hold_due &&
+          st.cmd_op != TxAck && vif.tx_cmd_ready[t])
+        aborted_answers_hold_due[t]++;
+    end
     for (int p = 0; p < LoadPorts; p++) begin
       if (load_present[p] != null && vif.load_req_ready[p]) accept_load(load_present[p], p, now);
     end
@@ -196,9 +239,85 @@ class ewh_core_driver;
         env.error($sformatf("core %0d store port", core), $sformatf(
                   "store buffer of thread %0d empty in the cycle after a store was accepted", t));
       threads[t].empty_seen = vif.store_buffer_empty[t];
+      threads[t].empty_history = {threads[t].empty_history[1:0], vif.store_buffer_empty[t]};
       if (vif.store_buffer_empty[t]) model.stores_visible(threads[t].agent, now);
       check_interrupt(threads[t], now);
+      check_hold(threads[t], begin_presented[t], begin_taken[t], now);
     end
+  endfunction
+
+  // An outer BEGIN after a conflict abort may wait only while the hold drawn in the abort
+  // cycle can last. The abort cycle is taken as the cycle before the response, its latest
+  // possible place, so the bound is never tighter than the specification's.
+  function void check_hold(ewh_thread_state st, bit presented, bit taken, longint now);
+    bit held = presented && !taken;
+    if (held) begin
+      st.held_cycles++;
+      if (!st.held_last) begin
+        st.held_begins++;
+        st.held_span = 0;
+      end
+      st.held_span++;
+      if (st.held_span > st.held_span_max) st.held_span_max = st.held_span;
+    end
+    st.held_last = held;
+    if (!held || !st.after_abort || now <= st.hold_end || st.empty_history != 3'b111 ||
+        st.last_store_accepted >= now - 3)
+      return;
+    env.error($sformatf("core %0d command port", core), $sformatf(
+              "outer BEGIN of thread %0d not accepted in cycle %0d, the hold of the abort in cycle %0d ends by cycle %0d (run %0d, unit %0d, K %0d, cap %0d, bound %0d, predictor %0d)",
+              st.thread,
+              now,
+              st.abort_cycle,
+              st.hold_end,
+              st.run,
+              st.unit,
+              cfg.backoff_limit,
+              cfg.hold_cap,
+              st.hold_bound,
+              predictor_on
+              ));
+    st.hold_end = Never;
+  endfunction
+
+  // the longest hold the specification allows for run k
+  function int unsigned hold_limit(int unsigned k, int unit);
+    int unsigned n = k < cfg.backoff_limit ? k : cfg.backoff_limit;
+    longint unsigned limit = ((longint'(1) << n) - 1) * longint'(unit);
+    return limit < cfg.hold_cap ? int'(limit) : cfg.hold_cap;
+  endfunction
+
+  // who could have won a conflict on the line: bit 1 a transactional request, bit 0 a plain one
+  function bit [1:0] winner_kinds(ewh_thread_state st, line_addr_t line, longint now);
+    bit [1:0] kinds = '0;
+    ewh_tx_record tx = st.tx;
+    if (env.home.cancelled(core, line, tx.begin_accepted)) kinds[1] = 1;
+    if (model.accesses.exists(line)) begin
+      foreach (model.accesses[line][i]) begin
+        ewh_access_record access = model.accesses[line][i];
+        if (access.agent == tx.agent || access.accepted > now) continue;
+        if (model.set_until(access) < tx.begin_accepted) continue;
+        if (!(access.write || tx.write_lines.exists(line))) continue;
+        kinds[access.tx != null] = 1;
+      end
+    end
+    if (kinds == '0) kinds = 2'b11;
+    return kinds;
+  endfunction
+
+  function void check_run(ewh_thread_state st, tx_rsp_t rsp);
+    retry_hint_e hint = st.run >= cfg.fallback_run ? HintFallBack : HintRetry;
+    if (int'(rsp.run) != st.run || rsp.hint != hint)
+      env.error($sformatf("core %0d tx response %0d", core, st.thread), $sformatf(
+                "%s %s reports run %0d hint %s, expected run %0d hint %s (threshold %0d)",
+                rsp.op.name(),
+                rsp.result.name(),
+                rsp.run,
+                rsp.hint.name(),
+                st.run,
+                hint.name(),
+                cfg.fallback_run
+                ));
   endfunction
 
   function void accept_load(ewh_load_flight flight, int port, longint now);
@@ -481,6 +600,7 @@ class ewh_core_driver;
       end
       if (rsp.result != TxAborted) env.error(unit, "abort event without result aborted");
       take_abort(st, rsp, now, 0);
+      check_run(st, rsp);
       return;
     end
 
@@ -511,6 +631,7 @@ class ewh_core_driver;
       if (op == TxAbort && st.state == ThreadActive && latency > abort_latency_max)
         abort_latency_max = latency;
       command_outcome(st, op, rsp, now);
+      check_run(st, rsp);
     end
   endfunction
 
@@ -609,6 +730,9 @@ class ewh_core_driver;
     end
     if (!st.last_conflict) st.age_time = env.previous_time;
     st.last_conflict = 0;
+    st.after_abort = 0;
+    st.hold_due = 0;
+    st.hold_end = -1;
     st.recent_ages.push_back(st.age_time);
     if (st.recent_ages.size() > 4) void'(st.recent_ages.pop_front());
     begin_cycles[st.thread].push_back(now - 1);
@@ -639,6 +763,17 @@ class ewh_core_driver;
     thread_commits[st.thread]++;
     conflict_run[st.thread] = 0;
     end_cycles[st.thread].push_back(now - 1);
+    begin
+      // both responses come the cycle after their effect, so their distance is the length
+      int length = int'(now - tx.begin_responded);
+      if (length < 16) length = 16;
+      if (length > 1024) length = 1024;
+      st.unit = st.unit + ((length - st.unit) >>> 3);
+    end
+    st.run = 0;
+    st.after_abort = 0;
+    st.hold_due = 0;
+    st.hold_end = -1;
     st.consecutive = 0;
     st.last_conflict = 0;
     st.state = ThreadIdle;
@@ -736,8 +871,15 @@ class ewh_core_driver;
       abort_note.cause = rsp.cause;
       abort_note.line = rsp.line;
       abort_note.cycle = now;
+      abort_note.run = int'(rsp.run);
+      abort_note.hint = rsp.hint;
+      abort_note.consecutive = int'(rsp.consecutive_aborts);
+      abort_note.winners = rsp.cause == CauseConflict ? winner_kinds(st, rsp.line, now) : 2'b00;
+      abort_note.hold_due = st.hold_due;
+      abort_note.hold_bound = st.hold_bound;
       abort_log.push_back(abort_note);
     end
+    update_run(st, rsp, now);
     aborts++;
     thread_aborts[st.thread][rsp.cause]++;
     if (rsp.cause == CauseConflict) begin
@@ -768,11 +910,48 @@ class ewh_core_driver;
     if (st.loads[id].replay && !st.loads[id].dead) st.replays.push_back(st.loads[id]);
   endfunction
 
+  // A conflict lost to a transactional request adds to the run and draws a hold, one lost to a
+  // plain request leaves both alone, and any other cause ends the run. Where the ports cannot
+  // tell which kind of request won, either outcome is accepted and the response decides.
+  function void update_run(ewh_thread_state st, tx_rsp_t rsp, longint now);
+    int unsigned more = st.run < 255 ? st.run + 1 : 255;
+    bit [1:0] kinds;
+    bit drawn = 0;
+    st.after_abort = 1;
+    st.abort_cycle = now - 1;
+    st.hold_end = -1;
+    st.hold_bound = 0;
+    st.hold_due = 0;
+    if (rsp.cause != CauseConflict) begin
+      st.run = 0;
+      return;
+    end
+    kinds = winner_kinds(st, rsp.line, now);
+    if (kinds == 2'b11) ambiguous_winners++;
+    if (kinds == 2'b10 || (kinds == 2'b11 && int'(rsp.run) == more)) begin
+      st.run = more;
+      drawn = 1;
+    end
+    if (!drawn || !predictor_on) return;
+    holds_drawn[st.thread]++;
+    st.hold_due = 1;
+    st.hold_bound = hold_limit(st.run, st.unit);
+    st.hold_end = st.abort_cycle + longint'(st.hold_bound);
+  endfunction
+
   function void leave_aborted(ewh_thread_state st, longint now);
     int doomed[$];
     ewh_op op;
     st.state = ThreadIdle;
     st.ack_needed = 0;
+    if (st.cmd_abandon) begin
+      abandons[st.thread]++;
+      if (st.last_conflict) abandons_after_conflict[st.thread]++;
+      st.run = 0;
+      st.last_conflict = 0;
+      st.hold_due = 0;
+      if (st.hold_end > st.cmd_accepted + 1) st.hold_end = st.cmd_accepted + 1;
+    end
     foreach (st.loads[id]) if (st.loads[id].dead) doomed.push_back(id);
     foreach (doomed[i]) begin
       st.loads.delete(doomed[i]);
@@ -793,6 +972,7 @@ class ewh_core_driver;
 
   function void check_interrupt(ewh_thread_state st, longint now);
     bit visible = vif.interrupt[st.thread];
+    if (visible && st.state != ThreadActive && st.hold_end >= now) st.hold_end = now - 1;
     if (visible) begin
       if (st.interrupt_visible.size() > 0 && st.interrupt_visible[$].last == now - 1)
         st.interrupt_visible[$].last = now;
@@ -888,6 +1068,11 @@ class ewh_core_driver;
     end
   endfunction
 
+  // the program leaves its transaction for the code after it instead of retrying
+  function bit falls_back(ewh_thread_state st);
+    return st.block_start >= 0 && !(st.block_retry && st.retries < cfg.max_retries);
+  endfunction
+
   // a store may pass older loads only when it shares no chunk with them
   function bit store_blocked(ewh_thread_state st, paddr_t chunk, int index);
     foreach (st.loads[id]) begin
@@ -935,12 +1120,16 @@ class ewh_core_driver;
       cmd_thread = cmd_candidates[$urandom_range(cmd_candidates.size()-1)];
       st = threads[cmd_thread];
       cmd_chosen[cmd_thread] = 1;
+      st.cmd_abandon = 0;
       if (st.ack_needed && st.auto_ack) begin
         st.cmd_index = -1;
         st.cmd_op = TxAck;
         st.cmd_code = '0;
+        if (falls_back(st))
+          st.cmd_abandon = cfg.abandon_mode == 2 ? 1'($urandom_range(1)) : cfg.abandon_mode == 1;
       end else begin
         ewh_op op = st.ops[st.pc];
+        st.cmd_abandon = op.kind == OpAck && op.abandon;
         st.cmd_index = st.pc;
         st.cmd_op = op.kind == OpBegin ? TxBegin : op.kind == OpCommit ? TxCommit :
             op.kind == OpAbort ? TxAbort : TxAck;
@@ -1047,6 +1236,7 @@ class ewh_core_driver;
         command.thread = thread_t'(cmd_thread);
         command.op = threads[cmd_thread].cmd_op;
         command.code = threads[cmd_thread].cmd_code;
+        command.abandon = threads[cmd_thread].cmd_op == TxAck && threads[cmd_thread].cmd_abandon;
       end
       vif.tx_cmd_valid <= cmd_thread >= 0;
       vif.tx_cmd <= command;

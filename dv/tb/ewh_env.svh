@@ -677,6 +677,7 @@ class ewh_env;
     home.reset();
     home.idle();
     refusal.reset();
+    cfg.reset_predictor();
     model.rebase(home.memory);
   endtask
 

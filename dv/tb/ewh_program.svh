@@ -9,6 +9,7 @@ class ewh_op;
   int                   block_start = -1;
   int                   block_end   = -1;
   bit                   retry;
+  bit                   abandon;
   bit                   expect_data;
   logic         [ 63:0] expected;
   int                   latency     = -1;
@@ -318,6 +319,12 @@ class ewh_script extends ewh_program;
       ops[i].retry = retry;
     end
     open_start = -1;
+  endfunction
+
+  function void ack(bit abandon);
+    ewh_op op = make(OpAck);
+    op.abandon = abandon;
+    ops.push_back(op);
   endfunction
 
   function void fence();

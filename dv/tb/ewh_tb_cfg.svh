@@ -20,6 +20,13 @@ class ewh_tb_cfg;
   bit          way_masks                       = 0;
   bit          spill                           = 0;
   int unsigned budget                          = 256;
+  bit          predictor                       = 0;
+  int unsigned backoff_limit                   = 5;
+  int unsigned fallback_run                    = 16;
+  int unsigned hold_cap                        = 4096;
+
+  // abandon flag of an ACK whose program falls back: 0 never, 1 always, 2 at random
+  int unsigned abandon_mode                    = 2;
 
   // memory map
   paddr_t      device_base                     = 40'h80_0000_0000;
@@ -33,6 +40,14 @@ class ewh_tb_cfg;
 
   int unsigned hang_cycles                     = 20000;
   int unsigned error_limit                     = 6;
+
+  // register values after reset
+  function void reset_predictor();
+    predictor = 0;
+    backoff_limit = 5;
+    fallback_run = 16;
+    hold_cap = 4096;
+  endfunction
 
   function bit is_device(paddr_t addr);
     return addr >= device_base && addr < device_limit;

@@ -15,6 +15,7 @@ virtual class ewh_test;
   task run();
     configure();
     env.reset_system(6);
+    if ($test$plusargs("predictor")) set_predictor(1);
     body();
   endtask
 
@@ -65,10 +66,45 @@ virtual class ewh_test;
   endtask
 
   task set_modes(bit older_wins, bit way_masks, bit spill);
-    for (int c = 0; c < Cores; c++) apb_write(c, 12'h008, {29'b0, spill, way_masks, older_wins});
+    for (int c = 0; c < Cores; c++)
+    apb_write(c, ewh_apb_driver::ControlOffset, {28'b0, cfg.predictor, spill, way_masks, older_wins});
     cfg.older_wins = older_wins;
     cfg.way_masks = way_masks;
     cfg.spill = spill;
+  endtask
+
+  // Clearing the field ends every hold from the cycle after the access phase.
+  task set_predictor(bit on, int core = -1);
+    for (int c = 0; c < Cores; c++) begin
+      if (core >= 0 && c != core) continue;
+      apb_write(c, ewh_apb_driver::ControlOffset,
+                {28'b0, on, cfg.spill, cfg.way_masks, cfg.older_wins});
+      env.cores[c].predictor_on = on;
+      if (!on)
+        for (int t = 0; t < 2; t++)
+        if (env.cores[c].threads[t].hold_end > env.cycle)
+          env.cores[c].threads[t].hold_end = env.cycle;
+    end
+    cfg.predictor = on;
+  endtask
+
+  task set_predictor_fields(int unsigned backoff_limit, int unsigned fallback_run);
+    for (int c = 0; c < Cores; c++)
+    apb_write(c, ewh_apb_driver::PredictorOffset, {16'b0, 8'(fallback_run), 5'b0, 3'(backoff_limit)});
+    cfg.backoff_limit = backoff_limit;
+    cfg.fallback_run  = fallback_run;
+  endtask
+
+  task set_hold_cap(int unsigned cycles);
+    for (int c = 0; c < Cores; c++) apb_write(c, ewh_apb_driver::HoldCapOffset, 32'(cycles));
+    cfg.hold_cap = cycles;
+  endtask
+
+  // HELD_BEGINS and HELD_CYCLES against the held cycles the core driver saw
+  task check_held_counters(int core, int thread);
+    ewh_thread_state st = env.cores[core].threads[thread];
+    env.apb[core].read_expect(env.apb[core].held_begins_offset(thread), st.held_begins);
+    env.apb[core].read_expect(env.apb[core].held_cycles_offset(thread), st.held_cycles);
   endtask
 
   task set_way_masks(int core, logic [7:0] thread0, logic [7:0] thread1);
