@@ -64,7 +64,12 @@ module ewh_cover
     input logic [NumThreads-1:0] sig_insert_i,
     input logic [NumThreads-1:0] sig_snoop_hit_i,
     input logic [NumThreads-1:0] sig_drain_hit_i,
-    input logic                  wb_snoop_lookup_i
+    input logic                  wb_snoop_lookup_i,
+
+    input logic [NumThreads-1:0] begin_hold_i,
+    input logic [NumThreads-1:0] interrupt_i,
+    input logic [NumThreads-1:0] ack_i,
+    input logic [NumThreads-1:0] ack_abandon_i
 );
 
   localparam int unsigned SnoopIds = 2 ** SnoopIdWidth;
@@ -241,7 +246,35 @@ module ewh_cover
     thread_event: cross thread, event_kind;
   endgroup
 
+  typedef enum logic [2:0] {
+    HoldStarted   = 3'd0,
+    HoldExpired   = 3'd1,
+    HoldInterrupt = 3'd2,
+    HoldModeOff   = 3'd3,
+    HoldAbandon   = 3'd4,
+    HoldReset     = 3'd5,
+    HoldCapped    = 3'd6
+  } hold_event_e;
+
+  covergroup hold_cover with function sample (thread_t hold_thread, hold_event_e hold_event);
+    option.per_instance = 0;
+    thread: coverpoint hold_thread {
+      bins thread_0 = {0};
+      bins thread_1 = {1};
+    }
+    event_kind: coverpoint hold_event {
+      bins started = {HoldStarted};
+      bins expired = {HoldExpired};
+      bins interrupt = {HoldInterrupt};
+      bins mode_off = {HoldModeOff};
+      bins abandon = {HoldAbandon};
+      bins reset = {HoldReset};
+      bins capped = {HoldCapped};
+    }
+  endgroup
+
   conflict_cover conflict_points = new();
+  hold_cover hold_points = new();
   drain_retry_cover drain_retry_points = new();
   abort_cover abort_points = new();
   merge_cover merge_points = new();
@@ -546,6 +579,61 @@ module ewh_cover
         if (drain_c2 && sig_drain_hit_i[thread]) begin
           signature_points.sample(thread_t'(thread), SignatureDrainHit);
         end
+      end
+    end
+  end
+
+  // retry holds, by the cause that ends them
+  logic [NumThreads-1:0] hold_q;
+  logic [NumThreads-1:0] abandon_q;
+  logic predictor_q;
+  int unsigned hold_cycles[NumThreads];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      abandon_q <= '0;
+      predictor_q <= 1'b0;
+      for (int thread = 0; thread < NumThreads; thread++) hold_cycles[thread] <= 0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (begin_hold_i[thread] && !hold_q[thread]) begin
+          hold_points.sample(thread_t'(thread), HoldStarted);
+        end
+        if (!begin_hold_i[thread] && hold_q[thread]) begin
+          if (interrupt_i[thread]) begin
+            hold_points.sample(thread_t'(thread), HoldInterrupt);
+          end else if (predictor_q && !mode_i.predictor) begin
+            hold_points.sample(thread_t'(thread), HoldModeOff);
+          end else if (abandon_q[thread]) begin
+            hold_points.sample(thread_t'(thread), HoldAbandon);
+          end else begin
+            hold_points.sample(thread_t'(thread), HoldExpired);
+            if (hold_cycles[thread] == int'(mode_i.hold_cap)) begin
+              hold_points.sample(thread_t'(thread), HoldCapped);
+            end
+          end
+        end
+        hold_cycles[thread] <= begin_hold_i[thread] ? hold_cycles[thread] + 1 : 0;
+      end
+      hold_q <= begin_hold_i;
+      abandon_q <= ack_i & ack_abandon_i;
+      predictor_q <= mode_i.predictor;
+    end
+  end
+
+  // The reset clears the flops above, so a hold cut by reset is seen from a copy kept
+  // without reset.
+  logic [NumThreads-1:0] hold_before_reset;
+
+  always @(posedge clk_i) begin
+    hold_before_reset <= rst_ni ? begin_hold_i : '0;
+  end
+
+  always @(negedge rst_ni) begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (hold_before_reset[thread] === 1'b1) begin
+        hold_points.sample(thread_t'(thread), HoldReset);
       end
     end
   end

@@ -129,7 +129,11 @@ module ewh_tb_top;
       .sig_insert_i        (sig_insert),
       .sig_snoop_hit_i     (sig_snoop_hit),
       .sig_drain_hit_i     (sig_drain_hit),
-      .wb_snoop_lookup_i   (wb_snoop_lookup)
+      .wb_snoop_lookup_i   (wb_snoop_lookup),
+      .begin_hold_i        ({g_thread[1].u_tx_mgr.begin_hold_i, g_thread[0].u_tx_mgr.begin_hold_i}),
+      .interrupt_i         (interrupt_i),
+      .ack_i               ({g_thread[1].u_tx_mgr.ack_o, g_thread[0].u_tx_mgr.ack_o}),
+      .ack_abandon_i       ({g_thread[1].u_tx_mgr.ack_abandon_o, g_thread[0].u_tx_mgr.ack_abandon_o})
   );
 
   `include "ewh_probe.svh"
