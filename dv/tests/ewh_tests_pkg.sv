@@ -13,6 +13,7 @@ package ewh_tests_pkg;
   `include "test_isolation.svh"
   `include "test_device.svh"
   `include "test_coverage.svh"
+  `include "test_predictor.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     case (name)
@@ -173,6 +174,26 @@ package ewh_tests_pkg;
       "fairness_all_1024_3",
       "fairness_all_1024_4",
       "fairness_all_1024_5",
+      "fairness_single_predictor_16_1",
+      "fairness_single_predictor_16_2",
+      "fairness_single_predictor_16_3",
+      "fairness_single_predictor_16_4",
+      "fairness_single_predictor_16_5",
+      "fairness_single_predictor_1024_1",
+      "fairness_single_predictor_1024_2",
+      "fairness_single_predictor_1024_3",
+      "fairness_single_predictor_1024_4",
+      "fairness_single_predictor_1024_5",
+      "fairness_all_predictor_16_1",
+      "fairness_all_predictor_16_2",
+      "fairness_all_predictor_16_3",
+      "fairness_all_predictor_16_4",
+      "fairness_all_predictor_16_5",
+      "fairness_all_predictor_1024_1",
+      "fairness_all_predictor_1024_2",
+      "fairness_all_predictor_1024_3",
+      "fairness_all_predictor_1024_4",
+      "fairness_all_predictor_1024_5",
       "fairness_all_requester_wins": begin
         test_fairness_older_wins test = new(env);
         return test;
@@ -299,6 +320,50 @@ package ewh_tests_pkg;
       end
       "perf_load_throughput_snoops": begin
         test_perf_load_throughput test = new(env, 1024, 8);
+        return test;
+      end
+      "tx_random_predictor", "tx_random_predictor_2": begin
+        test_tx_random test = new(env, 0);
+        return test;
+      end
+      "tx_random_spill_predictor": begin
+        test_tx_random test = new(env, 1);
+        return test;
+      end
+      "predictor_plain_writer_on": begin
+        test_predictor_plain_writer test = new(env, 1);
+        return test;
+      end
+      "predictor_plain_writer_off": begin
+        test_predictor_plain_writer test = new(env, 0);
+        return test;
+      end
+      "predictor_abandon": begin
+        test_predictor_abandon test = new(env);
+        return test;
+      end
+      "predictor_core0_thread0": begin
+        test_predictor_core0_thread0 test = new(env);
+        return test;
+      end
+      "predictor_before_ack": begin
+        test_predictor_before_ack test = new(env);
+        return test;
+      end
+      "predictor_hold_interrupt": begin
+        test_predictor_hold_end test = new(env, HoldEndInterrupt);
+        return test;
+      end
+      "predictor_hold_mode_off": begin
+        test_predictor_hold_end test = new(env, HoldEndModeOff);
+        return test;
+      end
+      "predictor_hold_reset": begin
+        test_predictor_hold_end test = new(env, HoldEndReset);
+        return test;
+      end
+      "predictor_run_capacity": begin
+        test_predictor_run_capacity test = new(env);
         return test;
       end
       default: return null;

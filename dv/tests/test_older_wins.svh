@@ -213,6 +213,9 @@ class ewh_thread_counts;
   int unsigned     given;
   int unsigned     received;
   int unsigned     refuse_received;
+  int unsigned     held_begins;
+  int unsigned     held_cycles;
+  int unsigned     holds_drawn;
 endclass
 
 // eight threads increment 8 shared counters, one counter or all 8 per transaction
@@ -269,6 +272,9 @@ class test_fairness_older_wins extends ewh_older_wins_test;
     counts.given = env.refusal.given[agent];
     counts.received = env.refusal.received[agent];
     counts.refuse_received = env.refusal.refuse_received[agent];
+    counts.held_begins = core.threads[agent%2].held_begins;
+    counts.held_cycles = core.threads[agent%2].held_cycles;
+    counts.holds_drawn = core.holds_drawn[agent%2];
     return counts;
   endfunction
 
@@ -294,16 +300,19 @@ class test_fairness_older_wins extends ewh_older_wins_test;
       end
       if (causes == "") causes = " none";
       $display(
-          "thread %0d (core %0d thread %0d): commits %0d, aborts%s, most conflict aborts of one transaction %0d, cycles in aborted attempts %0d, refusals given %0d received %0d, SnpRefuse received %0d",
+          "thread %0d (core %0d thread %0d): commits %0d, aborts%s, most conflict aborts of one transaction %0d, cycles in aborted attempts %0d, refusals given %0d received %0d, SnpRefuse received %0d, holds drawn %0d, BEGINs held %0d for %0d cycles",
           agent, agent / 2, agent % 2, last.commits - first.commits, causes,
           env.cores[agent/2].thread_conflict_run_max[agent%2],
           last.aborted_cycles - first.aborted_cycles, last.given - first.given,
-          last.received - first.received, last.refuse_received - first.refuse_received);
+          last.received - first.received, last.refuse_received - first.refuse_received,
+          last.holds_drawn - first.holds_drawn, last.held_begins - first.held_begins,
+          last.held_cycles - first.held_cycles);
       if (last.commits - first.commits < low) low = last.commits - first.commits;
       if (last.commits - first.commits > high) high = last.commits - first.commits;
     end
-    env.note($sformatf("%s, %s, commits in %0d cycles after %0d of warm-up: lowest %0d, highest %0d",
+    env.note($sformatf("%s, predictor %s, %s, commits in %0d cycles after %0d of warm-up: lowest %0d, highest %0d",
                        requester_wins ? "requester wins" : $sformatf("older wins budget %0d", budget),
+                       cfg.predictor ? "on" : "off",
                        every_counter ? "all 8 counters per transaction" : "one counter per transaction",
                        window, warmup, low, high));
     if (low < 200)

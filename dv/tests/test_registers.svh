@@ -20,8 +20,8 @@ class test_apb_registers extends ewh_test;
   virtual task body();
     ewh_apb_driver apb = env.apb[0];
     logic [11:0] gaps[$] = '{
-        12'h01C,
-        12'h020,
+        12'h034,
+        12'h038,
         12'h03C,
         12'h05C,
         12'h07C,
@@ -42,6 +42,10 @@ class test_apb_registers extends ewh_test;
         12'h004,
         12'h014,
         12'h018,
+        12'h024,
+        12'h028,
+        12'h02C,
+        12'h030,
         12'h040,
         12'h044,
         12'h048,
@@ -67,6 +71,12 @@ class test_apb_registers extends ewh_test;
       env.apb[c].read_expect(12'h010, 32'h0000_FFFF);
       env.apb[c].read_expect(12'h014, 32'h0);
       env.apb[c].read_expect(12'h018, 32'h0);
+      env.apb[c].read_expect(12'h01C, 32'h0000_1005);
+      env.apb[c].read_expect(12'h020, 32'h0000_1000);
+      for (int t = 0; t < 2; t++) begin
+        env.apb[c].read_expect(12'h024 + 12'(8 * t), 32'h0);
+        env.apb[c].read_expect(12'h028 + 12'(8 * t), 32'h0);
+      end
       for (int t = 0; t < 2; t++)
       for (int r = 0; r < 7; r++) env.apb[c].read_expect(12'h040 + 12'(32 * t + 4 * r), 32'h0);
     end
@@ -87,11 +97,28 @@ class test_apb_registers extends ewh_test;
     end
 
     // fields, ranges and ignored bits
-    apb.write_expect(12'h008, 32'hFFFF_FFF8, 0);
+    apb.write_expect(12'h008, 32'hFFFF_FFF0, 0);
     apb.read_expect(12'h008, 32'h0);
+    apb.write_expect(12'h008, 32'hFFFF_FFF8, 0);
+    apb.read_expect(12'h008, 32'h8);
     apb.write_expect(12'h008, 32'h0000_0007, 0);
     apb.read_expect(12'h008, 32'h7);
     apb.write_expect(12'h008, 32'h0000_0000, 0);
+    apb.write_expect(12'h01C, 32'h0000_1001, 1);
+    apb.write_expect(12'h01C, 32'h0000_1007, 1);
+    apb.write_expect(12'h01C, 32'h0000_1000, 1);
+    apb.write_expect(12'h01C, 32'h0000_0005, 1);
+    apb.read_expect(12'h01C, 32'h0000_1005);
+    apb.write_expect(12'h01C, 32'h0000_0102, 0);
+    apb.read_expect(12'h01C, 32'h0000_0102);
+    apb.write_expect(12'h01C, 32'hFFFF_FFFE, 0);
+    apb.read_expect(12'h01C, 32'h0000_FF06);
+    apb.write_expect(12'h01C, 32'h0000_1005, 0);
+    apb.write_expect(12'h020, 32'hFFFF_0000, 0);
+    apb.read_expect(12'h020, 32'h0);
+    apb.write_expect(12'h020, 32'h1234_FFFF, 0);
+    apb.read_expect(12'h020, 32'h0000_FFFF);
+    apb.write_expect(12'h020, 32'h0000_1000, 0);
     apb.write_expect(12'h00C, 32'd16, 0);
     apb.read_expect(12'h00C, 32'd16);
     apb.write_expect(12'h00C, 32'd1024, 0);
@@ -133,6 +160,10 @@ class test_apb_registers extends ewh_test;
       apb.write_expect(12'h008, 32'h1, 1);
       apb.write_expect(12'h00C, 32'd512, 1);
       apb.write_expect(12'h010, 32'h0000_0F0F, 1);
+      apb.write_expect(12'h01C, 32'h0000_0803, 1);
+      apb.write_expect(12'h020, 32'h0000_0100, 1);
+      apb.read_expect(12'h01C, 32'h0000_1005);
+      apb.read_expect(12'h020, 32'h0000_1000);
       apb.read_expect(12'h008, 32'h0);
       apb.read_expect(12'h00C, 32'h100);
       env.wait_cycles(150);
