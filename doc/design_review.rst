@@ -241,3 +241,64 @@ failing top-level test and DR-22 by the fairness runs.
      - The entry of a transactional local requester is freed in the cycle
        after the requester's abort.
      - hazard_tracker_aborted; formal proof age_fair_refusal
+
+The retry predictor, built after the first release, was reviewed in the same
+way before its RTL was written, and its fixes are part of the specification
+(Interface, section Retry predictor). The core driver checks the run and the
+hint of every response against the reference model, and the bound of every
+hold on the outer BEGIN that follows a conflict abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 34 16
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-29
+     - major
+     - A transaction loses to a plain store of a neighbour every 800
+       cycles. After a back-off it starts again at a random point of the
+       neighbour's period, fits only about one time in three, and its
+       commit rate falls about fifteen-fold.
+     - A conflict abort lost to a non-transactional request draws no hold
+       and leaves the run unchanged.
+     - predictor_plain_writer_on, predictor_plain_writer_off
+   * - DR-30
+     - major
+     - The core follows the fall-back hint and takes a lock. Its next,
+       unrelated BEGIN keeps the abandoned transaction's timestamp, older
+       than every live transaction, and aborts younger holders again.
+     - ACK has an abandon flag that ends the run and the hold and makes the
+       next outer BEGIN take a fresh timestamp.
+     - predictor_abandon
+   * - DR-31
+     - major
+     - The LFSR of core 0 thread 0 is seeded with zero. Every draw is zero,
+       so that thread is never held and retries through older transactions
+       as before.
+     - The reset value of the LFSR mixes core ID and thread into a constant
+       whose bit 0 is set, so it is never zero.
+     - predictor_core0_thread0
+   * - DR-32
+     - major
+     - A nested BEGIN sent before the core saw the abort is taken as the next
+       outer BEGIN and held, with the ACK queued behind it, so the thread
+       stays in the aborted state for the whole hold. A hold of 255 units of
+       4,096 cycles froze the thread for 3.3 ms.
+     - Commands in the aborted state are answered at once and only an outer
+       BEGIN after the ACK is held. K is 2 to 6, the unit at most 1,024
+       cycles, and HOLD_CAP caps the hold.
+     - predictor_before_ack; the hold bound on every outer BEGIN after a
+       conflict abort
+   * - DR-33
+     - minor
+     - After 3 conflict aborts, 1 capacity abort and 2 conflict aborts the
+       response's consecutive-abort count reads 6, while the run is 2 and
+       the hint says retry, so the hold cannot be derived from what the core
+       sees.
+     - The abort response and STATUS carry the run that drives the hint and
+       the hold.
+     - predictor_run_capacity; the run and hint of every response
