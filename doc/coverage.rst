@@ -87,7 +87,17 @@ victim_cover         11    C2 of a fill that misses in its set: invalid way, PLR
                            choice or no evictable way, with and without masked ways
 signature_cover      11    a spill insert, a snoop query hit and a drain query hit,
                            per thread
+hold_cover           9     the retry hold of either thread: its start, and its end by
+                           expiry, interrupt, the predictor turned off, an ACK with
+                           abandon or reset, and a hold that lasted HOLD_CAP cycles
 ===================  ====  ==========================================================
+
+The hold is the transaction manager's ``begin_hold_i`` of each thread. Its
+end is put down to an interrupt when ``interrupt_i`` is high in the cycle it
+falls, to the predictor when the field was cleared in the cycle before, and to
+an abandon when the transaction manager's ``ack_o`` and ``ack_abandon_o``
+were high in the cycle before. A hold that reset cuts is seen from a copy of
+the hold kept without reset, sampled at the falling edge of ``rst_ni``.
 
 The conflict table (Interface, section Conflict policy) is covered cell by
 cell. A cell is the policy, the locality of the requester, its kind
