@@ -250,7 +250,8 @@ class ewh_core_driver;
   // cycle can last. The abort cycle is taken as the cycle before the response, its latest
   // possible place, so the bound is never tighter than the specification's.
   function void check_hold(ewh_thread_state st, bit presented, bit taken, longint now);
-    bit held = presented && !taken;
+    // no port takes a transfer before the first cycle after reset
+    bit held = presented && !taken && now >= env.release_edge + 4;
     if (held) begin
       st.held_cycles++;
       if (!st.held_last) begin

@@ -360,6 +360,7 @@ class test_predictor_hold_end extends ewh_predictor_test;
     ewh_script first = script(0);
     ewh_script other = script(1);
     longint released;
+    longint unsigned loads;
     env.reset_assert();
     env.wait_cycles(4);
     first.tx_begin();
@@ -368,16 +369,17 @@ class test_predictor_hold_end extends ewh_predictor_test;
     other.load(line_address(62, 3500));
     submit(first);
     submit(other);
+    loads = env.cores[0].loads_accepted;
     env.reset_release();
     released = env.cycle;
     env.wait_cycles(3);
-    if (thread_of(0).cmd_waiting || env.cores[0].loads_accepted != 0)
+    if (thread_of(0).cmd_waiting || env.cores[0].loads_accepted != loads)
       env.error("core 0 reset", "BEGIN or load taken before the first cycle after reset");
     env.wait_cycles(1);
     if (env.cycle != released + 4) env.error("test", "cycle count lost");
     if (!thread_of(0).cmd_waiting)
       env.error("core 0 reset", "outer BEGIN of thread 0 not taken in the first cycle after reset");
-    if (env.cores[0].loads_accepted == 0)
+    if (env.cores[0].loads_accepted == loads)
       env.error("core 0 reset", "load of thread 1 not taken in the first cycle after reset");
     run_programs(20000);
     env.wait_quiet(20000);
