@@ -18,7 +18,7 @@ endif
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab cfg coverage formal mutants model synth pnr unit dv clean
+.PHONY: all lint test elab cfg coverage formal mutants model synth pnr unit dv fairness clean
 
 all: lint test elab
 
@@ -48,6 +48,10 @@ unit:
 
 dv:
 	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) test
+
+# five-seed fairness runs with the retry predictor on, outside CI
+fairness:
+	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) TESTS=$(CURDIR)/dv/tests/fairness.list test
 
 coverage:
 	$(MAKE) --no-print-directory -C dv/coverage BUILD=$(BUILD)/coverage all

@@ -1,5 +1,5 @@
 #!/bin/bash
-# usage: draw.sh [-s SEED] [-c CONTROL] [-d DATAPATH] [-f FILES] [TABLE]
+# usage: draw.sh [-s SEED] [-c CONTROL] [-d DATAPATH] [-f FILES] [-r REV] [TABLE]
 #
 # Draws one-line faults on the RTL of the units and appends them to TABLE
 # (default dv/mutants/mutants.tsv). Rows already in the table are kept as they
@@ -7,7 +7,7 @@
 #
 # Candidate lines are the code lines of rtl/ewh_*.sv without ewh_pkg.sv and
 # ewh_l1d.sv, or those of them whose path matches the extended regular
-# expression FILES. Blank lines, comments, declarations (ports, parameters, types,
+# expression FILES, and with REV only the lines that changed since that revision. Blank lines, comments, declarations (ports, parameters, types,
 # signals), loop headers, elaboration checks and everything from
 # `ifndef SYNTHESIS to the end of the module are left out, and so is a line
 # that no operator below applies to.
@@ -29,13 +29,15 @@ seed="emiwarden-htm mutants"
 control=15
 datapath=15
 files='.'
+revision=''
 
-while getopts "s:c:d:f:" option; do
+while getopts "s:c:d:f:r:" option; do
   case $option in
     s) seed=$OPTARG ;;
     c) control=$OPTARG ;;
     d) datapath=$OPTARG ;;
     f) files=$OPTARG ;;
+    r) revision=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
@@ -121,6 +123,19 @@ candidates() {
     }'
 }
 
+# file and line of every line added or changed since REV
+changed_lines() {
+  cd "$root"
+  git diff -U0 "$revision" -- rtl | awk '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ {
+      split($3, added, ",")
+      start = substr(added[1], 2)
+      count = (added[2] == "") ? 1 : added[2]
+      for (line = start; line < start + count; line++) print file "\t" line
+    }'
+}
+
 # the unit test whose Makefile names the file, the one named after the file first
 test_of() {
   local file=$1 unit name
@@ -150,12 +165,19 @@ fi
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 candidates > "$work/all"
+if [ -n "$revision" ]; then
+  changed_lines > "$work/changed"
+  awk -F '\t' 'FILENAME == ARGV[1] { keep[$1 "\t" $2] = 1; next } ($1 "\t" $2) in keep' \
+    "$work/changed" "$work/all" > "$work/kept"
+  mv "$work/kept" "$work/all"
+fi
 grep -v '^#' "$table" | tail -n +2 | cut -f 2,3 > "$work/taken" || true
 last=$(grep -v '^#' "$table" | tail -n +2 | cut -f 1 | sed 's/^M//' | sort -n | tail -n 1)
 next=$((10#${last:-0} + 1))
 
 scope=""
 [ "$files" = . ] || scope=", files '$files'"
+[ -z "$revision" ] || scope="$scope, lines changed since $revision"
 echo "# draw: seed '$seed', $control control, $datapath datapath$scope" >> "$table"
 for class in control datapath; do
   count=$control
