@@ -365,6 +365,8 @@ package ewh_tests_pkg;
       end
       "abort_two_causes": begin
         test_abort_two_causes test = new(env);
+        return test;
+      end
       "tx_random_predictor", "tx_random_predictor_2": begin
         test_tx_random test = new(env, 0);
         return test;
