@@ -26,6 +26,7 @@ REPORT := python3 $(SYN_DIR)/report.py
 WC_LIBS = $$($(ORFS) DESIGN_NAME=$(TOP) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 CELLS_NETLIST ?= $(call RESULTS,$(TOP))/1_2_yosys.v
 CELLS_REPORT ?= $(BUILD)/$(TOP)_cells_by_unit.txt
+LAYOUT_BUILDS ?= $(BUILD)
 
 # gate-level reset check of one laid-out unit, outside CI
 GATE_UNIT ?= ewh_store_buffer
@@ -76,9 +77,9 @@ pnr:
 	done; \
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) layouts && [ $$failed -eq 0 ]
 
-# slack, unrouted nets and drc violations of every layout in BUILD
+# cells, area, slack, unrouted nets and drc violations of every layout in LAYOUT_BUILDS
 layouts:
-	$(REPORT) layouts --strict $(BUILD) | tee $(BUILD)/layouts.txt
+	$(REPORT) layouts --strict $(LAYOUT_BUILDS) | tee $(BUILD)/layouts.txt
 
 # a netlist simulated from X with the platform's cell models
 gate:

@@ -175,66 +175,22 @@ def number(text, what, log):
 
 
 def layouts(args):
-    logs = os.path.join(args.build, "logs", "asap7")
-    designs = args.designs or sorted(
-        os.path.basename(os.path.dirname(os.path.dirname(path)))
-        for path in glob.glob(os.path.join(logs, "*", "base", "2_1_floorplan.log")))
-    if not designs:
-        fail(f"no layout under {logs}")
-
     rows = []
     failed = False
-    for design in designs:
-        log = os.path.join(logs, design, "base", "7_signoff.log")
-        if not os.path.isfile(log):
-            fail(f"{log} is missing")
-        corners = {}
-        unrouted = drc = None
-        with open(log) as signoff:
-            for line in signoff:
-                line = line.strip()
-                found = SIGNOFF["corner"].match(line)
-                if found:
-                    corners[found.group(1)] = (number(found.group(2), "setup slack", log),
-                                               number(found.group(3), "hold slack", log))
-                found = SIGNOFF["unrouted"].match(line)
-                if found:
-                    unrouted = int(number(found.group(1), "unrouted nets", log))
-                found = SIGNOFF["drc"].match(line)
-                if found:
-                    drc = int(number(found.group(1), "drc violations", log))
-        for corner in args.corners:
-            if corner not in corners:
-                fail(f"{log}: no slack line for corner {corner}")
-        if unrouted is None or drc is None:
-            fail(f"{log}: no unrouted-net or drc line")
+    for build in args.builds:
+        logs = os.path.join(build, "logs", "asap7")
+        designs = args.designs or sorted(
+            os.path.basename(os.path.dirname(os.path.dirname(path)))
+            for path in glob.glob(os.path.join(logs, "*", "base", "2_1_floorplan.log")))
+        if not designs:
+            fail(f"no layout under {logs}")
+        for design in designs:
+            row, met = layout_row(args, build, logs, design)
+            rows.append(row)
+            failed |= not met
 
-        # run time over every step log
-        seconds = 0.0
-        for step in glob.glob(os.path.join(logs, design, "base", "[1-6]_*.log")):
-            if step.endswith(".tmp.log"):
-                continue
-            with open(step) as text:
-                for found in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)", text.read()):
-                    hours, minutes, secs = found.groups()
-                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-
-        # cells after synthesis, the hierarchy total coming last
-        stat = os.path.join(args.build, "reports", "asap7", design, "base", "synth_stat.txt")
-        if not os.path.isfile(stat):
-            fail(f"{stat} is missing")
-        with open(stat) as text:
-            counts = re.findall(r"^\s+(\d+)\s+\S+\s+cells$", text.read(), re.MULTILINE)
-        if not counts:
-            fail(f"{stat}: no cell count")
-
-        slacks = [value for corner in args.corners for value in corners[corner]]
-        met = min(slacks) >= 0 and unrouted == 0 and drc == 0
-        failed |= not met
-        rows.append([design, counts[-1]] + [f"{value:.1f}" for value in slacks] +
-                    [str(unrouted), str(drc), f"{seconds / 60:.0f}", "met" if met else "FAILED"])
-
-    header = ["design", "cells"] + [f"{corner} {check}" for corner in args.corners for check in ("setup", "hold")] + \
+    header = ["design", "cells", "area um2"] + \
+             [f"{corner} {check}" for corner in args.corners for check in ("setup", "hold")] + \
              ["unrouted", "drc", "min", "result"]
     widths = [max(len(row[index]) for row in rows + [header]) for index in range(len(header))]
     for row in [header] + rows:
@@ -242,6 +198,67 @@ def layouts(args):
                         for index, (field, width) in enumerate(zip(row, widths))))
     if failed and args.strict:
         sys.exit(2)
+
+
+def layout_row(args, build, logs, design):
+    log = os.path.join(logs, design, "base", "7_signoff.log")
+    if not os.path.isfile(log):
+        fail(f"{log} is missing")
+    corners = {}
+    unrouted = drc = None
+    with open(log) as signoff:
+        for line in signoff:
+            line = line.strip()
+            found = SIGNOFF["corner"].match(line)
+            if found:
+                corners[found.group(1)] = (number(found.group(2), "setup slack", log),
+                                           number(found.group(3), "hold slack", log))
+            found = SIGNOFF["unrouted"].match(line)
+            if found:
+                unrouted = int(number(found.group(1), "unrouted nets", log))
+            found = SIGNOFF["drc"].match(line)
+            if found:
+                drc = int(number(found.group(1), "drc violations", log))
+    for corner in args.corners:
+        if corner not in corners:
+            fail(f"{log}: no slack line for corner {corner}")
+    if unrouted is None or drc is None:
+        fail(f"{log}: no unrouted-net or drc line")
+
+    # run time over every step log
+    seconds = 0.0
+    for step in glob.glob(os.path.join(logs, design, "base", "[1-6]_*.log")):
+        if step.endswith(".tmp.log"):
+            continue
+        with open(step) as text:
+            for found in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)", text.read()):
+                hours, minutes, secs = found.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+
+    # cells after synthesis, the hierarchy total coming last
+    stat = os.path.join(build, "reports", "asap7", design, "base", "synth_stat.txt")
+    if not os.path.isfile(stat):
+        fail(f"{stat} is missing")
+    with open(stat) as text:
+        counts = re.findall(r"^\s+(\d+)\s+\S+\s+cells$", text.read(), re.MULTILINE)
+    if not counts:
+        fail(f"{stat}: no cell count")
+
+    # routed design area from the flow's final report
+    report = os.path.join(logs, design, "base", "6_report.log")
+    if not os.path.isfile(report):
+        fail(f"{report} is missing")
+    with open(report) as text:
+        areas = re.findall(r"^Design area (\S+) um?\^2 (\S+)% utilization", text.read(), re.MULTILINE)
+    if not areas:
+        fail(f"{report}: no design area")
+    area = number(areas[-1][0], "design area", report)
+
+    slacks = [value for corner in args.corners for value in corners[corner]]
+    met = min(slacks) >= 0 and unrouted == 0 and drc == 0
+    row = [design, counts[-1], f"{area:.0f}"] + [f"{value:.1f}" for value in slacks] + \
+          [str(unrouted), str(drc), f"{seconds / 60:.0f}", "met" if met else "FAILED"]
+    return row, met
 
 
 parser = argparse.ArgumentParser()
@@ -256,8 +273,8 @@ command.set_defaults(run=cells)
 command = commands.add_parser("layouts")
 command.add_argument("--corners", nargs="+", default=["WC", "BC"])
 command.add_argument("--strict", action="store_true")
-command.add_argument("build")
-command.add_argument("designs", nargs="*")
+command.add_argument("--designs", nargs="+")
+command.add_argument("builds", nargs="+")
 command.set_defaults(run=layouts)
 args = parser.parse_args()
 args.run(args)
