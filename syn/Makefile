@@ -28,15 +28,38 @@ CELLS_NETLIST ?= $(call RESULTS,$(TOP))/1_2_yosys.v
 CELLS_REPORT ?= $(BUILD)/$(TOP)_cells_by_unit.txt
 LAYOUT_BUILDS ?= $(BUILD)
 
-# gate-level reset check of one laid-out unit, outside CI
+# gate-level checks of one netlist, outside CI
 GATE_UNIT ?= ewh_store_buffer
 GATE_NETLIST ?= $(call RESULTS,$(GATE_UNIT))/6_final.v
+GATE_DIR = $(BUILD)/gate/$(GATE_UNIT)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
+             $(SYN_DIR)/fakeram_256x128.sv $(SYN_DIR)/fakeregfile_128x64.sv
 IVERILOG ?= iverilog
 VVP ?= vvp
 VERILATOR ?= verilator
+BUILD_JOBS ?= 2
+JOBS ?= 2
 ROOT := $(abspath $(SYN_DIR)/..)
+
+# payload outputs that may be X while their valid is low (Interface, section Conventions);
+# each is split into as many fields as its valid has bits
+GATE_PAYLOADS_ewh_l1d := load_rsp_o=load_rsp_valid_o tx_rsp_o=tx_rsp_valid_o \
+                         fab_req_o=fab_req_valid_o fab_rsp_out_o=fab_rsp_out_valid_o \
+                         fab_dat_out_o=fab_dat_out_valid_o \
+                         apb_prdata_o=apb_psel_i&&apb_penable_i&&!apb_pwrite_i
+GATE_PAYLOADS = $(GATE_PAYLOADS_$(GATE_UNIT))
+
+# The C++ of a netlist is compiled without optimization, because at -Os that of ewh_l1d
+# does not build within hours.
+GATE_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --build-jobs $(BUILD_JOBS) \
+              --output-groups 0 --output-split 20000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# top-level tests with every ewh_l1d replaced by the netlist
+GATE_TESTS ?= smoke
+GATE_TEST_SECONDS ?= 14400
+GATE_TB_FILES := $(ROOT)/dv/tb/ewh_tb_if.sv $(ROOT)/dv/tb/ewh_tb_pkg.sv \
+                 $(ROOT)/dv/tests/ewh_tests_pkg.sv $(ROOT)/dv/tb/ewh_tb_top.sv
 
 # unit testbenches that run on a netlist of their unit: top, then sources besides the package
 GATE_TEST_ewh_apb_regs := tb_regs $(ROOT)/rtl/ewh_age_fair.sv $(ROOT)/dv/unit/regs/tb_regs.sv
@@ -44,7 +67,7 @@ GATE_TEST_ewh_store_buffer := tb_store_buffer $(ROOT)/dv/unit/store_buffer/tb_st
 GATE_TEST_ewh_tx_mgr := tb_tx_mgr $(ROOT)/dv/unit/tx_mgr/tb_tx_mgr.sv
 GATE_TEST = $(GATE_TEST_$(GATE_UNIT))
 
-.PHONY: synth cells pnr layouts gate gate-test
+.PHONY: synth cells pnr layouts gate gate-test gate-smoke
 
 # synthesis of the full block, then timing of its netlist at the slow corner
 synth:
@@ -81,20 +104,36 @@ pnr:
 layouts:
 	$(REPORT) layouts --strict $(LAYOUT_BUILDS) | tee $(BUILD)/layouts.txt
 
-# a netlist simulated from X with the platform's cell models
+# a netlist simulated from X with the platform's cell models and the macro models
 gate:
-	@mkdir -p $(BUILD)/gate/$(GATE_UNIT)
+	@mkdir -p $(GATE_DIR)
 	$(file >$(BUILD)/gate_ports.awk,$(GATE_PORTS_AWK))
-	awk -v top=$(GATE_UNIT) -v dir=$(BUILD)/gate/$(GATE_UNIT) -f $(BUILD)/gate_ports.awk $(GATE_NETLIST)
-	$(IVERILOG) -g2012 -o $(BUILD)/gate/$(GATE_UNIT)/reset.vvp -I $(BUILD)/gate/$(GATE_UNIT) \
+	awk -v top=$(GATE_UNIT) -v dir=$(GATE_DIR) -v payloads='$(GATE_PAYLOADS)' \
+	  -f $(BUILD)/gate_ports.awk $(GATE_NETLIST)
+	$(IVERILOG) -g2012 -s gate_reset_tb -o $(GATE_DIR)/reset.vvp -I $(GATE_DIR) \
 	  $(SYN_DIR)/gate_reset_tb.sv $(GATE_NETLIST) $(GATE_CELLS)
-	$(VVP) -n $(BUILD)/gate/$(GATE_UNIT)/reset.vvp | tee $(BUILD)/gate/$(GATE_UNIT)/reset.log
-	@grep -q 'every output known after reset' $(BUILD)/gate/$(GATE_UNIT)/reset.log
+	$(VVP) -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
+	@grep -q 'every output known after reset' $(GATE_DIR)/reset.log
 	$(if $(GATE_TEST),$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) gate-test)
+
+# the tests of GATE_TESTS with the seeds of tests.list
+gate-smoke:
+	@[ $(GATE_UNIT) = $(TOP) ] || { echo "gate-smoke: GATE_UNIT must be $(TOP)"; exit 1; }
+	@mkdir -p $(GATE_DIR)/top
+	for test in $(GATE_TESTS); do grep -E "^$$test " $(ROOT)/dv/tests/tests.list || exit 1; done \
+	  > $(GATE_DIR)/top/tests.list
+	$(VERILATOR) $(GATE_VFLAGS) --assert --x-assign unique --x-initial unique \
+	  -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+	  -DEWH_GATE --top-module ewh_tb_top -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
+	  -Mdir $(GATE_DIR)/top/obj -o ewh_tb_top \
+	  $(ROOT)/rtl/ewh_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_TB_FILES) \
+	  > $(GATE_DIR)/top/build.log 2>&1 || { tail -40 $(GATE_DIR)/top/build.log; exit 1; }
+	JOBS=$(JOBS) TEST_SECONDS=$(GATE_TEST_SECONDS) $(ROOT)/dv/tests/run_tests.sh $(GATE_DIR)/top/obj/ewh_tb_top $(GATE_DIR)/top/tests.list \
+	  /dev/null $(GATE_DIR)/top/logs | tee $(GATE_DIR)/top/result.txt
 
 # the unit's own testbench on its netlist, two-state under Verilator
 gate-test:
-	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -j $(or $(NUM_CORES),2) \
+	$(VERILATOR) $(GATE_VFLAGS) \
 	  --top-module $(firstword $(GATE_TEST)) -Mdir $(BUILD)/gate/$(GATE_UNIT)/obj -o test \
 	  $(ROOT)/rtl/ewh_pkg.sv $(wordlist 2,99,$(GATE_TEST)) $(GATE_NETLIST) $(GATE_CELLS) \
 	  > $(BUILD)/gate/$(GATE_UNIT)/test_build.log 2>&1
@@ -135,16 +174,25 @@ puts "router drc violations [regexp -all {violation type} [read $$drc_report]]"
 close $$drc_report
 endef
 
-# inputs other than clock and reset are held at zero
+# Inputs other than clock and reset are held at zero. A payload output is checked in
+# fields, each only while its bit of the qualifier is not 0.
 define GATE_PORTS_AWK
+BEGIN {
+  for (rule = 1; rule <= split(payloads, rules, " "); rule++) {
+    split(rules[rule], pair, "=")
+    qualifier[pair[1]] = pair[2]
+  }
+}
 $$1 == "module" { name = $$2; sub(/\(.*/, "", name); inside = (name == top) }
 inside && $$1 == "endmodule" { inside = 0 }
 inside && ($$1 == "input" || $$1 == "output") && $$NF ~ /;$$/ {
   port = $$NF; sub(/;$$/, "", port)
   width = (NF == 3) ? $$2 " " : ""
+  bits[port] = 1
+  if (NF == 3) { split(substr($$2, 2, length($$2) - 2), range, ":"); bits[port] = range[1] - range[2] + 1 }
   if ($$1 == "output") {
     declarations = declarations "wire " width port ";\n"
-    checks = checks "if ($$isunknown(" port ")) begin errors++; $$display(\"unknown: " port " = %b\", " port "); end\n"
+    outputs[++count_outputs] = port
   } else if (port != "clk_i" && port != "rst_ni") {
     declarations = declarations "logic " width port " = '0;\n"
   }
@@ -153,8 +201,25 @@ inside && ($$1 == "input" || $$1 == "output") && $$NF ~ /;$$/ {
 }
 END {
   if (count["input"] == 0 || count["output"] == 0) { print "no ports of " top > "/dev/stderr"; exit 1 }
-  printf "%s%s u_dut (\n%s\n);\n", declarations, top, connections > (dir "/gate_ports.svh")
+  for (port in qualifier) {
+    if (!(port in bits)) { print "payload " port " is no port of " top > "/dev/stderr"; exit 1 }
+  }
+  for (index_output = 1; index_output <= count_outputs; index_output++) {
+    port = outputs[index_output]
+    if (!(port in qualifier)) {
+      checks = checks "if ($$isunknown(" port ")) begin errors++; $$display(\"unknown: " port " = %b\", " port "); end\n"
+      continue
+    }
+    valid = qualifier[port]
+    fields = (valid in bits) ? bits[valid] : 1
+    if (bits[port] % fields != 0) { print port " does not split into " fields " fields" > "/dev/stderr"; exit 1 }
+    field = bits[port] / fields
+    qualifiers = qualifiers "wire [" fields - 1 ":0] valid_of_" port " = " valid ";\n"
+    checks = checks "for (int i = 0; i < " fields "; i++) if (valid_of_" port "[i] !== 1'b0 && $$isunknown(" port "[i*" field " +: " field "])) begin errors++; $$display(\"unknown while valid: " port "[%0d] = %b\", i, " port "[i*" field " +: " field "]); end\n"
+    count["payload"]++
+  }
+  printf "%s%s u_dut (\n%s\n);\n%s", declarations, top, connections, qualifiers > (dir "/gate_ports.svh")
   printf "%s", checks > (dir "/gate_checks.svh")
-  printf "%s: %d inputs, %d outputs\n", top, count["input"], count["output"]
+  printf "%s: %d inputs, %d outputs, %d of them payloads checked under their valid\n", top, count["input"], count["output"], count["payload"]
 }
 endef
