@@ -74,12 +74,19 @@ module ewh_tb_top;
         .fab_dat_in_ready_o  (fabric_if[c].dat_in_ready),
         .fab_dat_in_i        (fabric_if[c].dat_in)
     );
+`ifndef EWH_GATE
     assign tracker_if[c].query = dut.u_age_fair.refuse_query_i;
     assign tracker_if[c].allowed = dut.u_age_fair.refuse_allowed_o;
     assign tracker_if[c].take = dut.u_age_fair.refuse_take_i;
     assign tracker_if[c].snoop_refused_by = dut.u_age_fair.snoop_refused_by_i;
     assign tracker_if[c].freed = dut.u_age_fair.refuse_release_i;
+`endif
   end
+
+  // With EWH_GATE every ewh_l1d is the synthesized netlist (make -C syn gate-smoke), which
+  // has none of the internal signals that the tracker checks, the cover points and the
+  // probes read.
+`ifndef EWH_GATE
 
   bind ewh_l1d ewh_cover #(
       .Cfg(Cfg)
@@ -133,6 +140,7 @@ module ewh_tb_top;
   );
 
   `include "ewh_probe.svh"
+`endif
 
   initial begin
     string   name;
@@ -163,10 +171,12 @@ module ewh_tb_top;
     env.apb[1].vif = apb_if[1];
     env.apb[2].vif = apb_if[2];
     env.apb[3].vif = apb_if[3];
+`ifndef EWH_GATE
     env.refusal.tracker[0] = tracker_if[0];
     env.refusal.tracker[1] = tracker_if[1];
     env.refusal.tracker[2] = tracker_if[2];
     env.refusal.tracker[3] = tracker_if[3];
+`endif
     for (int c = 0; c < Cores; c++) begin
       env.cores[c].idle();
       env.apb[c].idle();
