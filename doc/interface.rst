@@ -24,6 +24,15 @@ this chapter count such cycles. An address is a byte address of
 ``ewh_pkg::PaddrWidth`` (40) bits. Bytes are little-endian on every data
 field, so byte *i* of a field is bits ``[8*i+7:8*i]``.
 
+A payload output is undefined while its valid is low and may then carry any
+value, X included in a gate-level simulation. This holds for each element of
+``load_rsp_o`` and ``tx_rsp_o`` while its bit of ``load_rsp_valid_o`` or
+``tx_rsp_valid_o`` is low, for ``fab_req_o``, ``fab_rsp_out_o`` and
+``fab_dat_out_o`` while their valid is low, and for ``apb_prdata_o`` outside
+the access phase of a read. Every other output (every valid and ready,
+``apb_pslverr_o`` and ``store_buffer_empty_o``) is known in every cycle from
+the end of reset.
+
 The address of a line splits into the following fields.
 
 ============  ===========  ===============================================
