@@ -293,6 +293,109 @@ cycle, and the PLRU's three ordered touches need about nine cells a tree
 bit. The full table of the release netlist is written by make synth to
 ``ewh_l1d_cells_by_unit.txt`` in ``BUILD``.
 
+Commit f900bf8 synthesizes to 372,714 cells (make synth), with u_tag_array
+and u_mshr at the cell counts of the release netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 12 18 20
+
+   * - Instance
+     - Cells
+     - Share
+     - Area (µm²)
+     - Flops
+   * - u_tag_array
+     - 84,004
+     - 22.5 %
+     - 13,240.7
+     - 7,297
+   * - u_mshr
+     - 63,496
+     - 17.0 %
+     - 7,823.4
+     - 6,406
+   * - u_wb_buffer
+     - 39,030
+     - 10.5 %
+     - 4,816.5
+     - 4,486
+   * - g_thread[1].u_store_buffer
+     - 32,647
+     - 8.8 %
+     - 4,142.4
+     - 2,992
+   * - g_thread[0].u_store_buffer
+     - 32,418
+     - 8.7 %
+     - 4,127.4
+     - 2,992
+   * - u_snoop
+     - 23,351
+     - 6.3 %
+     - 2,762.1
+     - 2,639
+   * - g_thread[1].u_signature
+     - 19,950
+     - 5.4 %
+     - 2,524.4
+     - 2,188
+   * - g_thread[0].u_signature
+     - 19,547
+     - 5.2 %
+     - 2,485.8
+     - 2,188
+   * - u_lsu
+     - 19,338
+     - 5.2 %
+     - 2,242.1
+     - 997
+   * - u_age_fair
+     - 11,574
+     - 3.1 %
+     - 1,589.1
+     - 875
+   * - u_drain
+     - 11,391
+     - 3.1 %
+     - 1,172.6
+     - 496
+   * - u_fabric
+     - 8,355
+     - 2.2 %
+     - 1,236.7
+     - 1,646
+   * - u_apb_regs
+     - 2,707
+     - 0.7 %
+     - 408.0
+     - 479
+   * - g_thread[1].u_tx_mgr
+     - 2,429
+     - 0.7 %
+     - 289.1
+     - 121
+   * - g_thread[0].u_tx_mgr
+     - 2,163
+     - 0.6 %
+     - 253.9
+     - 121
+   * - cells of ewh_l1d itself
+     - 296
+     - 0.1 %
+     - 28.5
+     - 0
+   * - u_data_array
+     - 16
+     - 0.0 %
+     - 22,015.1
+     - 0
+   * - u_rst_sync
+     - 2
+     - 0.0 %
+     - 0.8
+     - 2
+
 Unit layouts
 ------------
 
@@ -315,8 +418,10 @@ router DRC violation.
 The first ewh_l1d figures are those of the RTL before the snoop abort was
 registered, with the immediate refusal (Interface, section Snoop answers)
 and its MSHR probe in the snoop unit's C1 stage. The release figures are
-those of the RTL of this release. The ewh_tx_mgr figures predate the
-command register of ewh_tx_mgr.
+those of the RTL of this release. The f900bf8 figures are those of commit
+f900bf8, on a machine shared with layout runs, which explains its longer
+synthesis time. The ewh_tx_mgr figures predate the command register of
+ewh_tx_mgr.
 
 .. list-table::
    :header-rows: 1
@@ -353,6 +458,23 @@ command register of ewh_tx_mgr.
    * - ewh_l1d worst and total setup slack, WC, clock group, after
        pre-placement buffering, release
      - -825.1 and -2,469,414.3 (3,764 failing endpoints)
+     - make synth
+   * - ewh_l1d cells after synthesis, f900bf8
+     - 372,714
+     - make synth
+   * - ewh_l1d cell area after synthesis, f900bf8
+     - 71,158.5
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, f900bf8
+     - 1 h 29 min 11 s and 1.24 GB
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       f900bf8
+     - -20,421.8 (12,025 failing endpoints)
+     - make synth
+   * - ewh_l1d worst and total setup slack, WC, clock group, after
+       pre-placement buffering, f900bf8
+     - -647.2 and -1,798,951.9 (3,763 failing endpoints)
      - make synth
    * - ewh_tx_mgr cells after synthesis
      - 1,021
@@ -471,6 +593,31 @@ adds the MSHR, tracker and tag-array changes of the same release, gives
      - -111.8
      - the same start to a load pipe's response valid
 
+Commit f900bf8 gives -647.2 over 3,763 endpoints on the same path (make
+synth). The load pipes no longer fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Endpoint unit
+     - Failing endpoints
+     - Worst slack
+     - Path
+   * - u_mshr
+     - 3,728
+     - -647.2
+     - control-port tag compare in C2 to the MSHR target offsets, through
+       the same units as above
+   * - u_age_fair
+     - 32
+     - -558.7
+     - the same start to the tracker's entry holders
+   * - u_drain
+     - 3
+     - -211.1
+     - the same start to the drain's C3 register
+
 The startpoint named in the report is the snoop unit's C2 entry index,
 because the snoop's tag drives the shared control-port compare. The same
 compare serves the drain's own lookup, so the path is real for the drain.
@@ -482,22 +629,45 @@ not been made.
 Gate-level check
 ----------------
 
-make gate simulates one netlist with the platform's RVT cell models and its
-empty filler and tap models. ``GATE_UNIT`` names the unit and
+The gate-level targets simulate one netlist with the platform's RVT cell
+models, its empty filler and tap models, and behavioural models of the two
+macros with the macro port names (``syn/fakeram_256x128.sv`` and
+``syn/fakeregfile_128x64.sv``). ``GATE_UNIT`` names the unit and
 ``GATE_NETLIST`` the netlist, by default the unit's routed ``6_final.v``.
-The check is outside CI.
+The targets are outside CI. The platform's own Verilog model of
+fakeregfile_128x64 has the ports of the one-port RAM, so it cannot be used.
 
-The reset check runs under Icarus and starts from X. Every input other than
-the clock and reset is held at zero, reset is asserted for 8 cycles, and 4
-cycles after its release every output must be free of X and Z
-(``syn/gate_reset_tb.sv``, with the port list taken from the netlist). For
-ewh_apb_regs (with ewh_age_fair in RTL), ewh_store_buffer and ewh_tx_mgr,
-make gate then builds the unit testbench with the netlist under Verilator
-and requires every test to pass. Of these, only the testbench of
-ewh_apb_regs has been run on a netlist. Verilator is two-state, so that run
-checks function only. The units checked contain no macro, so no macro model
-was needed. The netlists below come from the flow's synthesis step (the
-first step of make pnr) in its work folder.
+A macro model drives its read data only in the cycle after a read and X in
+every other cycle, because the macros guarantee no more. A netlist that uses
+held read data therefore fails.
+
+make gate is the reset check. It runs under Icarus and starts from X. Every
+input other than the clock and reset is held at zero, reset is asserted for
+8 cycles, and 4 cycles after its release every output must be free of X and
+Z (``syn/gate_reset_tb.sv``, with the port list taken from the netlist). A
+payload output named in ``GATE_PAYLOADS_<unit>`` is split into one field per
+bit of its valid, and a field is checked only while its valid bit is not
+low, which is the rule of Interface, section Conventions. For ewh_l1d these
+are load_rsp_o, tx_rsp_o, fab_req_o, fab_rsp_out_o, fab_dat_out_o and
+apb_prdata_o (checked during the access phase of a read). For ewh_apb_regs
+(with ewh_age_fair in RTL), ewh_store_buffer and ewh_tx_mgr, make gate then
+runs make gate-test, which builds the unit testbench with the netlist under
+Verilator and requires every test to pass.
+
+make gate-smoke runs top-level tests (``GATE_TESTS``, by default smoke, with
+the seed of ``dv/tests/tests.list``) with every ewh_l1d of the testbench
+replaced by the netlist, and needs ``GATE_UNIT=ewh_l1d``. The testbench is
+built with ``EWH_GATE`` defined, which leaves out the refusal-tracker
+checks, the cover points and the probes of the hazard tests, because they
+read signals inside the RTL hierarchy. Every other check of the testbench
+runs. Verilator is two-state, so these runs check function only, and each X
+of a macro model becomes a random value. The C++ of a netlist is compiled
+without optimization, because the optimized build of the ewh_l1d netlist
+does not finish within hours.
+
+The netlist and the testbench must come from one commit, because the ports
+follow the package. The runs below were made in a checkout of the commit
+that was synthesized, with the gate-level targets of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -510,11 +680,32 @@ first step of make pnr) in its work folder.
      - ewh_apb_regs after synthesis, 2,728 cells
      - every output known after reset, tb_regs 17 passed and 0 failed
    * - ``make -C syn gate GATE_UNIT=ewh_store_buffer GATE_NETLIST=<work>/results/asap7/ewh_store_buffer/base/1_2_yosys.v``
-     - ewh_store_buffer after synthesis, 32,447 cells
+     - ewh_store_buffer after synthesis, 32,447 cells, commit f900bf8
      - failed: head_o and lookup_o are X in the chunk address, and head_o
        also in the data and byte mask, while their valid bit is 0. These
-       fields come from the entry flops that have no reset. The unit
-       testbench was not reached.
+       fields come from the entry flops that have no reset.
+   * - ``make -C syn gate-test GATE_UNIT=ewh_store_buffer GATE_NETLIST=<work>/results/asap7/ewh_store_buffer/base/1_2_yosys.v``
+     - the same
+     - tb_store_buffer 7 passed and 0 failed (6 min)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth, 372,714 cells with the 28 macros, commit
+       f900bf8
+     - passed: every output other than the six payloads known 4 cycles
+       after reset, and no payload field X while its valid is high (6 min
+       under Icarus)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - the same, with every output checked in full
+     - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
+       fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
+       port, all with their valid at 0. tx_rsp_o and apb_prdata_o are
+       known.
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
+     - the same
+     - not finished: the Verilator build was stopped after 25 minutes of
+       verilation at 7.3 GB, still before the C++ compile, because two
+       layout runs on the same machine left less than 1 GB free. The
+       build of the ewh_store_buffer netlist (32,447 cells) takes 4
+       minutes, and the ewh_l1d netlist is 11 times larger.
 
 Not run
 -------
