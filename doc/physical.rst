@@ -407,6 +407,44 @@ full-size build, each with its own floorplan sized by
 ``CORE_UTILIZATION``. The ports of a unit are placed by the flow, with no
 pin constraint.
 
+A unit laid out alone sees its input delays from an ideal clock at the port,
+while its own flops see the clock after the clock tree. Every path from an
+input straight into a flop therefore starts with a hold violation of about
+the clock insertion delay, and the flow repairs it with
+delay buffers after clock tree synthesis. The flow stops with an error when
+the buffers it needs exceed 20 % of the instances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 16 30
+
+   * - Unit
+     - Hold endpoints after CTS
+     - Worst hold slack before repair
+     - Hold buffers
+     - Result of the repair
+   * - ewh_store_buffer
+     - 3,098
+     - -229.1
+     - 2,555
+     - repaired
+   * - ewh_signature
+     - 861
+     - -179.7
+     - 921
+     - repaired
+   * - ewh_wb_buffer
+     - 4,852
+     - -278.5
+     - 8,368
+     - stopped at the buffer limit with -216.7 left (error RSZ-0060), so
+       the layout ended in clock tree synthesis
+
+Most of the failing endpoints of ewh_wb_buffer are its 4,096 line-data
+flops, which are written from the unit's inputs. In the block the same ports
+are driven by flops under the same clock tree, so the violations belong to
+the unit-level set-up rather than to the RTL.
+
 Results
 -------
 
@@ -491,6 +529,65 @@ ewh_tx_mgr.
    * - ewh_tx_mgr unrouted nets, router DRC violations
      - 0 and 0
      - make pnr PNR_UNITS=ewh_tx_mgr
+
+The unit layouts below were made with ``make pnr PNR_UNITS=<unit>
+NUM_CORES=4`` (``REDUCED=1`` for ewh_tag_array), each in a work folder of
+its own, and read with ``make layouts LAYOUT_BUILDS="<work folders>"``.
+The RTL column gives the commit laid out. Cells are counted after synthesis
+and the area is the routed design area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 9 14 14 11 18
+
+   * - Unit
+     - RTL
+     - Cells
+     - Area
+     - Setup WC, BC
+     - Hold WC, BC
+     - Unrouted, DRC
+     - Result
+   * - ewh_store_buffer
+     - f900bf8
+     - 32,447
+     - 4,407 after global routing
+     - 107.0 at WC after global routing
+     - no violation after global routing
+     - in detailed routing
+     - not finished (Not run, below)
+   * - ewh_wb_buffer
+     - f900bf8
+     - 39,563
+     - none
+     - none
+     - -216.7 during repair
+     - none
+     - missed, stopped in clock tree synthesis (Unit layouts, above)
+   * - ewh_signature
+     - 5dc2594
+     - 15,833
+     - 2,326
+     - 1,099.1 and 1,822.7
+     - 64.5 and 27.6
+     - 0 and 0
+     - met, 76 min (make layouts)
+   * - ewh_tag_array, reduced
+     - 5dc2594
+     - 25,502
+     - none
+     - none
+     - none
+     - none
+     - layout running (Not run, below)
+   * - ewh_fabric
+     - 5dc2594
+     - 8,504
+     - none
+     - none
+     - none
+     - none
+     - synthesized only (Not run, below)
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
@@ -710,19 +807,26 @@ that was synthesized, with the gate-level targets of this revision.
 Not run
 -------
 
-No unit layout has finished with the current RTL. The layout of
-ewh_store_buffer (``make pnr PNR_UNITS=ewh_store_buffer``) stopped during
-detailed routing and has no sign-off figures. Its global-route report gave a
-worst setup slack of 107.0 at WC with estimated parasitics and no hold
-violation after repair, which is no substitute for the routed figures. ewh_wb_buffer, ewh_signature, ewh_fabric,
-ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
-from the reduced build, ewh_tag_array and ewh_mshr have not been laid out.
-The reduced build of ewh_l1d has not been synthesized, so its cell count is
-not known. The units other than u_tag_array and u_mshr, few of which depend
-on the set count, have 227,357 cells in the full-size netlist, far above the
-60,000 cells of a layout on these machines.
+The layout of ewh_store_buffer was still in detailed routing when this was
+written, in the first router iteration after 38 minutes, with 5,947
+violations at 70 % of the design and 9.6 GB of memory in use. Its global
+routing had no overflow on any layer and gave a worst setup slack of 107.0
+at WC with estimated parasitics and no hold violation, so no flow setting
+was changed. The earlier run that stopped in detailed routing left no log,
+so its cause is not known. During this run two layouts and other builds
+brought the machine to within 1 GB of its 23 GB, so an out-of-memory stop
+is the likely cause when the machine is shared, and detailed routing of
+this unit should run with no other large job beside it.
 
-The gate-level check has been run on synthesized netlists only, and no
-netlist with macros has been simulated. The store buffer's unit testbench
-has not been run on its netlist, because its Verilator build did not finish
-within 25 minutes on the shared machine.
+The ewh_wb_buffer layout needs a hold repair that may use more buffers than
+the flow allows, or port delays that include the clock insertion delay of
+the driving units. Neither was tried. The layout of the reduced
+ewh_tag_array (``make pnr REDUCED=1 PNR_UNITS=ewh_tag_array NUM_CORES=2``)
+was started after that of ewh_signature and had not finished. ewh_fabric
+was synthesized in its work folder but not laid out.
+ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
+from the reduced build, ewh_mshr have not been laid out. The reduced build
+of ewh_l1d has not been synthesized.
+
+The top-level smoke test has not been run on the netlist (Gate-level check,
+above). No laid-out netlist has been simulated.
