@@ -14,8 +14,8 @@ Running the flow
 
 make synth and make pnr run the flow's own makefile with its work folders
 under ``BUILD`` (``build/syn`` by default). ``FLOW_HOME`` must point to the
-flow. make cells, make layouts and make gate are targets of ``syn/Makefile``
-only, so they are run as, for example, ``make -C syn gate``.
+flow. make cells, make layouts, make gate and make gate-smoke are targets of
+``syn/Makefile`` only, so they are run as, for example, ``make -C syn gate``.
 
 .. list-table::
    :header-rows: 1
@@ -44,11 +44,17 @@ only, so they are run as, for example, ``make -C syn gate``.
        and hold slack per corner, the unrouted nets and the router DRC
        violations.
    * - make layouts
-     - one table of every layout in ``BUILD`` (``layouts.txt``). It fails on
-       a missing log, a missing line or a value that is not a number, and on
+     - one table of every layout in the work folders of ``LAYOUT_BUILDS``
+       (``BUILD`` by default), written to ``layouts.txt``, with the cells
+       after synthesis, the routed area, the setup and hold slack at WC and
+       BC, the unrouted nets and the router DRC violations. It fails on a
+       missing log, a missing line or a value that is not a number, and on
        any layout that misses a target.
    * - make gate
      - the reset check of one netlist under Icarus (Gate-level check, below)
+   * - make gate-smoke
+     - top-level tests with the ewh_l1d netlist in the testbench
+       (Gate-level check, below)
 
 A single unit is laid out with, for example,
 ``make pnr PNR_UNITS=ewh_store_buffer``.
