@@ -14,8 +14,8 @@ Running the flow
 
 make synth and make pnr run the flow's own makefile with its work folders
 under ``BUILD`` (``build/syn`` by default). ``FLOW_HOME`` must point to the
-flow. make cells, make layouts and make gate are targets of ``syn/Makefile``
-only, so they are run as, for example, ``make -C syn gate``.
+flow. make cells, make layouts, make gate and make gate-smoke are targets of
+``syn/Makefile`` only, so they are run as, for example, ``make -C syn gate``.
 
 .. list-table::
    :header-rows: 1
@@ -44,11 +44,17 @@ only, so they are run as, for example, ``make -C syn gate``.
        and hold slack per corner, the unrouted nets and the router DRC
        violations.
    * - make layouts
-     - one table of every layout in ``BUILD`` (``layouts.txt``). It fails on
-       a missing log, a missing line or a value that is not a number, and on
+     - one table of every layout in the work folders of ``LAYOUT_BUILDS``
+       (``BUILD`` by default), written to ``layouts.txt``, with the cells
+       after synthesis, the routed area, the setup and hold slack at WC and
+       BC, the unrouted nets and the router DRC violations. It fails on a
+       missing log, a missing line or a value that is not a number, and on
        any layout that misses a target.
    * - make gate
      - the reset check of one netlist under Icarus (Gate-level check, below)
+   * - make gate-smoke
+     - top-level tests with the ewh_l1d netlist in the testbench
+       (Gate-level check, below)
 
 A single unit is laid out with, for example,
 ``make pnr PNR_UNITS=ewh_store_buffer``.
@@ -293,6 +299,109 @@ cycle, and the PLRU's three ordered touches need about nine cells a tree
 bit. The full table of the release netlist is written by make synth to
 ``ewh_l1d_cells_by_unit.txt`` in ``BUILD``.
 
+Commit f900bf8 synthesizes to 372,714 cells (make synth), with u_tag_array
+and u_mshr at the cell counts of the release netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 12 18 20
+
+   * - Instance
+     - Cells
+     - Share
+     - Area (µm²)
+     - Flops
+   * - u_tag_array
+     - 84,004
+     - 22.5 %
+     - 13,240.7
+     - 7,297
+   * - u_mshr
+     - 63,496
+     - 17.0 %
+     - 7,823.4
+     - 6,406
+   * - u_wb_buffer
+     - 39,030
+     - 10.5 %
+     - 4,816.5
+     - 4,486
+   * - g_thread[1].u_store_buffer
+     - 32,647
+     - 8.8 %
+     - 4,142.4
+     - 2,992
+   * - g_thread[0].u_store_buffer
+     - 32,418
+     - 8.7 %
+     - 4,127.4
+     - 2,992
+   * - u_snoop
+     - 23,351
+     - 6.3 %
+     - 2,762.1
+     - 2,639
+   * - g_thread[1].u_signature
+     - 19,950
+     - 5.4 %
+     - 2,524.4
+     - 2,188
+   * - g_thread[0].u_signature
+     - 19,547
+     - 5.2 %
+     - 2,485.8
+     - 2,188
+   * - u_lsu
+     - 19,338
+     - 5.2 %
+     - 2,242.1
+     - 997
+   * - u_age_fair
+     - 11,574
+     - 3.1 %
+     - 1,589.1
+     - 875
+   * - u_drain
+     - 11,391
+     - 3.1 %
+     - 1,172.6
+     - 496
+   * - u_fabric
+     - 8,355
+     - 2.2 %
+     - 1,236.7
+     - 1,646
+   * - u_apb_regs
+     - 2,707
+     - 0.7 %
+     - 408.0
+     - 479
+   * - g_thread[1].u_tx_mgr
+     - 2,429
+     - 0.7 %
+     - 289.1
+     - 121
+   * - g_thread[0].u_tx_mgr
+     - 2,163
+     - 0.6 %
+     - 253.9
+     - 121
+   * - cells of ewh_l1d itself
+     - 296
+     - 0.1 %
+     - 28.5
+     - 0
+   * - u_data_array
+     - 16
+     - 0.0 %
+     - 22,015.1
+     - 0
+   * - u_rst_sync
+     - 2
+     - 0.0 %
+     - 0.8
+     - 2
+
 Unit layouts
 ------------
 
@@ -303,6 +412,44 @@ units they are). The other units are laid out one at a time from the
 full-size build, each with its own floorplan sized by
 ``CORE_UTILIZATION``. The ports of a unit are placed by the flow, with no
 pin constraint.
+
+A unit laid out alone sees its input delays from an ideal clock at the port,
+while its own flops see the clock after the clock tree. Every path from an
+input straight into a flop therefore starts with a hold violation of about
+the clock insertion delay, and the flow repairs it with
+delay buffers after clock tree synthesis. The flow stops with an error when
+the buffers it needs exceed 20 % of the instances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 16 30
+
+   * - Unit
+     - Hold endpoints after CTS
+     - Worst hold slack before repair
+     - Hold buffers
+     - Result of the repair
+   * - ewh_store_buffer
+     - 3,098
+     - -229.1
+     - 2,555
+     - repaired
+   * - ewh_signature
+     - 861
+     - -179.7
+     - 921
+     - repaired
+   * - ewh_wb_buffer
+     - 4,852
+     - -278.5
+     - 8,368
+     - stopped at the buffer limit with -216.7 left (error RSZ-0060), so
+       the layout ended in clock tree synthesis
+
+Most of the failing endpoints of ewh_wb_buffer are its 4,096 line-data
+flops, which are written from the unit's inputs. In the block the same ports
+are driven by flops under the same clock tree, so the violations belong to
+the unit-level set-up rather than to the RTL.
 
 Results
 -------
@@ -315,8 +462,10 @@ router DRC violation.
 The first ewh_l1d figures are those of the RTL before the snoop abort was
 registered, with the immediate refusal (Interface, section Snoop answers)
 and its MSHR probe in the snoop unit's C1 stage. The release figures are
-those of the RTL of this release. The ewh_tx_mgr figures predate the
-command register of ewh_tx_mgr.
+those of the RTL of this release. The f900bf8 figures are those of commit
+f900bf8, on a machine shared with layout runs, which explains its longer
+synthesis time. The ewh_tx_mgr figures predate the command register of
+ewh_tx_mgr.
 
 .. list-table::
    :header-rows: 1
@@ -354,6 +503,23 @@ command register of ewh_tx_mgr.
        pre-placement buffering, release
      - -825.1 and -2,469,414.3 (3,764 failing endpoints)
      - make synth
+   * - ewh_l1d cells after synthesis, f900bf8
+     - 372,714
+     - make synth
+   * - ewh_l1d cell area after synthesis, f900bf8
+     - 71,158.5
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, f900bf8
+     - 1 h 29 min 11 s and 1.24 GB
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       f900bf8
+     - -20,421.8 (12,025 failing endpoints)
+     - make synth
+   * - ewh_l1d worst and total setup slack, WC, clock group, after
+       pre-placement buffering, f900bf8
+     - -647.2 and -1,798,951.9 (3,763 failing endpoints)
+     - make synth
    * - ewh_tx_mgr cells after synthesis
      - 1,021
      - make pnr PNR_UNITS=ewh_tx_mgr
@@ -369,6 +535,65 @@ command register of ewh_tx_mgr.
    * - ewh_tx_mgr unrouted nets, router DRC violations
      - 0 and 0
      - make pnr PNR_UNITS=ewh_tx_mgr
+
+The unit layouts below were made with ``make pnr PNR_UNITS=<unit>
+NUM_CORES=4`` (``REDUCED=1`` for ewh_tag_array), each in a work folder of
+its own, and read with ``make layouts LAYOUT_BUILDS="<work folders>"``.
+The RTL column gives the commit laid out. Cells are counted after synthesis
+and the area is the routed design area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 9 14 14 11 18
+
+   * - Unit
+     - RTL
+     - Cells
+     - Area
+     - Setup WC, BC
+     - Hold WC, BC
+     - Unrouted, DRC
+     - Result
+   * - ewh_store_buffer
+     - f900bf8
+     - 32,447
+     - 4,407 after global routing
+     - 107.0 at WC after global routing
+     - no violation after global routing
+     - in detailed routing
+     - not finished (Not run, below)
+   * - ewh_wb_buffer
+     - f900bf8
+     - 39,563
+     - none
+     - none
+     - -216.7 during repair
+     - none
+     - missed, stopped in clock tree synthesis (Unit layouts, above)
+   * - ewh_signature
+     - 5dc2594
+     - 15,833
+     - 2,326
+     - 1,099.1 and 1,822.7
+     - 64.5 and 27.6
+     - 0 and 0
+     - met, 76 min (make layouts)
+   * - ewh_tag_array, reduced
+     - 5dc2594
+     - 25,502
+     - none
+     - none
+     - none
+     - none
+     - layout running (Not run, below)
+   * - ewh_fabric
+     - 5dc2594
+     - 8,504
+     - none
+     - none
+     - none
+     - none
+     - synthesized only (Not run, below)
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
@@ -471,6 +696,31 @@ adds the MSHR, tracker and tag-array changes of the same release, gives
      - -111.8
      - the same start to a load pipe's response valid
 
+Commit f900bf8 gives -647.2 over 3,763 endpoints on the same path (make
+synth). The load pipes no longer fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Endpoint unit
+     - Failing endpoints
+     - Worst slack
+     - Path
+   * - u_mshr
+     - 3,728
+     - -647.2
+     - control-port tag compare in C2 to the MSHR target offsets, through
+       the same units as above
+   * - u_age_fair
+     - 32
+     - -558.7
+     - the same start to the tracker's entry holders
+   * - u_drain
+     - 3
+     - -211.1
+     - the same start to the drain's C3 register
+
 The startpoint named in the report is the snoop unit's C2 entry index,
 because the snoop's tag drives the shared control-port compare. The same
 compare serves the drain's own lookup, so the path is real for the drain.
@@ -482,22 +732,45 @@ not been made.
 Gate-level check
 ----------------
 
-make gate simulates one netlist with the platform's RVT cell models and its
-empty filler and tap models. ``GATE_UNIT`` names the unit and
+The gate-level targets simulate one netlist with the platform's RVT cell
+models, its empty filler and tap models, and behavioural models of the two
+macros with the macro port names (``syn/fakeram_256x128.sv`` and
+``syn/fakeregfile_128x64.sv``). ``GATE_UNIT`` names the unit and
 ``GATE_NETLIST`` the netlist, by default the unit's routed ``6_final.v``.
-The check is outside CI.
+The targets are outside CI. The platform's own Verilog model of
+fakeregfile_128x64 has the ports of the one-port RAM, so it cannot be used.
 
-The reset check runs under Icarus and starts from X. Every input other than
-the clock and reset is held at zero, reset is asserted for 8 cycles, and 4
-cycles after its release every output must be free of X and Z
-(``syn/gate_reset_tb.sv``, with the port list taken from the netlist). For
-ewh_apb_regs (with ewh_age_fair in RTL), ewh_store_buffer and ewh_tx_mgr,
-make gate then builds the unit testbench with the netlist under Verilator
-and requires every test to pass. Of these, only the testbench of
-ewh_apb_regs has been run on a netlist. Verilator is two-state, so that run
-checks function only. The units checked contain no macro, so no macro model
-was needed. The netlists below come from the flow's synthesis step (the
-first step of make pnr) in its work folder.
+A macro model drives its read data only in the cycle after a read and X in
+every other cycle, because the macros guarantee no more. A netlist that uses
+held read data therefore fails.
+
+make gate is the reset check. It runs under Icarus and starts from X. Every
+input other than the clock and reset is held at zero, reset is asserted for
+8 cycles, and 4 cycles after its release every output must be free of X and
+Z (``syn/gate_reset_tb.sv``, with the port list taken from the netlist). A
+payload output named in ``GATE_PAYLOADS_<unit>`` is split into one field per
+bit of its valid, and a field is checked only while its valid bit is not
+low, which is the rule of Interface, section Conventions. For ewh_l1d these
+are load_rsp_o, tx_rsp_o, fab_req_o, fab_rsp_out_o, fab_dat_out_o and
+apb_prdata_o (checked during the access phase of a read). For ewh_apb_regs
+(with ewh_age_fair in RTL), ewh_store_buffer and ewh_tx_mgr, make gate then
+runs make gate-test, which builds the unit testbench with the netlist under
+Verilator and requires every test to pass.
+
+make gate-smoke runs top-level tests (``GATE_TESTS``, by default smoke, with
+the seed of ``dv/tests/tests.list``) with every ewh_l1d of the testbench
+replaced by the netlist, and needs ``GATE_UNIT=ewh_l1d``. The testbench is
+built with ``EWH_GATE`` defined, which leaves out the refusal-tracker
+checks, the cover points and the probes of the hazard tests, because they
+read signals inside the RTL hierarchy. Every other check of the testbench
+runs. Verilator is two-state, so these runs check function only, and each X
+of a macro model becomes a random value. The C++ of a netlist is compiled
+without optimization, because the optimized build of the ewh_l1d netlist
+does not finish within hours.
+
+The netlist and the testbench must come from one commit, because the ports
+follow the package. The runs below were made in a checkout of the commit
+that was synthesized, with the gate-level targets of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -510,28 +783,56 @@ first step of make pnr) in its work folder.
      - ewh_apb_regs after synthesis, 2,728 cells
      - every output known after reset, tb_regs 17 passed and 0 failed
    * - ``make -C syn gate GATE_UNIT=ewh_store_buffer GATE_NETLIST=<work>/results/asap7/ewh_store_buffer/base/1_2_yosys.v``
-     - ewh_store_buffer after synthesis, 32,447 cells
+     - ewh_store_buffer after synthesis, 32,447 cells, commit f900bf8
      - failed: head_o and lookup_o are X in the chunk address, and head_o
        also in the data and byte mask, while their valid bit is 0. These
-       fields come from the entry flops that have no reset. The unit
-       testbench was not reached.
+       fields come from the entry flops that have no reset.
+   * - ``make -C syn gate-test GATE_UNIT=ewh_store_buffer GATE_NETLIST=<work>/results/asap7/ewh_store_buffer/base/1_2_yosys.v``
+     - the same
+     - tb_store_buffer 7 passed and 0 failed (6 min)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth, 372,714 cells with the 28 macros, commit
+       f900bf8
+     - passed: every output other than the six payloads known 4 cycles
+       after reset, and no payload field X while its valid is high (6 min
+       under Icarus)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - the same, with every output checked in full
+     - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
+       fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
+       port, all with their valid at 0. tx_rsp_o and apb_prdata_o are
+       known.
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
+     - the same
+     - not finished: the Verilator build was stopped after 25 minutes of
+       verilation at 7.3 GB, still before the C++ compile, because two
+       layout runs on the same machine left less than 1 GB free. The
+       build of the ewh_store_buffer netlist (32,447 cells) takes 4
+       minutes, and the ewh_l1d netlist is 11 times larger.
 
 Not run
 -------
 
-No unit layout has finished with the current RTL. The layout of
-ewh_store_buffer (``make pnr PNR_UNITS=ewh_store_buffer``) stopped during
-detailed routing and has no sign-off figures. Its global-route report gave a
-worst setup slack of 107.0 at WC with estimated parasitics and no hold
-violation after repair, which is no substitute for the routed figures. ewh_wb_buffer, ewh_signature, ewh_fabric,
-ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
-from the reduced build, ewh_tag_array and ewh_mshr have not been laid out.
-The reduced build of ewh_l1d has not been synthesized, so its cell count is
-not known. The units other than u_tag_array and u_mshr, few of which depend
-on the set count, have 227,357 cells in the full-size netlist, far above the
-60,000 cells of a layout on these machines.
+The layout of ewh_store_buffer was still in detailed routing when this was
+written, in the first router iteration after 38 minutes, with 5,947
+violations at 70 % of the design and 9.6 GB of memory in use. Its global
+routing had no overflow on any layer and gave a worst setup slack of 107.0
+at WC with estimated parasitics and no hold violation, so no flow setting
+was changed. The earlier run that stopped in detailed routing left no log,
+so its cause is not known. During this run two layouts and other builds
+brought the machine to within 1 GB of its 23 GB, so an out-of-memory stop
+is the likely cause when the machine is shared, and detailed routing of
+this unit should run with no other large job beside it.
 
-The gate-level check has been run on synthesized netlists only, and no
-netlist with macros has been simulated. The store buffer's unit testbench
-has not been run on its netlist, because its Verilator build did not finish
-within 25 minutes on the shared machine.
+The ewh_wb_buffer layout needs a hold repair that may use more buffers than
+the flow allows, or port delays that include the clock insertion delay of
+the driving units. Neither was tried. The layout of the reduced
+ewh_tag_array (``make pnr REDUCED=1 PNR_UNITS=ewh_tag_array NUM_CORES=2``)
+was started after that of ewh_signature and had not finished. ewh_fabric
+was synthesized in its work folder but not laid out.
+ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
+from the reduced build, ewh_mshr have not been laid out. The reduced build
+of ewh_l1d has not been synthesized.
+
+The top-level smoke test has not been run on the netlist (Gate-level check,
+above). No laid-out netlist has been simulated.
