@@ -391,6 +391,10 @@ package ewh_tests_pkg;
         test_predictor_core0_thread0 test = new(env);
         return test;
       end
+      "predictor_hold_capped": begin
+        test_predictor_core0_thread0 test = new(env, 16);
+        return test;
+      end
       "predictor_before_ack": begin
         test_predictor_before_ack test = new(env);
         return test;

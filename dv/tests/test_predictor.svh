@@ -225,8 +225,12 @@ endclass
 
 // the LFSR of core 0 thread 0 draws holds like any other
 class test_predictor_core0_thread0 extends ewh_predictor_test;
-  function new(ewh_env env);
+  int unsigned hold_cap;
+
+  // a nonzero cap no larger than the smallest unit caps every hold of one unit or more
+  function new(ewh_env env, int unsigned cap = 0);
     super.new(env);
+    hold_cap = cap;
   endfunction
 
   virtual task body();
@@ -234,6 +238,7 @@ class test_predictor_core0_thread0 extends ewh_predictor_test;
     ewh_script writer = script(2);
     paddr_t line = line_address(50, 3300);
     set_predictor(1);
+    if (hold_cap != 0) set_hold_cap(hold_cap);
     for (int i = 0; i < 4; i++) reader_transaction(reader, line + 64 * i, 110 + i, 300);
     for (int i = 0; i < 4; i++) begin
       writer.wait_for(110 + i);
@@ -247,7 +252,12 @@ class test_predictor_core0_thread0 extends ewh_predictor_test;
     run_programs(200000);
     print_thread(0, "core 0 thread 0 against a repeating transactional writer");
     reached(env.cores[0].holds_drawn[0] > 0, "hold drawn for core 0 thread 0");
-    reached(thread_of(0).held_cycles > 0, "outer BEGIN of core 0 thread 0 held");
+    // a capped hold may end before the core presents its BEGIN
+    if (hold_cap == 0) begin
+      reached(thread_of(0).held_cycles > 0, "outer BEGIN of core 0 thread 0 held");
+    end else begin
+      reached(thread_of(0).held_span_max <= int'(hold_cap), "every held span within the cap");
+    end
     check_held_counters(0, 0);
     finish();
   endtask
