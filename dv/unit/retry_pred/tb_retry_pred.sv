@@ -954,6 +954,19 @@ module tb_retry_pred;
     end_test();
   endtask
 
+  // cycle watchdog, so that a wait that never ends fails the run
+  localparam longint unsigned WatchdogCycles = 64'd4_000_000;
+  longint unsigned cycles_run = 0;
+
+  always @(posedge clk) begin
+    cycles_run <= cycles_run + 1;
+    if (cycles_run == WatchdogCycles) begin
+      $display("ERROR watchdog: no end after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $stop;
+    end
+  end
+
   initial begin
     clear_inputs();
     tx_state = '0;
@@ -973,6 +986,7 @@ module tb_retry_pred;
     test_random();
     test_pair_response_run();
     test_pair_hold();
+    $display("cycles %0d", cycles_run);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $stop;
