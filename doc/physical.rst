@@ -462,9 +462,10 @@ router DRC violation.
 The first ewh_l1d figures are those of the RTL before the snoop abort was
 registered, with the immediate refusal (Interface, section Snoop answers)
 and its MSHR probe in the snoop unit's C1 stage. The release figures are
-those of the RTL of this release. The f900bf8 figures are those of commit
+those of the RTL of release 1.0. The f900bf8 figures are those of commit
 f900bf8, on a machine shared with layout runs, which explains its longer
-synthesis time. The ewh_tx_mgr figures predate the command register of
+synthesis time. The c28a3e0 figures are those of the RTL with every abort
+cause registered and the retry predictor, whose RTL has not changed since. The ewh_tx_mgr figures predate the command register of
 ewh_tx_mgr.
 
 .. list-table::
@@ -519,6 +520,23 @@ ewh_tx_mgr.
    * - ewh_l1d worst and total setup slack, WC, clock group, after
        pre-placement buffering, f900bf8
      - -647.2 and -1,798,951.9 (3,763 failing endpoints)
+     - make synth
+   * - ewh_l1d cells after synthesis, c28a3e0
+     - 376,176
+     - make synth
+   * - ewh_l1d cell area after synthesis, c28a3e0
+     - 71,588.1
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, c28a3e0
+     - 58 min 21 s and 1.25 GB
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       c28a3e0
+     - -20,016.5 (8,310 failing endpoints)
+     - make synth
+   * - ewh_l1d worst and total setup slack, WC, clock group, after
+       pre-placement buffering, c28a3e0
+     - -63.8 and -4,385.5 (307 failing endpoints)
      - make synth
    * - ewh_tx_mgr cells after synthesis
      - 1,021
@@ -724,10 +742,40 @@ synth). The load pipes no longer fail.
 The startpoint named in the report is the snoop unit's C2 entry index,
 because the snoop's tag drives the shared control-port compare. The same
 compare serves the drain's own lookup, so the path is real for the drain.
-The command-ready outputs and the PLRU no longer fail. The next change is
-the one made for the snoop: the drain's local-conflict abort must leave from
-a register a cycle after its decision, with the same hazard rules. It has
-not been made.
+The command-ready outputs and the PLRU no longer fail.
+
+Every abort cause now leaves from a register of the unit that decides it,
+and the transaction manager's abort pulse comes from flops (Interface,
+section Aborts). On commit c28a3e0 the worst slack after pre-placement
+buffering is -63.8 over 307 endpoints (make synth). No path runs through an
+abort any more. The remaining paths start at the same control-port compare
+and run through the drain's ownership lookup into the MSHR allocation (the
+free-entry and merge compares of ewh_mshr_alloc), whose acceptance returns
+to the drain and, through the drain's refusal release, reaches the refusal
+tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Endpoint unit
+     - Failing endpoints
+     - Worst slack
+     - Path
+   * - u_age_fair
+     - 7
+     - -63.8
+     - control-port tag compare in C2, the drain's miss request, the MSHR
+       allocation and its acceptance, the drain's refusal release, the
+       tracker's entry holders
+   * - u_mshr
+     - 300
+     - -26.8
+     - the same start through the MSHR allocation to the target offsets
+
+The fix is to register the drain's miss request, or the acceptance that
+returns to it, so that the MSHR allocation starts a cycle after the
+ownership lookup. It has not been made.
 
 Gate-level check
 ----------------

@@ -81,7 +81,7 @@ synth:
 	STA_SDC=$(SYN_DIR)/constraints.sdc \
 	  $(OPENROAD) -no_init -no_splash -exit $(SYN_DIR)/synth_timing.tcl 2>&1 | \
 	  grep -v -E 'STA-1212|^Warning' | tee $(BUILD)/$(TOP)_synth_wc.rpt
-	@grep -E 'cells$$|Chip area' $(call REPORTS,$(TOP))/synth_stat.txt | head -2
+	@grep -E 'cells$$|Chip area' $(call REPORTS,$(TOP))/synth_stat.txt | sed -n 1,2p
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) cells
 
 # cells and area of each unit of the top, from a synthesized netlist
