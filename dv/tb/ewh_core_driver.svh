@@ -289,17 +289,33 @@ class ewh_core_driver;
   endfunction
 
   // who could have won a conflict on the line: bit 1 a transactional request, bit 0 a plain one
+  function bit could_win(ewh_access_record access, ewh_tx_record tx, line_addr_t line, longint now);
+    if (access.agent == tx.agent || access.accepted > now) return 0;
+    if (model.set_until(access) < tx.begin_accepted) return 0;
+    return access.write || tx.write_lines.exists(line);
+  endfunction
+
+  // One winner of each kind is enough, so the transactional accesses are searched newest first
+  // and the plain ones in their own list, which keeps long runs on a few lines fast.
   function bit [1:0] winner_kinds(ewh_thread_state st, line_addr_t line, longint now);
     bit [1:0] kinds = '0;
     ewh_tx_record tx = st.tx;
     if (env.home.cancelled(core, line, tx.begin_accepted)) kinds[1] = 1;
-    if (model.accesses.exists(line)) begin
-      foreach (model.accesses[line][i]) begin
+    if (!kinds[1] && model.accesses.exists(line)) begin
+      for (int i = model.accesses[line].size() - 1; i >= 0; i--) begin
         ewh_access_record access = model.accesses[line][i];
-        if (access.agent == tx.agent || access.accepted > now) continue;
-        if (model.set_until(access) < tx.begin_accepted) continue;
-        if (!(access.write || tx.write_lines.exists(line))) continue;
-        kinds[access.tx != null] = 1;
+        if (access.tx != null && could_win(access, tx, line, now)) begin
+          kinds[1] = 1;
+          break;
+        end
+      end
+    end
+    if (model.plain_accesses.exists(line)) begin
+      foreach (model.plain_accesses[line][i]) begin
+        if (could_win(model.plain_accesses[line][i], tx, line, now)) begin
+          kinds[0] = 1;
+          break;
+        end
       end
     end
     if (kinds == '0) kinds = 2'b11;
@@ -839,6 +855,7 @@ class ewh_core_driver;
     string unit = $sformatf("core %0d tx response %0d", core, st.thread);
     string failure = "";
     bit line_field = rsp.cause inside {CauseConflict, CauseCapacity, CauseDisallowed};
+    bit [1:0] winners;
 
     if (command && st.cmd_op == TxAbort && rsp.cause == CauseExplicit) begin
       if (rsp.code != st.cmd_code)
@@ -884,12 +901,13 @@ class ewh_core_driver;
       abort_note.run = int'(rsp.run);
       abort_note.hint = rsp.hint;
       abort_note.consecutive = int'(rsp.consecutive_aborts);
-      abort_note.winners = rsp.cause == CauseConflict ? winner_kinds(st, rsp.line, now) : 2'b00;
+      winners = rsp.cause == CauseConflict ? winner_kinds(st, rsp.line, now) : 2'b00;
+      abort_note.winners = winners;
       abort_note.hold_due = st.hold_due;
       abort_note.hold_bound = st.hold_bound;
       abort_log.push_back(abort_note);
     end
-    update_run(st, rsp, now);
+    update_run(st, rsp, now, winners);
     aborts++;
     thread_aborts[st.thread][rsp.cause]++;
     if (rsp.cause == CauseConflict) begin
@@ -923,9 +941,8 @@ class ewh_core_driver;
   // A conflict lost to a transactional request adds to the run and draws a hold, one lost to a
   // plain request leaves both alone, and any other cause ends the run. Where the ports cannot
   // tell which kind of request won, either outcome is accepted and the response decides.
-  function void update_run(ewh_thread_state st, tx_rsp_t rsp, longint now);
+  function void update_run(ewh_thread_state st, tx_rsp_t rsp, longint now, bit [1:0] kinds);
     int unsigned more = st.run < 255 ? st.run + 1 : 255;
-    bit [1:0] kinds;
     bit drawn = 0;
     st.after_abort = 1;
     st.abort_cycle = now - 1;
@@ -936,7 +953,6 @@ class ewh_core_driver;
       st.run = 0;
       return;
     end
-    kinds = winner_kinds(st, rsp.line, now);
     if (kinds == 2'b11) ambiguous_winners++;
     if (kinds == 2'b10 || (kinds == 2'b11 && int'(rsp.run) == more)) begin
       st.run = more;

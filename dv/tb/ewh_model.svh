@@ -76,6 +76,8 @@ class ewh_model;
   ewh_load_record           loads              [          $];
   ewh_tx_record             committed          [          $];
   ewh_access_record         accesses           [line_addr_t] [$];
+  // the plain ones again, so that a search for a plain winner stays short
+  ewh_access_record         plain_accesses     [line_addr_t] [$];
   logic             [511:0] image              [line_addr_t];
   int unsigned              next_id;
 
@@ -102,6 +104,7 @@ class ewh_model;
     loads.delete();
     committed.delete();
     accesses.delete();
+    plain_accesses.delete();
     image = memory;
   endfunction
 
@@ -137,6 +140,7 @@ class ewh_model;
     if (env.cores[agent/2].threads[agent%2].state == ThreadActive)
       record.tx = env.cores[agent/2].threads[agent%2].tx;
     accesses[line].push_back(record);
+    if (record.tx == null) plain_accesses[line].push_back(record);
     return record;
   endfunction
 
