@@ -3,6 +3,7 @@
 Emiwarden-HTM (ewh_l1d) is the L1 data cache of one two-thread core with hardware transactional memory.
 It holds 64 KiB in 8 ways of 64-byte lines, keeps 16 misses in flight and tracks each thread's read and write sets in the tags, with two 1,024-bit signatures per thread for read sets that overflow.
 Conflicts are resolved by requester-wins or by an older-wins policy with a bounded refusal budget, chosen at run time through APB.
+A per-thread retry predictor can hold a thread's next transaction for a random back-off after it loses a conflict to another transaction.
 The core and the L2 home node are outside the block and are modelled in the testbench.
 
 ```
@@ -14,7 +15,8 @@ The core and the L2 home node are outside the block and are modelled in the test
  |     |            |               |                               |
  |  ewh_tag_array  ewh_data_array  ewh_store_buffer x2 -> ewh_drain |
  |  (tags, MESI,   (16 SRAM        ewh_tx_mgr x2, ewh_age_fair      |
- |   R/W, PLRU)     macros)        ewh_signature x2, ewh_apb_regs   |
+ |   R/W, PLRU)     macros)        ewh_retry_pred x2, ewh_apb_regs  |
+ |                                 ewh_signature x2                 |
  |     |                                                             |
  |  ewh_mshr + ewh_fill    ewh_wb_buffer    ewh_snoop               |
  |        \                    |             /                       |
@@ -44,12 +46,13 @@ This is release 1.0. The VERSION register reads 0x0000_0100.
 | age unit: 48-bit timestamps kept across conflict aborts, wrap-safe compare, one registered thread order for the load pipes, drain and fill path | built, top-level tests |
 | per-thread way masks, capacity aborts limited to the write-set holders of the candidate ways | built, top-level tests |
 | device (uncached) loads and stores | built, top-level tests, unit tests of the device-write path |
+| per-thread retry predictor: outer BEGIN held after a conflict abort lost to a transactional winner, back-off from an LFSR in units of the thread's mean committed length, ACK with abandon, run and hint in every response, held counters | built, unit tests, formal proof of the hold bound, top-level tests (predictor_* and the random runs with `+predictor`); fairness target not met (known issues) |
 | APB registers (ID, VERSION), per-thread commit and per-cause abort counters | built, top-level tests |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
 ## Measured results
 
-Figures of the top-level tests come from `make test` on the RTL of this release, with the seed of dv/tests/tests.list.
+Figures of the top-level tests come from `make test` on the RTL of this tree, with the seed of dv/tests/tests.list. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -69,11 +72,11 @@ Figures of the top-level tests come from `make test` on the RTL of this release,
 | one counter under requester wins, for contrast | none | 0.886 and 23 conflict aborts | make test (fairness_single_requester_wins) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (17 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
-| cells after synthesis (tag array 84,004, MSHR 63,496, write-back buffer 39,030) | none | 372,241 | make synth |
-| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -825.1 ps over 3,764 endpoints, missed (known issues) | make synth |
+| cells after synthesis (tag array 84,076, MSHR 64,722, write-back buffer 39,205) | none | 376,176 | make synth (c28a3e0) |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -63.8 ps over 307 endpoints, missed (known issues) | make synth (c28a3e0) |
 | RTL line and branch coverage (Verilator points) | 90% | 98.2% and 98.7% | make coverage |
 | test plan cover points (covergroup bins) | every reachable bin | 101 of 101, 1 bin declared unreachable | make coverage |
-| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 4 of 4 runs pass, the longest 115 s | make model |
+| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 4 of 4 runs pass, the longest 141 s | make model |
 | mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 34 rows: 31 killed, M23 proved equivalent by eqy, M22 and M36 waived (known issues) | make mutants (the five top-level rows rerun with dv/mutants/run.sh after its suite left out the known failures) |
 
 ## Documents
@@ -100,7 +103,9 @@ Figures of the top-level tests come from `make test` on the RTL of this release,
 | make cfg | lint of every configuration field at a second legal value and at an illegal one |
 | make lint elab dv REDUCED=1 | the reduced build (32 sets, 8 MSHR entries) |
 | make model | the Murphi models with rumur (outside CI) |
-| make synth, make pnr | ASAP7 synthesis of the block and unit layouts (outside CI), see doc/physical.rst |
+| make fairness | the fairness runs with the retry predictor on at seeds 2 to 5 (outside CI; seed 1 of each runs in make test) |
+| make synth, make pnr, make layouts | ASAP7 synthesis of the block, unit layouts and their table (outside CI), see doc/physical.rst |
+| make -C syn gate, make -C syn gate-smoke | the synthesized netlist from X under Icarus and the smoke test on it (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
@@ -111,12 +116,15 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | --- | --- |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 68 and 192 conflict aborts of one transaction against 16, and 14 to 48 commits per thread in the 200,000-cycle window, so the commit ratio (0.88 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good: by the immediate SnpRefuse of a holder whose own miss of the line waits at the home node, by a fill that meets an older sibling's set, or at the end of its budget. Two causes were found and removed, with the first run of seed 61 at budget 16 as the measure: a request of an aborted transaction went out with tx 0 and aborted the oldest transaction once its budget was spent (420 conflict aborts of one transaction, then 120), and a local requester's tracker entry outlived its abort (120, then 68). The one-counter runs meet both targets on every seed. Meeting the target on this workload needs a change of the protocol or of the core's retry policy (a back-off before retrying, or a refused transactional requester that waits instead of aborting), which was not made. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. |
-| Timing at 320 MHz is not met | With the snoop's abort, refusal take and release leaving from flops, the worst setup slack after pre-placement buffering went from -953.2 ps over 4,068 endpoints to -697.3 ps over 3,915, and the release RTL gives -825.1 ps over 3,764 (make synth). Those paths started at the control port's tag compare in C2 and ran through the drain's local-conflict decision and the transaction manager's abort OR into the kills and the MSHR target write (doc/physical.rst). Every abort source now leaves from a register and the abort pulse from flops, but make synth has not been run on this RTL. |
-| Layout is unit by unit and partial | Only ewh_tx_mgr has been laid out, before its command register. The ewh_store_buffer layout stopped in detailed routing (after global routing its worst setup slack at WC was +107.0 ps with estimated parasitics, not a sign-off figure), the other units and the reduced ewh_tag_array and ewh_mshr were not laid out, and the reduced ewh_l1d was not synthesized (its units other than the tag array and MSHR already exceed the 60,000-cell limit at full size). |
-| Gate-level check on unit netlists only | make -C syn gate: the synthesized ewh_apb_regs leaves reset with every output known and passes its unit testbench on the netlist. The synthesized ewh_store_buffer leaves X on the address, data and byte-mask fields of head_o and lookup_o while their valid bit is 0, because the entry payload flops have no reset. No netlist with macros and no laid-out netlist was simulated. |
-| The pipeline model is cut down | Each run loads from one thread only, the local run has no snoops, partial-chunk drains or plain stores of thread 0, the snoop run has no two snoops of one line back to back, and budgets never run out by time. The model pins the snoop's tracker entry until the late take, so the RTL case that drops a late take whose entry was freed in the decision cycle is not checked, and the epoch check of the snoop's registered abort cannot be shown to matter in it. The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
+| Timing at 320 MHz is not met | With every abort cause leaving from a register of the unit that decides it, the worst setup slack after pre-placement buffering went from -647.2 ps over 3,763 endpoints (f900bf8) to -63.8 ps over 307 endpoints (c28a3e0, whose RTL is that of this tree; make synth). No failing path runs through an abort any more. The remaining paths start at the control port's tag compare in C2 and run through the drain's ownership lookup, the MSHR allocation and its acceptance back into the drain and, through the drain's refusal release, into the refusal tracker (doc/physical.rst). Registering the drain's miss request is the next change; it was not made. |
+| Layout is unit by unit and partial | ewh_signature meets every target (make pnr, doc/physical.rst). The ewh_store_buffer layout of f900bf8 was still in detailed routing after its first pass (12,615 violations, 10.9 GB) and was stopped by hand to free memory for the test runs; the earlier run left no log, and running out of memory beside other jobs is the likely cause. ewh_wb_buffer stopped in clock tree synthesis: laid out alone, its 4,096 line-data flops are written from inputs whose 50 ps minimum delay is taken against an ideal clock, and hold repair reached the flow's buffer limit with -216.7 ps left. The reduced ewh_tag_array was started and stopped for the same memory reason, and the other units, which the abort change and the retry predictor touched, were not laid out on this RTL. |
+| The top-level test on the netlist was not run | make -C syn gate on the ewh_l1d netlist of f900bf8 (ASAP7 cell models and the macro models of syn/) leaves reset with every output known except the payloads that doc/interface.rst leaves undefined while their valid is low, and none of those is X under a high valid; with that rule switched off the check fails on four payload outputs, as it should. make -C syn gate-smoke, which runs the smoke test with every ewh_l1d instance replaced by the netlist, was stopped after 25 minutes of verilation at 7.3 GB to keep a layout from running out of memory. The netlist of this RTL was not simulated. |
+| The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
-| Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. Runs before this release compared the unchanged RTL with itself in eqy, so the former proof of M36 did not hold. M23 is proved equivalent by eqy. |
+| Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
 | The refusal-bound proof can run close to its time limit | age_fair_refusal took 457 s in the CI run of this release, but about 1,150 s against the 1,200 s limit of its sby file on a heavily loaded machine. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.912 to 1.906, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
+| Abort-cycle entries are tested for some sources only | abort_cycle_entries presents a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill and interrupt aborts, and an ownership request falling due in it for the load-pipe and interrupt aborts only. The command, capacity and device-access sources have no such case, because the core presents no store or BEGIN while its command awaits a response and no capacity or device case was built. |
+| The load pipe's line compare with the control port is shown at the top level only | The unit testbench of ewh_lsu passes with the compare removed. abort_load_lookup and the pipeline model cover the case. |
+| A retried fill can lose a race with a holder that re-reads the line | A fill that would abort a holder waits for the abort and retries with no back-off. If the aborted holder reads the line again first, the fill meets it again. Found while fixing fairness_single_1024_3, which a 4-cycle back-off had pushed to 67 conflict aborts of one transaction; not shown to be bounded in general. |
