@@ -63,14 +63,16 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | commit latency | 4 cycles | 2 cycles | make test (perf_tx_latency) |
 | explicit and interrupt abort latency | 4 cycles | 3 and 2 cycles | make test (perf_tx_latency) |
 | snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
-| fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.893 (seed 64) | make test (fairness_single_16_1 to _5) |
-| fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 11 | make test (fairness_single_16_1 to _5) |
-| fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.902 (seed 61) | make test (fairness_single_1024_1 to _5) |
-| fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 6 | make test (fairness_single_1024_1 to _5) |
-| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 68, missed (known issues) | make test (fairness_all_16_1 to _5) |
-| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 192, missed (known issues) | make test (fairness_all_1024_1 to _5) |
-| one counter under requester wins, for contrast | none | 0.886 and 23 conflict aborts | make test (fairness_single_requester_wins) |
-| thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (17 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
+| fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.903 (seed 64) | make test (fairness_single_16_1 to _5) |
+| fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 10 | make test (fairness_single_16_1 to _5) |
+| fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.917 (seed 61) | make test (fairness_single_1024_1 to _5) |
+| fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 7 | make test (fairness_single_1024_1 to _5) |
+| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 71, missed (known issues) | make test (fairness_all_16_1 to _5) |
+| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 207, missed (known issues) | make test (fairness_all_1024_1 to _5) |
+| fairness with the retry predictor, one counter, budgets 16 and 1,024, seed 61: commit ratio and most conflict aborts | 0.8 and 16 | 0.920 and 4, 0.885 and 5 (seeds 62 to 65 not run on this RTL) | make test (fairness_single_predictor_16_1, fairness_single_predictor_1024_1) |
+| fairness with the retry predictor, every counter, budgets 16 and 1,024, seed 61: commit ratio and most conflict aborts | 0.8 and 16 | 0.580 and 9, 0.610 and 7, ratio missed and the 200-commit floor not reached (known issues; seeds 62 to 65 not run on this RTL) | make test (fairness_all_predictor_16_1, fairness_all_predictor_1024_1) |
+| one counter under requester wins, for contrast | none | 0.823 and 43 conflict aborts | make test (fairness_single_requester_wins) |
+| thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
 | cells after synthesis (tag array 84,076, MSHR 64,722, write-back buffer 39,205) | none | 376,176 | make synth (c28a3e0) |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -63.8 ps over 307 endpoints, missed (known issues) | make synth (c28a3e0) |
@@ -114,7 +116,8 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 
 | issue | reason |
 | --- | --- |
-| The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 68 and 192 conflict aborts of one transaction against 16, and 14 to 48 commits per thread in the 200,000-cycle window, so the commit ratio (0.88 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good: by the immediate SnpRefuse of a holder whose own miss of the line waits at the home node, by a fill that meets an older sibling's set, or at the end of its budget. Two causes were found and removed, with the first run of seed 61 at budget 16 as the measure: a request of an aborted transaction went out with tx 0 and aborted the oldest transaction once its budget was spent (420 conflict aborts of one transaction, then 120), and a local requester's tracker entry outlived its abort (120, then 68). The one-counter runs meet both targets on every seed. Meeting the target on this workload needs a change of the protocol or of the core's retry policy (a back-off before retrying, or a refused transactional requester that waits instead of aborting), which was not made. |
+| The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 71 and 207 conflict aborts of one transaction against 16, and 13 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
+| The retry predictor does not yet meet the fairness target | With the predictor on (K 5, HOLD_CAP 4,096), the conflict-abort target is met on every run made on this RTL (at most 9 conflict aborts of one transaction), but the every-counter runs at seed 61 give commit ratios of 0.580 (budget 16) and 0.610 (budget 1,024), with 76 and 47 commits for the lowest thread in the 200,000-cycle window. The one-counter runs at seed 61 meet both targets (0.920 and 0.885). On the RTL before the abort change, fairness_single_predictor_16_3 gave 0.794 (seed 63). The five-seed runs (make fairness) were not run on this RTL, and neither a longer window nor a change of the back-off was tried. The holds take turns away from the threads that lose most, which in this workload are the higher cores and threads, because ties of equal timestamps go to the lower ones. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. |
 | Timing at 320 MHz is not met | With every abort cause leaving from a register of the unit that decides it, the worst setup slack after pre-placement buffering went from -647.2 ps over 3,763 endpoints (f900bf8) to -63.8 ps over 307 endpoints (c28a3e0, whose RTL is that of this tree; make synth). No failing path runs through an abort any more. The remaining paths start at the control port's tag compare in C2 and run through the drain's ownership lookup, the MSHR allocation and its acceptance back into the drain and, through the drain's refusal release, into the refusal tracker (doc/physical.rst). Registering the drain's miss request is the next change; it was not made. |
 | Layout is unit by unit and partial | ewh_signature meets every target (make pnr, doc/physical.rst). The ewh_store_buffer layout of f900bf8 was still in detailed routing after its first pass (12,615 violations, 10.9 GB) and was stopped by hand to free memory for the test runs; the earlier run left no log, and running out of memory beside other jobs is the likely cause. ewh_wb_buffer stopped in clock tree synthesis: laid out alone, its 4,096 line-data flops are written from inputs whose 50 ps minimum delay is taken against an ideal clock, and hold repair reached the flow's buffer limit with -216.7 ps left. The reduced ewh_tag_array was started and stopped for the same memory reason, and the other units, which the abort change and the retry predictor touched, were not laid out on this RTL. |
