@@ -117,7 +117,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | issue | reason |
 | --- | --- |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 71 and 207 conflict aborts of one transaction against 16, and 13 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
-| The retry predictor does not yet meet the fairness target | With the predictor on (K 5, HOLD_CAP 4,096), the conflict-abort target is met on every run made on this RTL (at most 9 conflict aborts of one transaction), but the every-counter runs at seed 61 give commit ratios of 0.580 (budget 16) and 0.610 (budget 1,024), with 76 and 47 commits for the lowest thread in the 200,000-cycle window. The one-counter runs at seed 61 meet both targets (0.920 and 0.885). On the RTL before the abort change, fairness_single_predictor_16_3 gave 0.794 (seed 63). The five-seed runs (make fairness) were not run on this RTL, and neither a longer window nor a change of the back-off was tried. The holds take turns away from the threads that lose most, which in this workload are the higher cores and threads, because ties of equal timestamps go to the lower ones. |
+| The retry predictor does not yet meet the fairness target | With the predictor on (K 5, HOLD_CAP 4,096), the conflict-abort target is met on every run made on this RTL (at most 9 conflict aborts of one transaction), but the every-counter runs at seed 61 give commit ratios of 0.580 (budget 16) and 0.610 (budget 1,024), with 76 and 47 commits for the lowest thread in the 200,000-cycle window. The one-counter runs at seed 61 meet both targets (0.920 and 0.885). On the RTL before the abort change, fairness_single_predictor_16_3 gave 0.794 (seed 63). The five-seed runs (make fairness) were not run on this RTL, and neither a longer window nor a change of the back-off was tried. At budget 16 core 0 thread 0 commits 131 transactions against 76 to 99 for the other threads; the cause of that lead was not found. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. |
 | Timing at 320 MHz is not met | With every abort cause leaving from a register of the unit that decides it, the worst setup slack after pre-placement buffering went from -647.2 ps over 3,763 endpoints (f900bf8) to -63.8 ps over 307 endpoints (c28a3e0, whose RTL is that of this tree; make synth). No failing path runs through an abort any more. The remaining paths start at the control port's tag compare in C2 and run through the drain's ownership lookup, the MSHR allocation and its acceptance back into the drain and, through the drain's refusal release, into the refusal tracker (doc/physical.rst). Registering the drain's miss request is the next change; it was not made. |
 | Layout is unit by unit and partial | ewh_signature meets every target (make pnr, doc/physical.rst). The ewh_store_buffer layout of f900bf8 was still in detailed routing after its first pass (12,615 violations, 10.9 GB) and was stopped by hand to free memory for the test runs; the earlier run left no log, and running out of memory beside other jobs is the likely cause. ewh_wb_buffer stopped in clock tree synthesis: laid out alone, its 4,096 line-data flops are written from inputs whose 50 ps minimum delay is taken against an ideal clock, and hold repair reached the flow's buffer limit with -216.7 ps left. The reduced ewh_tag_array was started and stopped for the same memory reason, and the other units, which the abort change and the retry predictor touched, were not laid out on this RTL. |
