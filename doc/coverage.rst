@@ -214,16 +214,16 @@ Results
 -------
 
 The figures below were measured with ``make coverage`` on the test list of
-86 tests. The 12 known failures among them (the every-counter fairness runs,
-their requester-wins contrast and hazard_tracker_aborted) still contribute
-their points.
+112 tests. The 13 known failures among them (the every-counter fairness runs
+with the retry predictor off and on, and their requester-wins contrast) still
+contribute their points.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
-Line              534      544    98.2     pass
-Branch            667      676    98.7     pass
-Cover-point bins  101      101    100.0    pass, 1 unreachable
+Line              555      565    98.2     pass
+Branch            725      734    98.8     pass
+Cover-point bins  110      110    100.0    pass, 1 unreachable
 ================  =======  =====  =======  ==================
 
 ===================  ====  =====
@@ -239,6 +239,7 @@ store_full_cover     2     2
 wb_full_cover        1     1
 victim_cover         11    11
 signature_cover      11    11
+hold_cover           9     9
 ===================  ====  =====
 
 ``full.drain_push_held`` is excluded as unreachable and was not hit
@@ -252,10 +253,10 @@ File                       Covered  Total  Percent
 ``ewh_mshr_respond.sv``    24       29     82.8
 ``ewh_wb_buffer.sv``       60       64     93.8
 ``ewh_load_pipe.sv``       61       65     93.8
-``ewh_tx_mgr.sv``          83       85     97.6
-``ewh_drain.sv``           126      128    98.4
-``ewh_age_fair.sv``        107      108    99.1
-``ewh_mshr.sv``            131      132    99.2
+``ewh_tx_mgr.sv``          84       86     97.7
+``ewh_drain.sv``           128      130    98.5
+``ewh_age_fair.sv``        108      109    99.1
+``ewh_mshr.sv``            135      136    99.3
 =========================  =======  =====  =======
 
 Every other file under ``rtl/`` is covered in full.

@@ -76,8 +76,8 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
 | cells after synthesis (tag array 84,076, MSHR 64,722, write-back buffer 39,205) | none | 376,176 | make synth (c28a3e0) |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -63.8 ps over 307 endpoints, missed (known issues) | make synth (c28a3e0) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.2% and 98.7% | make coverage |
-| test plan cover points (covergroup bins) | every reachable bin | 101 of 101, 1 bin declared unreachable | make coverage |
+| RTL line and branch coverage (Verilator points) | 90% | 98.2% and 98.8% | make coverage |
+| test plan cover points (covergroup bins) | every reachable bin | 110 of 110, 1 bin declared unreachable | make coverage |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 4 of 4 runs pass, the longest 141 s | make model |
 | mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 34 rows: 31 killed, M23 proved equivalent by eqy, M22 and M36 waived (known issues) | make mutants (the five top-level rows rerun with dv/mutants/run.sh after its suite left out the known failures) |
 
