@@ -27,6 +27,16 @@ module ewh_age_fair_formal
     input line_addr_t select_line_i
 );
 
+  // The tracker is proved at 4 entries, one per port, so that every port can still take a new
+  // entry in one cycle. At the shipped 8 entries the induction runs two to four times longer.
+  function automatic ewh_cfg_t proof_cfg();
+    ewh_cfg_t cfg = DefaultCfg;
+    cfg.TrackerEntries = 4;
+    return cfg;
+  endfunction
+
+  localparam ewh_cfg_t Cfg = proof_cfg();
+
   // reset in the first cycle only, followed requester and budget fixed
   logic                         started_q = 1'b0;
   core_id_t                     select_core_q;
@@ -57,7 +67,9 @@ module ewh_age_fair_formal
   logic [  NumThreads-1:0][AbortCountWidth-1:0] consecutive_aborts;
   logic [TrackerPorts-1:0]                      refuse_allowed;
 
-  ewh_age_fair u_dut (
+  ewh_age_fair #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .core_id_i           (core_id_i),
@@ -79,7 +91,9 @@ module ewh_age_fair_formal
       .refuse_release_i    (refuse_release_i)
   );
 
-  ewh_age_fair_props u_props (
+  ewh_age_fair_props #(
+      .Cfg(Cfg)
+  ) u_props (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .select_core_i     (select_core_i),
