@@ -80,8 +80,8 @@ names the test or run that covers each finding.
        every retry.
      - A request that finds no free entry is handled as if its budget were
        spent.
-     - formal proof age_fair_refusal (no free entry); dr7_tracker_full,
-       older_wins_tracker_full
+     - formal proof age_fair_refusal (no free entry, tracker of 4
+       entries); dr7_tracker_full, older_wins_tracker_full
    * - DR-8
      - major
      - The oldest thread merges into the other thread's younger transactional

@@ -680,6 +680,34 @@ The abort is registered to keep it off the entry update, which is safe
 because the thread's next transaction cannot reach a decision in that
 cycle. A holder's abort frees no entry.
 
+The refusal bound is proved with SymbiYosys
+(``formal/age_fair_refusal.sby``, run by ``make formal``) for one requester
+and line and one budget between ``BudgetMin`` and ``BudgetMax``, all left
+free to the solver. The followed requester is never refused once budget
+cycles have passed since its first refusal, with a snoop's refusal counted
+at its decision. Its first refusal always finds a free entry. It holds
+exactly one entry while it is followed, and that entry is freed only at its
+final answer, at the commits of its holders or at the abort of a local
+transactional requester, never at a holder's abort. The proof is unbounded,
+by k-induction of depth 2 with bitwuzla started afresh for each check. It is
+made on a tracker of 4 entries, one per port, so that all four ports can
+still take new entries in one cycle. The Verilator run of the same
+properties (``sim_age_fair``) keeps the 8 entries of the shipped size.
+
+The run times below were measured on the 8-core build machine while it was
+shared with other jobs, three times for the tracker of 4 entries. No run was
+made on a quiet machine. The sby time limit is 1,200 s.
+
+=======  =============================  ==================  ============
+Entries  Solver                         Wall-clock time     Load average
+=======  =============================  ==================  ============
+8        bitwuzla, incremental          time-out, 1,200 s   0.5 to 25
+8        bitwuzla, afresh for each      366 s               29
+         check
+4        bitwuzla, afresh for each      83 s to 148 s       28 to 35
+         check
+=======  =============================  ==================  ============
+
 Retry predictor
 ---------------
 

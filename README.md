@@ -39,7 +39,7 @@ This is release 1.0. The VERSION register reads 0x0000_0100.
 | write-back buffer with WriteClean copies of lines dirty before a transaction | built, top-level tests |
 | BEGIN, COMMIT, ABORT, ACK with nesting flattened to depth 7 | built, top-level tests |
 | requester-wins conflicts, snoop and local (two threads of one core) | built, top-level tests |
-| older-wins conflicts with refusal budgets, SnpRetry, SnpRefuse and Cancel, snoop and local | built, top-level tests, formal proof of the refusal bound |
+| older-wins conflicts with refusal budgets, SnpRetry, SnpRefuse and Cancel, snoop and local | built, top-level tests, formal proof of the refusal bound on a tracker of 4 entries (Microarchitecture, section Age and fairness) |
 | every abort cause registered with its epoch and applied a cycle after the decision, commit ordered before a conflict decided in its commit-point cycle | built, unit tests, formal proof of the transaction manager, top-level tests (hazard_snoop_commit, hazard_snoop_commit_older, abort_commit_load, abort_commit_drain and abort_commit_fill with their older-wins variants, abort_cycle_entries, abort_plain_work, abort_load_lookup, abort_stale_cancel, abort_two_causes) |
 | requests of an aborted transaction keep their transactional flag and age | built, unit and top-level tests |
 | read-set overflow: abort, or spill to two H3 1,024-bit filters, checked by snoops, stores and fills | built, top-level tests |
@@ -126,7 +126,6 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
 | Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
-| The refusal-bound proof can run close to its time limit | age_fair_refusal took 457 s in the CI run of this release, but about 1,150 s against the 1,200 s limit of its sby file on a heavily loaded machine. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.912 to 1.906, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
 | Abort-cycle entries are tested for some sources only | abort_cycle_entries presents a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill and interrupt aborts, and an ownership request falling due in it for the load-pipe and interrupt aborts only. The command, capacity and device-access sources have no such case, because the core presents no store or BEGIN while its command awaits a response and no capacity or device case was built. |
 | The load pipe's line compare with the control port is shown at the top level only | The unit testbench of ewh_lsu passes with the compare removed. abort_load_lookup and the pipeline model cover the case. |
