@@ -109,6 +109,8 @@ module ewh_drain
     logic owned;
     logic requested;
     logic push;
+    logic miss;
+    logic release_due;
   } late_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -171,8 +173,8 @@ module ewh_drain
           c1_q.thread == thread_t'(thread);
       sb_hold_valid_o[thread][1] = c2_q.valid && c2_q.kind == OpLookup &&
           c2_q.thread == thread_t'(thread);
-      sb_hold_valid_o[thread][2] = c3_q.op.valid && c3_q.mark && c3_q.op.kind == OpLookup &&
-          c3_q.op.thread == thread_t'(thread);
+      sb_hold_valid_o[thread][2] = c3_q.op.valid && (c3_q.mark || c3_q.miss) &&
+          c3_q.op.kind == OpLookup && c3_q.op.thread == thread_t'(thread);
     end
   end
 
@@ -460,7 +462,6 @@ module ewh_drain
     slot_allocate = '0;
     slot_done = '0;
     slot_retry = '0;
-    miss_req_o = '0;
     late_next = '0;
     late_next.op = c2_q;
     late_next.way = ctrl_result_i.way;
@@ -486,17 +487,7 @@ module ewh_drain
               late_next.requested = 1'b1;
             end
           end else if (live && !(c2_q.tx && tx_abort_i[thread2])) begin
-            miss_req_o.valid = 1'b1;
-            miss_req_o.kind = MissOwn;
-            miss_req_o.thread = thread2;
-            miss_req_o.tx = c2_q.tx;
-            miss_req_o.epoch = c2_q.epoch;
-            miss_req_o.id = load_id_t'(c2_q.index);
-            miss_req_o.addr = {c2_q.chunk, ChunkOffset'(0)};
-            miss_req_o.size = SizeByte;
-            late_next.mark = miss_ack_i;
-            late_next.requested = miss_ack_i;
-            performed = miss_ack_i;
+            late_next.miss = 1'b1;
           end
         end
 
@@ -575,19 +566,12 @@ module ewh_drain
       early_access = '0;
     end
 
-    late_next.op.valid = late_next.mark || late_next.merge || late_next.push;
+    late_next.release_due = older_wins && checked && performed;
+    late_next.op.valid = late_next.mark || late_next.merge || late_next.push ||
+        late_next.miss || late_next.release_due;
   end
 
   assign ctrl_update_o = update;
-
-  always_comb begin
-    refuse_release_o = '0;
-    refuse_release_o.valid = older_wins && checked && performed;
-    refuse_release_o.requester.core = core_id_i;
-    refuse_release_o.requester.thread = thread2;
-    refuse_release_o.line = line2;
-    refuse_release_o.holder = other2;
-  end
 
   // copy slots
   slot_mask_t slot_drop;
@@ -639,6 +623,42 @@ module ewh_drain
   assign write_ok3 = epoch_ok3 && !(c3_q.op.tx && tx_abort_i[thread3]);
   assign macro3 = op_macro(c3_q.op);
 
+  // ownership miss, registered after the C2 lookup
+  logic miss_taken;
+
+  always_comb begin
+    miss_req_o = '0;
+    if (c3_q.op.valid && c3_q.miss && write_ok3) begin
+      miss_req_o.valid = 1'b1;
+      miss_req_o.kind = MissOwn;
+      miss_req_o.thread = thread3;
+      miss_req_o.tx = c3_q.op.tx;
+      miss_req_o.epoch = c3_q.op.epoch;
+      miss_req_o.id = load_id_t'(c3_q.op.index);
+      miss_req_o.addr = {c3_q.op.chunk, ChunkOffset'(0)};
+      miss_req_o.size = SizeByte;
+    end
+  end
+
+  assign miss_taken = miss_req_o.valid && miss_ack_i;
+
+  // Releases leave in C3, one operation a cycle. A release is held back while C2 holds a
+  // checked operation of the same thread and line, because a refusal taken there in the same
+  // cycle would lose its entry. That operation releases the entry once it is performed.
+  logic release_held;
+
+  assign release_held = checked && thread2 == thread3 && line2 == line3;
+
+  always_comb begin
+    refuse_release_o = '0;
+    refuse_release_o.valid = older_wins && c3_q.op.valid && !release_held &&
+        (c3_q.release_due || miss_taken);
+    refuse_release_o.requester.core = core_id_i;
+    refuse_release_o.requester.thread = thread3;
+    refuse_release_o.line = line3;
+    refuse_release_o.holder = ~thread3;
+  end
+
   always_comb begin
     for (int byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
       merged[8*byte_index+:8] = sb_head_i[thread3].mask[byte_index] ?
@@ -680,11 +700,11 @@ module ewh_drain
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      sb_mark_o[thread].valid = c3_q.op.valid && c3_q.mark && epoch_ok3 &&
+      sb_mark_o[thread].valid = c3_q.op.valid && (c3_q.mark || miss_taken) && epoch_ok3 &&
           thread3 == thread_t'(thread);
       sb_mark_o[thread].index = c3_q.op.index;
       sb_mark_o[thread].owned = c3_q.owned;
-      sb_mark_o[thread].requested = c3_q.requested;
+      sb_mark_o[thread].requested = c3_q.requested || c3_q.miss;
     end
   end
 
@@ -781,7 +801,13 @@ module ewh_drain
 
   // a decided abort leaves the conflicting operation for a retry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (abort_d != '0) |-> !performed && !update.valid && !miss_req_o.valid);
+                   (abort_d != '0) |-> !performed && !update.valid && !late_next.miss);
+
+  // an ownership miss leaves from C3 only, never in the abort cycle of its transaction
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   miss_req_o.valid |-> c3_q.op.kind == OpLookup && $past(c2_q.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   miss_req_o.valid && miss_req_o.tx |-> !tx_abort_i[miss_req_o.thread]);
 
   // one pending copy per thread and line
   logic copy_twice;
