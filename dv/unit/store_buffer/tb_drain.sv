@@ -852,6 +852,13 @@ module tb_drain;
   // conflict decision of the operation in C2, from the model's state and the policy
   abort_req_t [T-1:0] expect_abort_q = '0;
 
+  // the C2 operation of the previous cycle, now in C3 with its miss request and release
+  bit c3_valid = 0;
+  bit c3_lookup = 0;
+  bit c3_conflict = 0;
+  int c3_thread = 0;
+  int c3_line = -1;
+
   task automatic check_decision();
     bit older_wins;
     bit checked;
@@ -901,17 +908,38 @@ module tb_drain;
       fail($sformatf("transactional take %0d, expected %0d", refuse_tx,
                      expect_take && u_drain.c2_q.tx));
     end
-    if (conflict && (ctrl_update.valid || miss_req.valid)) begin
+    if (conflict && ctrl_update.valid) begin
       fail("a conflicting operation changed the line");
     end
-    if (refuse_release.valid) begin
-      seen_release++;
-      if (!older_wins || conflict || refuse_release.requester.core != CoreId ||
-          refuse_release.requester.thread != thread_t'(t) ||
-          refuse_release.line != line_addr[i]) begin
-        fail("refusal release");
+
+    // the ownership miss of a lookup leaves one cycle after its C2 decision
+    if (miss_req.valid) begin
+      if (!c3_valid || !c3_lookup || c3_conflict || miss_req.thread != thread_t'(c3_thread) ||
+          c3_line < 0 || line_of(miss_req.addr) != line_addr[c3_line]) begin
+        fail("ownership miss without a lookup that missed in the cycle before");
+      end
+      if (miss_req.tx && tx_abort[miss_req.thread]) begin
+        fail("transactional ownership miss in its abort cycle");
       end
     end
+
+    // releases follow in C3, and wait while C2 holds a checked operation of the same key
+    if (refuse_release.valid) begin
+      seen_release++;
+      if (!older_wins || !c3_valid || c3_conflict || refuse_release.requester.core != CoreId ||
+          refuse_release.requester.thread != thread_t'(c3_thread) || c3_line < 0 ||
+          refuse_release.line != line_addr[c3_line]) begin
+        fail("refusal release");
+      end
+      if (checked && t == c3_thread && i == c3_line) begin
+        fail("release beside a checked operation of the same key");
+      end
+    end
+    c3_valid = u_drain.c2_q.valid;
+    c3_lookup = u_drain.c2_q.kind == 2'd0;
+    c3_conflict = conflict;
+    c3_thread = t;
+    c3_line = i;
 
     // query in C1, for the decision of the next cycle
     begin
