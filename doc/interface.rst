@@ -878,6 +878,14 @@ these hold:
 Any other miss to a line with an entry is refused until the entry ends, which
 replays a load and makes the store buffer ask again later.
 
+A store buffer's ownership miss is decided in the C2 stage of its lookup on
+the control port and reaches the MSHR file from a register in the next
+cycle (Microarchitecture, section Ownership misses). Its ReadUnique is
+therefore on ``fab_req_o`` three cycles after that decision at the earliest,
+when the request register is free and no write-back of the line is pending.
+A transactional ownership miss whose thread aborts in that cycle is dropped
+and never sent.
+
 An entry's request is not sent while the write-back buffer holds an entry of
 the same line. It waits for the WbAck of every such entry, so a miss never
 overtakes a write-back of its own line. Its targets are answered after the
@@ -1885,7 +1893,9 @@ accept both.
        ends.
    * - Abort and a transactional miss in the abort cycle
      - Free. The miss is refused and replays, or it is taken into the MSHR
-       file as a dead target. Either way it gets no response.
+       file as a dead target. Either way it gets no response. An ownership
+       miss of the store buffers in the abort cycle is dropped and sends no
+       ReadUnique.
    * - Abort and a write-back
      - Unaffected. A WriteClean keeps the data from before the transaction.
    * - Conflict between the two threads of one core
@@ -1912,6 +1922,11 @@ accept both.
      - The miss of port 0 is taken, and the miss of port 1 replays. An
        ownership miss of the store buffers in that cycle is asked again
        later.
+   * - Ownership miss and a fill or snoop of its line between its lookup
+       and the MSHR file
+     - A fill install of the line leaves the miss refused, and the next
+       lookup finds the line owned. After a snoop the ReadUnique is sent as
+       decided.
    * - Cancel and an MSHR entry
      - The entry ends without a fill or CompAck. If it belongs to the
        thread's running transaction, the thread aborts with cause conflict

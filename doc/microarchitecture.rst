@@ -268,8 +268,9 @@ ownership lookup   tag port only, for the oldest entry neither owned nor
                    owned and, for a transactional entry, sets W on an E
                    line. A transactional entry that finds an M line without
                    its W bit takes a copy slot and marks the entries of the
-                   line requested. Otherwise an ownership miss (MissOwn) goes
-                   to the MSHR file.
+                   line requested. Otherwise the lookup registers an
+                   ownership miss (MissOwn), which goes to the MSHR file in
+                   C3 (section Ownership misses).
 store write        for the head entry once its line is owned. The line
                    becomes M. A full chunk is written in C2. A partial chunk
                    is read in C2, merged and written in C3. A line that was
@@ -283,8 +284,8 @@ copy               claims the four macros of the line in its first slot. In
 
 Lookups of one thread can be granted in consecutive cycles. Because marks
 reach the store buffer only at the end of C3, the buffer's lookup candidate
-skips every entry whose line has a lookup in C1 or C2 or a mark due in C3,
-so that no line is looked up twice at once.
+skips every entry whose line has a lookup in C1 or C2, or a mark or an
+ownership miss in C3, so that no line is looked up twice at once.
 
 Ownership lookups, copies and plain store writes check the other thread's R,
 W and signature. A transactional store write needs no check, because the W
@@ -344,7 +345,65 @@ Plain operations carry no epoch check, so an abort of their thread never
 drops them.
 An operation that is performed (an owned mark, an accepted ownership miss, a
 store write or a decided copy) releases its thread's tracker entry on the
-line.
+line in C3, so the drain sends at most one release a cycle. The release is
+held back while C2 holds a checked operation of the same thread and line,
+because the tracker would drop a refusal taken there in the same cycle. That
+operation releases the entry once it is performed.
+
+Ownership misses
+~~~~~~~~~~~~~~~~
+
+An ownership lookup that misses in C2 is registered with the operation and
+presented to the MSHR file in C3, from flops. The file takes or refuses it
+in the same cycle, and an accepted miss marks the entries of the line
+requested at the end of C3 and releases the tracker entry. The register
+keeps the tag compare and the conflict decision of C2 off the MSHR
+allocation, and the allocation's acceptance off the drain's release and the
+tracker.
+
+==========  ==============================================================
+Cycle       Ownership lookup that misses
+==========  ==============================================================
+t           control-port grant
+C1 (t+1)    set lookup, refusal query
+C2 (t+2)    tag compare and conflict decision on the live state, miss
+            registered
+C3 (t+3)    MissOwn presented to the MSHR file and taken or refused, mark
+            of the entries requested, tracker release
+t+4         new entry requests, request register loaded
+t+5         ReadUnique on ``fab_req_o`` at the earliest
+==========  ==============================================================
+
+The extra cycle opens these cases, each handled as follows:
+
+* The line changes state in C3. Only the control-port operation in C2 of
+  that cycle can change it. A fill install of the line comes from an MSHR
+  entry of the line, which is no longer open, so the miss is refused and the
+  next lookup finds the line owned. After a snoop that invalidates the line
+  or takes it to S, the ReadUnique is still the right request, and its fill
+  installs in a new way if the line is gone. Ownership is kept per line, so
+  the other thread's lookup of the line in that C2 misses as well, and its
+  miss joins the new entry, or is refused, one cycle later.
+* The other thread sets R on the line in C3. A load in C2 compares its line
+  with the control port's C2 operation only, so it can set R while the miss
+  waits in C3. The conflict is not checked again in C3. A transactional
+  ReadUnique install checks the other thread's R, W and signature, and a
+  plain store write is checked when it is written.
+* The thread aborts in C3. A transactional miss is dropped in C3 when its
+  thread's abort lands there or its epoch is no longer current, so no
+  ownership request of the aborted transaction reaches the MSHR file and no
+  entry of it is marked. An abort decided in the lookup's C2 therefore
+  allocates nothing. An abort decided in C3 lands after the allocation, and
+  the entry is dead from the epoch step, so its fill lands as an ordinary
+  line. A plain miss is never dropped by an abort.
+* A load miss of the same line is presented in the same cycle. The file
+  takes the misses of one cycle in the order port 0, port 1, store buffers
+  and refuses a second miss to one line, so the ownership miss is refused
+  and asked again. The next lookup joins the load's entry only when that
+  entry is ReadUnique, and waits for the entry to end otherwise.
+* The MSHR file is full, or the line's entry has no free target. The miss
+  is refused, the entries of the line stay neither owned nor requested, and
+  the store buffer asks again with a new lookup.
 
 MSHR file and fill path
 -----------------------
@@ -365,7 +424,8 @@ abort, no entry or target flop depends on the abort pulse. The dead flag is
 set from the epoch compare, one flop per entry, and keeps the entry dead
 after the 3-bit epoch wraps. The allocation does not look at the abort
 pulse either. A transactional miss in its abort cycle is taken and is dead
-from the next cycle. Only the fill path reads the abort of the current
+from the next cycle. The store drain drops its own transactional ownership
+miss in that cycle before it reaches the file (section Ownership misses). Only the fill path reads the abort of the current
 cycle, for the R and W bits of an install. A transactional entry also dies
 when its thread is no longer active, which covers a commit followed by a new
 transaction in the same epoch. A Cancel of a live entry is registered with
