@@ -219,6 +219,8 @@ module tb_drain;
   logic [2:0] grant_history;
 
   int unsigned seen_copy;
+  int unsigned seen_miss_release;
+  int unsigned seen_release_held;
   int unsigned seen_partial;
   int unsigned seen_full;
   int unsigned seen_conflict;
@@ -924,8 +926,12 @@ module tb_drain;
     end
 
     // releases follow in C3, and wait while C2 holds a checked operation of the same key
+    if (older_wins && u_drain.release_held && (u_drain.c3_q.release_due || u_drain.miss_taken)) begin
+      seen_release_held++;
+    end
     if (refuse_release.valid) begin
       seen_release++;
+      if (miss_req.valid && miss_ack) seen_miss_release++;
       if (!older_wins || !c3_valid || c3_conflict || refuse_release.requester.core != CoreId ||
           refuse_release.requester.thread != thread_t'(c3_thread) || c3_line < 0 ||
           refuse_release.line != line_addr[c3_line]) begin
@@ -1107,10 +1113,12 @@ module tb_drain;
         seen_retry_draining, seen_withheld);
     $display("covered: refused %0d spent plain %0d spent tx %0d requester older %0d release %0d",
              seen_refused, seen_spent_plain, seen_spent_tx, seen_requester_older, seen_release);
+    $display("covered: release of an accepted ownership miss %0d, release held back %0d",
+             seen_miss_release, seen_release_held);
     if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
-        seen_release == 0) begin
+        seen_release == 0 || seen_miss_release == 0 || seen_release_held == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
