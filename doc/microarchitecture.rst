@@ -358,8 +358,8 @@ presented to the MSHR file in C3, from flops. The file takes or refuses it
 in the same cycle, and an accepted miss marks the entries of the line
 requested at the end of C3 and releases the tracker entry. The register
 keeps the tag compare and the conflict decision of C2 off the MSHR
-allocation, and the allocation's acceptance off the drain's release and the
-tracker.
+allocation, and keeps the allocation's acceptance off the paths from the
+tag compare to the drain's release and the tracker.
 
 ==========  ==============================================================
 Cycle       Ownership lookup that misses
