@@ -50,27 +50,29 @@ placed in the build folder.
 Results
 -------
 
-The figures below are from ``make model THREADS=2`` (two verifier threads,
-limit 300 seconds), run beside other jobs on the 8-core build machine. The
-time is wall-clock time.
+The figures below are from ``make model`` (three verifier threads, limit
+300 seconds), run beside other jobs on the 8-core build machine at a load
+average of 16 to 24. The time is wall-clock time.
 
 =================  ==============================================  ==========  ===========  ======  ======
 Run                Configuration                                   States      Rules fired  Time    Result
 =================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``  three caches, two lines, 5 steps                234,767     950,581      27 s    passed
-``msg-older``      as above, budget 2, tracker of one entry,       1,001,752   3,591,377    128 s   passed
+``msg-requester``  three caches, two lines, 5 steps                234,767     950,581      16 s    passed
+``msg-older``      as above, budget 2, tracker of one entry,       1,001,752   3,591,377    75 s    passed
                    progress bound 6
-``pipe-local``     one set, one way, two lines, two threads, one   431,781     4,562,808    109 s   passed
+``pipe-local``     one set, one way, two lines, two threads, one   727,853     7,286,511    69 s    passed
                    load pipe, tracker of one entry, no snoops,
                    loads of thread 0, plain stores of thread 1,
-                   registered aborts, load beside a store
-``pipe-remote``    as above with snoops and no interrupts, loads   699,704     6,942,084    141 s   passed
+                   registered aborts, load beside a store,
+                   ownership miss from K3
+``pipe-remote``    as above with snoops and no interrupts, loads   819,093     7,750,469    112 s   passed
                    of thread 0 and stores of thread 1, late
                    tracker take, back-to-back snoops
 =================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error and every cover reached, and ``make model``
-exits with status 0. The message model's runs include the rule that a
+exits with status 0. At a load average near 30 the pipeline runs took up to
+167 s (``pipe-local``) and 163 s (``pipe-remote``). The message model's runs include the rule that a
 request keeps the transactional flag of its allocation.
 
 Message model
@@ -398,9 +400,11 @@ K1             control-port tag lookup of an ownership lookup, a drain write
 K2             snoop decision, or ownership and local conflict check, on the
                live flops with the registered age compare and tracker
                answer, then the W set of an ownership lookup (with the
-               WriteClean copy of an M line), the write of a full chunk, or
-               the read slot of a partial chunk
-K3             write slot of a read-merge-write
+               WriteClean copy of an M line), the registered ownership miss
+               of a lookup or plain store that misses, the write of a full
+               chunk, or the read slot of a partial chunk
+K3             write slot of a read-merge-write, or the ownership miss
+               presented to the MSHR file
 fill install   victim chosen on the live flops, R of an evicted line into
                the signature, tag, state and R or W of the fill's target
                written in one cycle, a transactional ReadUnique fill checked
@@ -486,8 +490,10 @@ of the same key in the decision cycle finds it. The take comes ahead of the
 commits of its cycle, and a holder that commits in that cycle is cleared
 again at once. The entry is freed at the end of a cycle in which it is not
 pinned and either its key was finally answered (the load performed, the
-ownership taken or the miss sent, the store written, or a snoop answered
-other than SnpRetry) or no holder is left after the holders' commits.
+ownership taken or the miss accepted in K3, the store written, or a snoop
+answered other than SnpRetry) or no holder is left after the holders'
+commits. The release of an accepted ownership miss is held back while K2
+holds a drain operation of the same thread and line.
 
 A conflict with an active holder is decided as follows. A W line of a
 committed drain is retried and uses no budget.
@@ -578,6 +584,10 @@ Left out
   reaches whenever the requester is older.
 * The tracker's eight entries and its other requesters. One entry and one
   remote requester per line reach the full tracker and the port race.
+* The release of a performed drain operation other than an ownership miss
+  is made in K2, one cycle before the block sends it from C3. Carrying
+  every performed operation into K3 would add a K3 state to most drain
+  operations, and was not run.
 * Non-transactional snoops. A plain store of the other thread takes the
   outcomes of a non-transactional requester.
 * Stamps kept after a conflict abort. Every outer BEGIN takes a fresh stamp,
@@ -671,9 +681,12 @@ scenarios                         cover       Each is reached: a refused snoop, 
                                               load, a decision on a full tracker, a commit
                                               of a holder while its entry is pinned, a load
                                               in C2 beside the other thread's store of its
-                                              line in K2, and in the remote run a
-                                              transactional fill held while the holder's
-                                              abort is registered.
+                                              line in K2, an ownership miss in K3 whose
+                                              line has an MSHR entry, in the local run an
+                                              ownership miss in K3 beside the registered
+                                              abort of its transaction, and in the remote
+                                              run a transactional fill held while the
+                                              holder's abort is registered.
 ================================  ==========  ==============================================
 
 Planted faults
@@ -746,8 +759,8 @@ stays in the aborted state until its ACK.
 Decisions
 ~~~~~~~~~
 
-1. A load in C2, or a control-port operation in K2 or K3, whose line has a
-   snoop decision in the same cycle is replayed. The write slot K3 of a
+1. A load in C2, or a control-port operation in K2 or the write slot K3,
+   whose line has a snoop decision in the same cycle is replayed. The write slot K3 of a
    read-merge-write counts as a state stage.
 2. A load in C1 or C2, or a control-port operation in K1, K2 or K3, whose set
    has a fill install in the same cycle is replayed (Case PIPE-1).
@@ -759,7 +772,8 @@ Decisions
    the other thread's R bit or signature aborts the younger of the two, and
    when the requester aborts the line is installed without W (Case PIPE-3).
 5. A load in C2 whose line has a control-port operation of the other thread
-   in K2 or K3 in the same cycle is replayed without setting R (Case PIPE-4
+   in K2, or a write slot in K3, in the same cycle is replayed without
+   setting R (Case PIPE-4
    and finding DR-26 of the design review). The compare uses the registered
    addresses of the two stages. The check in K2 cannot see an R bit that is
    set in its own cycle, and K3 does not check again. The model accepts a
@@ -813,6 +827,16 @@ Decisions
 18. The epoch check, the kills and the dead marks apply to transactional
     operations and targets only. A plain store or plain miss of the thread
     goes on across its abort.
+19. An ownership miss decided in K2 is presented to the MSHR file from K3.
+    It reads no line state there, so a snoop or fill install of that cycle
+    does not replay it, and it does not replay a load. It is refused when
+    its line already has an MSHR entry, also one that a load allocates in
+    the same cycle, and the lookup is made again. A transactional miss
+    whose thread aborts in K3, or whose epoch is stale, is dropped.
+20. The store buffer holds the line of an ownership lookup in K2 and of an
+    ownership miss in K3, so a thread's line is never looked up twice at
+    once. The hold of lines in C1 needs no rule, because K1 takes a new
+    operation only when it is free.
 
 The drop of writes made in the abort cycle itself also keeps the data
 macros free of aborted bytes, which the model does not follow. Without any

@@ -75,6 +75,7 @@ type
     pinned: boolean;
     older: array[Thread] of boolean;
     allowed: boolean;
+    miss: boolean;
   end;
 
   Miss: record
@@ -170,6 +171,18 @@ procedure ClearCtl(var op: CtlOp);
 begin
   undefine op;
   op.valid := false;
+end;
+
+-- an ownership miss decided in K2 goes to the MSHR file from K3
+procedure RegisterMiss(var next: CtlOp; op: CtlOp);
+begin
+  undefine next;
+  next.valid := true;
+  next.miss := true;
+  next.thread := op.thread;
+  next.line := op.line;
+  next.tx := op.tx;
+  next.current := op.current;
 end;
 
 function ThreadBusy(t: Thread; txOnly: boolean): boolean;
@@ -515,7 +528,7 @@ begin
           Unpin(op.thread, op.line, op.pinned);
         elsif (snoopLine & snoopAt = op.line) | fillNow |
               (k2.valid & !k2.snoop & k2.thread != op.thread & k2.line = op.line) |
-              (k3.valid & k3.thread != op.thread & k3.line = op.line) then
+              (k3.valid & !k3.miss & k3.thread != op.thread & k3.line = op.line) then
           -- replay, also for the other thread's store to the line in K2 or K3
           Unpin(op.thread, op.line, op.pinned);
         else
@@ -575,8 +588,26 @@ begin
     end;
   end;
 
+  -- control K3: ownership miss, taken after the load misses of the cycle, and
+  -- its release unless K2 holds an operation of the same key
+  if k3.valid & k3.miss then
+    if k3.tx & !Live(k3.thread, k3.current, abortNow) then
+      -- stale epoch or abort cycle, dropped
+    elsif !miss[k3.line].valid then
+      miss[k3.line].valid := true;
+      miss[k3.line].thread := k3.thread;
+      miss[k3.line].target := k3.tx ? TxStore : PlainStore;
+      miss[k3.line].current := true;
+      if !(k2.valid & !k2.snoop & k2.thread = k3.thread & k2.line = k3.line) then
+        release[k3.thread + 2][k3.line] := true;
+      end;
+    else
+      -- refused, the lookup is made again
+    end;
+  end;
+
   -- control K3: write slot of a read-merge-write
-  if k3.valid then
+  if k3.valid & !k3.miss then
     if k3.tx & !Live(k3.thread, k3.current, abortNow) then
       -- stale epoch, dropped
     elsif (snoopLine & snoopAt = k3.line) | fillNow then
@@ -648,17 +679,14 @@ begin
             owned[op.thread][op.line] := true;
             cleanCopy := way.state = M & !way.w[op.thread];
             release[op.thread + 2][op.line] := true;
-          elsif !miss[op.line].valid then
-            miss[op.line].valid := true;
-            miss[op.line].thread := op.thread;
-            miss[op.line].target := TxStore;
-            miss[op.line].current := true;
-            release[op.thread + 2][op.line] := true;
+          else
+            RegisterMiss(k3Next, op);
           end;
         elsif hit & (way.state = E | way.state = M) &
               (!op.tx | way.w[op.thread]) then
           if op.partial then
             k3Next := op;
+            k3Next.miss := false;
             release[op.thread + 2][op.line] := true;
           elsif !writeNow then
             writeNow := true;
@@ -669,12 +697,8 @@ begin
           else
             -- the data slot is taken by K3 this cycle, replay
           end;
-        elsif !op.tx & !miss[op.line].valid then
-          miss[op.line].valid := true;
-          miss[op.line].thread := op.thread;
-          miss[op.line].target := PlainStore;
-          miss[op.line].current := true;
-          release[op.thread + 2][op.line] := true;
+        elsif !op.tx then
+          RegisterMiss(k3Next, op);
         end;
       end;
     end;
@@ -1090,6 +1114,13 @@ begin
   return ev;
 end;
 
+-- the store buffer holds the line of a lookup in K2 and of a miss in K3
+function Held(t: Thread; l: Line): boolean;
+begin
+  return (k2.valid & !k2.snoop & k2.own & k2.thread = t & k2.line = l) |
+         (k3.valid & k3.miss & k3.thread = t & k3.line = l);
+end;
+
 function LiveMiss(t: Thread): boolean;
 begin
   return exists l: Line do
@@ -1205,7 +1236,8 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line do
     rule "ownership lookup"
-      a = 2 & tx[t] = Active & !owned[t][l] & !k1.valid & (Scope != 1 | t = 1)
+      a = 2 & tx[t] = Active & !owned[t][l] & !Held(t, l) & !k1.valid &
+      (Scope != 1 | t = 1)
     ==>
     var
       ev: Event;
@@ -1242,7 +1274,8 @@ ruleset a: AbortIn do
   ruleset t: Thread; l: Line; own: boolean; partial: boolean do
     rule "load and store"
       a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid &
-      (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l])) &
+      (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
+               !Held(Other(t), l))) &
       (!own -> (tx[Other(t)] = Idle & Scope != 1))
     ==>
     var
@@ -1395,3 +1428,10 @@ cover "commit under a pending refusal"
     tracker[i].valid & tracker[i].pins > 0 &
     exists t: Thread do tracker[i].holder[t] & tx[t] != Active end
   end;
+
+cover "ownership miss in K3 beside the abort of its transaction"
+  Scope = 1 |
+  k3.valid & k3.miss & k3.tx & abortReg[k3.thread];
+
+cover "ownership miss in K3 meets an MSHR entry of its line"
+  k3.valid & k3.miss & miss[k3.line].valid;
