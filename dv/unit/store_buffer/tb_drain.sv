@@ -219,6 +219,8 @@ module tb_drain;
   logic [2:0] grant_history;
 
   int unsigned seen_copy;
+  int unsigned seen_miss_release;
+  int unsigned seen_release_held;
   int unsigned seen_partial;
   int unsigned seen_full;
   int unsigned seen_conflict;
@@ -852,6 +854,13 @@ module tb_drain;
   // conflict decision of the operation in C2, from the model's state and the policy
   abort_req_t [T-1:0] expect_abort_q = '0;
 
+  // the C2 operation of the previous cycle, now in C3 with its miss request and release
+  bit c3_valid = 0;
+  bit c3_lookup = 0;
+  bit c3_conflict = 0;
+  int c3_thread = 0;
+  int c3_line = -1;
+
   task automatic check_decision();
     bit older_wins;
     bit checked;
@@ -901,17 +910,42 @@ module tb_drain;
       fail($sformatf("transactional take %0d, expected %0d", refuse_tx,
                      expect_take && u_drain.c2_q.tx));
     end
-    if (conflict && (ctrl_update.valid || miss_req.valid)) begin
+    if (conflict && ctrl_update.valid) begin
       fail("a conflicting operation changed the line");
+    end
+
+    // the ownership miss of a lookup leaves one cycle after its C2 decision
+    if (miss_req.valid) begin
+      if (!c3_valid || !c3_lookup || c3_conflict || miss_req.thread != thread_t'(c3_thread) ||
+          c3_line < 0 || line_of(miss_req.addr) != line_addr[c3_line]) begin
+        fail("ownership miss without a lookup that missed in the cycle before");
+      end
+      if (miss_req.tx && tx_abort[miss_req.thread]) begin
+        fail("transactional ownership miss in its abort cycle");
+      end
+    end
+
+    // releases follow in C3, and wait while C2 holds a checked operation of the same key
+    if (older_wins && u_drain.release_held && (u_drain.c3_q.release_due || u_drain.miss_taken)) begin
+      seen_release_held++;
     end
     if (refuse_release.valid) begin
       seen_release++;
-      if (!older_wins || conflict || refuse_release.requester.core != CoreId ||
-          refuse_release.requester.thread != thread_t'(t) ||
-          refuse_release.line != line_addr[i]) begin
+      if (miss_req.valid && miss_ack) seen_miss_release++;
+      if (!older_wins || !c3_valid || c3_conflict || refuse_release.requester.core != CoreId ||
+          refuse_release.requester.thread != thread_t'(c3_thread) || c3_line < 0 ||
+          refuse_release.line != line_addr[c3_line]) begin
         fail("refusal release");
       end
+      if (checked && t == c3_thread && i == c3_line) begin
+        fail("release beside a checked operation of the same key");
+      end
     end
+    c3_valid = u_drain.c2_q.valid;
+    c3_lookup = u_drain.c2_q.kind == 2'd0;
+    c3_conflict = conflict;
+    c3_thread = t;
+    c3_line = i;
 
     // query in C1, for the decision of the next cycle
     begin
@@ -1079,10 +1113,12 @@ module tb_drain;
         seen_retry_draining, seen_withheld);
     $display("covered: refused %0d spent plain %0d spent tx %0d requester older %0d release %0d",
              seen_refused, seen_spent_plain, seen_spent_tx, seen_requester_older, seen_release);
+    $display("covered: release of an accepted ownership miss %0d, release held back %0d",
+             seen_miss_release, seen_release_held);
     if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
-        seen_release == 0) begin
+        seen_release == 0 || seen_miss_release == 0 || seen_release_held == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
