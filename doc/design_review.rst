@@ -276,7 +276,14 @@ hold on the outer BEGIN that follows a conflict abort.
      - In the abort cycle the thread's store, load and command acceptances
        follow the registered abort. A store or BEGIN accepted then is
        discarded, and no ownership request of a discarded entry is issued.
-     - abort_cycle_entries
+       An abort by the thread's own command (ABORT or the eighth BEGIN)
+       cannot meet a store or BEGIN in its abort cycle, because the core
+       sends nothing else on that thread while its command awaits an answer.
+     - abort_cycle_entries (snoop, load pipe, store drain, fill path and
+       interrupt), abort_cycle_entries_device (device load),
+       abort_cycle_entries_capacity (fill with no evictable way),
+       abort_cycle_ownership (ownership request in the abort cycle of the
+       snoop, store drain and fill path)
    * - DR-25
      - critical
      - A plain partial store of thread 0, entered before BEGIN, is in its

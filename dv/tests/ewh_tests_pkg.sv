@@ -351,6 +351,18 @@ package ewh_tests_pkg;
         test_abort_cycle_entries test = new(env);
         return test;
       end
+      "abort_cycle_entries_device": begin
+        test_abort_cycle_entries test = new(env, EntriesDevice);
+        return test;
+      end
+      "abort_cycle_entries_capacity": begin
+        test_abort_cycle_entries test = new(env, EntriesCapacity);
+        return test;
+      end
+      "abort_cycle_ownership": begin
+        test_abort_cycle_entries test = new(env, EntriesOwnership);
+        return test;
+      end
       "abort_plain_work": begin
         test_abort_plain_work test = new(env);
         return test;

@@ -1078,16 +1078,27 @@ class test_abort_load_lookup extends ewh_abort_test;
   endfunction
 endclass
 
+typedef enum int {
+  EntriesFirst,
+  EntriesDevice,
+  EntriesCapacity,
+  EntriesOwnership
+} entries_plan_e;
+
 // a store, a nested BEGIN and the ownership request of a store presented in
 // the abort cycle, for aborts from a snoop, a load pipe, the store drain, the
-// fill path and the interrupt input
+// fill path, the interrupt input, a device load and a fill with no free way
 class test_abort_cycle_entries extends ewh_abort_test;
   localparam int FlagBase = 330000;
-  localparam int Sources = 5;
+  localparam int Sources = 7;
   localparam int Entries = 3;
+  localparam int Attempts = 4;
 
-  string source_names[Sources] = '{"snoop", "load pipe", "store drain", "fill path", "interrupt"};
+  string source_names[Sources] = '{
+      "snoop", "load pipe", "store drain", "fill path", "interrupt", "device load", "capacity"
+  };
   string entry_names[Entries] = '{"store", "BEGIN", "ownership request"};
+  entries_plan_e plan;
   int rounds;
   int round_source[int];
   int round_entry[int];
@@ -1097,8 +1108,14 @@ class test_abort_cycle_entries extends ewh_abort_test;
   bit late[int];
   int own_latency = -1;
 
-  function new(ewh_env env);
+  // rounds whose decision is predicted from an earlier round of the source
+  bit predicted[int];
+  longint released[int];
+  int latency[int];
+
+  function new(ewh_env env, entries_plan_e plan = EntriesFirst);
     super.new(env);
+    this.plan = plan;
   endfunction
 
   function int flag(int round, int step);
@@ -1114,10 +1131,33 @@ class test_abort_cycle_entries extends ewh_abort_test;
     return line_address((19 + 11 * round) % 128, 6700 + round);
   endfunction
 
-  // the ownership request is aligned only where the test picks the abort
-  // cycle ahead of it
+  // the ownership request is aligned where the test picks the abort cycle
+  // ahead of it, or predicts it from an earlier round of the same source
   function bit planned(int source, int entry);
-    return entry != 2 || source == 1 || source == 4;
+    case (plan)
+      EntriesDevice: return source == 5 && entry != 2;
+      EntriesCapacity: return source == 6 && entry != 2;
+      EntriesOwnership: return source inside {0, 2, 3} && entry != 1;
+      default: return source < 5 && (entry != 2 || source == 1 || source == 4);
+    endcase
+  endfunction
+
+  function paddr_t device_address(int round);
+    return cfg.device_base + paddr_t'(64 * round + 8);
+  endfunction
+
+  // eight lines of one set for the write set, and a ninth that finds no way
+  function paddr_t set_line(int round, int index);
+    return line_address((21 + 11 * round) % 128, 6800 + 16 * round + index);
+  endfunction
+
+  function line_addr_t abort_line(int round);
+    case (round_source[round])
+      5: return line_of(device_address(round));
+      6: return line_of(set_line(round, 8));
+      4: return '0;
+      default: return line_of(round_line(round));
+    endcase
   endfunction
 
   function void build(int round, ewh_script victim, ewh_script local_agent, ewh_script remote,
@@ -1127,7 +1167,9 @@ class test_abort_cycle_entries extends ewh_abort_test;
     paddr_t line = round_line(round);
     paddr_t other = entry_line(round);
 
-    // the victim's set: W for a snoop, a load or an interrupt, R for a store or a fill
+    // the victim's set: W for a snoop, a load, an interrupt or a device load, R
+    // for a store or a fill, the eight ways of one set for a capacity abort
+    if (source == 6) victim.wait_for(flag(round, 6));
     if (source == 2) begin
       victim.load(line);
       victim.fence();
@@ -1147,8 +1189,17 @@ class test_abort_cycle_entries extends ewh_abort_test;
     victim.tx_begin();
     if (source == 2 || source == 3) victim.load(line + 8);
     else victim.store_random(line + 16, 16'h00FF);
+    if (source == 6) begin
+      for (int i = 0; i < 8; i++) victim.store_random(set_line(round, i), 16'h0FF0);
+      victim.delay(150);
+      victim.load(set_line(round, 8));
+    end
     victim.delay(30);
     victim.signal(flag(round, 1));
+    if (source == 5) begin
+      victim.wait_for(flag(round, 2));
+      victim.load(device_address(round));
+    end
     victim.wait_for(flag(round, 5));
     if (entry == 1) begin
       victim.tx_begin();
@@ -1197,6 +1248,7 @@ class test_abort_cycle_entries extends ewh_abort_test;
     observer.load(other);
     observer.load(other + 8);
     observer.load(line + 16);
+    if (source == 6) observer.load(set_line(round, 0));
     observer.fence();
     observer.signal(flag(round, 10));
   endfunction
@@ -1233,10 +1285,16 @@ class test_abort_cycle_entries extends ewh_abort_test;
     calibrate(script(0));
     for (int source = 0; source < Sources; source++)
       for (int entry = 0; entry < Entries; entry++) begin
+        // a snoop, drain or fill decision cannot be seen far enough ahead, so
+        // its ownership rounds take the latency of the source's store round
+        bit guessed = entry == 2 && source inside {0, 2, 3};
         if (!planned(source, entry)) continue;
-        round_source[rounds] = source;
-        round_entry[rounds]  = entry;
-        rounds++;
+        for (int attempt = 0; attempt < (guessed ? Attempts : 1); attempt++) begin
+          round_source[rounds] = source;
+          round_entry[rounds]  = entry;
+          predicted[rounds]    = guessed;
+          rounds++;
+        end
       end
     for (int round = 0; round < rounds; round++)
       build(round, victim, local_agent, remote, observer);
@@ -1268,7 +1326,14 @@ class test_abort_cycle_entries extends ewh_abort_test;
       while (env.home.parked_count(line) == 0 && !env.stopped) env.wait_cycles(1);
       env.flags[flag(round, 8)] = 1;
     end
+    if (source == 6) begin
+      env.home.hold_fills(line_of(set_line(round, 8)));
+      env.flags[flag(round, 6)] = 1;
+    end
     wait_flag(flag(round, 1));
+    if (source == 6)
+      while (env.home.parked_count(line_of(set_line(round, 8))) == 0 && !env.stopped)
+      env.wait_cycles(1);
     env.wait_cycles(4);
     go_cycle[round] = env.cycle;
     decided[round]  = Never;
@@ -1277,21 +1342,43 @@ class test_abort_cycle_entries extends ewh_abort_test;
       1: trigger = null;
       2: trigger = watch.arm(TriggerDrain, 0, line);
       3: trigger = watch.arm(TriggerFill, 0, line);
+      6: trigger = watch.arm(TriggerFill, 0, line_of(set_line(round, 8)));
       default: trigger = null;
     endcase
-    if (trigger != null) begin
-      trigger.flag = flag(round, 5);
-      trigger.flag_offset = 1;
+    if (trigger != null && predicted[round]) begin
+      // released so that the predicted decision's abort cycle meets the
+      // ownership request of a store accepted own_latency cycles before it
+      longint start = env.cycle + 4 + lead;
+      longint expected = start + latency[source];
+      if (!latency.exists(source)) begin
+        env.error("test", $sformatf("no %s latency measured", source_names[source]));
+        return;
+      end
+      watch.schedule_flag(flag(round, 5), expected + 1 - lead - 2);
+      env.wait_cycles(int'(start - env.cycle));
+      released[round] = env.cycle;
       if (source == 3) env.home.release_fills(line, env.cycle);
       else env.flags[flag(round, 2)] = 1;
       for (int i = 0; i < 400 && trigger.decided == Never && !env.stopped; i++) env.wait_cycles(1);
       decided[round] = trigger.decided;
+      if (trigger.decided != Never) latency[source] += int'(trigger.decided - expected);
+    end else if (trigger != null) begin
+      trigger.flag = flag(round, 5);
+      trigger.flag_offset = 1;
+      released[round] = env.cycle;
+      if (source == 3) env.home.release_fills(line, env.cycle);
+      else if (source == 6) env.home.release_fills(line_of(set_line(round, 8)), env.cycle);
+      else env.flags[flag(round, 2)] = 1;
+      for (int i = 0; i < 400 && trigger.decided == Never && !env.stopped; i++) env.wait_cycles(1);
+      decided[round] = trigger.decided;
       late[round] = trigger.late;
+      if (trigger.decided != Never && !latency.exists(source))
+        latency[source] = int'(trigger.decided - released[round]);
     end else begin
       // the load is released, or the pin raised, at a cycle chosen now, with
       // the entry's flag so that it is presented in the abort cycle
       longint start = env.cycle + 4 + lead;
-      if (source == 1) begin
+      if (source == 1 || source == 5) begin
         watch.schedule_flag(flag(round, 2), start);
         decided[round] = start + 4;
       end else begin
@@ -1322,7 +1409,11 @@ class test_abort_cycle_entries extends ewh_abort_test;
       ewh_port_event request = watch.ports.first_on(WatchRequest, 0, -1, other, go, done);
       ewh_command_seen nested = watch.command_of(0, 0, TxBegin, go, done);
       ewh_miss_seen miss = watch.miss_of(0, 0, other, go);
-      abort_cause_e cause = source == 4 ? CauseInterrupt : CauseConflict;
+      abort_cause_e causes[Sources] = '{
+          CauseConflict, CauseConflict, CauseConflict, CauseConflict, CauseInterrupt,
+          CauseDisallowed, CauseCapacity
+      };
+      abort_cause_e cause = causes[source];
       longint entered = entry == 1 ? (nested == null ? Never : nested.cycle) :
           (stored == null ? Never : stored.cycle);
       longint wanted = entry == 2 ? pulse - own_latency : pulse;
@@ -1331,7 +1422,7 @@ class test_abort_cycle_entries extends ewh_abort_test;
           "round %0d (%s, line %h): decision in cycle %0d, abort pulse in cycle %0d, entry taken in cycle %0d, %s",
           round,
           name,
-          line,
+          source >= 5 ? abort_line(round) : line,
           decided[round],
           pulse,
           entered,
@@ -1340,16 +1431,19 @@ class test_abort_cycle_entries extends ewh_abort_test;
           )
       );
 
-      if (aborted == null || aborted.cause != cause ||
-          aborted.line != (cause == CauseConflict ? line : '0))
+      if (aborted == null || aborted.cause != cause || aborted.line != abort_line(round))
         fail($sformatf("%s, cause", source_names[source]), {
-             where, $sformatf(": expected cause %s", cause.name())});
+             where, $sformatf(": expected cause %s line %h", cause.name(), abort_line(round))});
       if (decided[round] != Never && pulse != decided[round] + 1)
         fail($sformatf("%s, abort cycle", source_names[source]), {
              where, ": expected the abort pulse in the cycle after the decision"});
       if (pulse == Never || entered != wanted || late[round]) begin
-        fail($sformatf("%s, alignment", name), {
-             where, $sformatf(": expected the entry in cycle %0d", wanted)});
+        // a predicted decision that came early or late is another attempt
+        if (predicted[round])
+          env.note($sformatf("%s: attempt missed, the entry was wanted in cycle %0d", where, wanted));
+        else
+          fail($sformatf("%s, alignment", name), {
+               where, $sformatf(": expected the entry in cycle %0d", wanted)});
         continue;
       end
       reached[name] = 1;
@@ -1368,6 +1462,19 @@ class test_abort_cycle_entries extends ewh_abort_test;
              other,
              miss.cycle
              ));
+      // the store buffer empties with the discard and takes nothing after it
+      if (plan != EntriesFirst) begin
+        // up to the BEGIN that follows the round's fence
+        ewh_command_seen after = watch.command_of(0, 0, TxBegin, pulse + 1, done);
+        longint refilled = watch.hazard.first_after(watch.empty_rises[0][0], pulse + 3);
+        if (after == null || refilled <= after.cycle)
+          fail($sformatf("%s, store buffer", name), $sformatf(
+               "%s: the store buffer emptied again in cycle %0d before the next BEGIN in cycle %0d, so a store entered it after the abort",
+               where,
+               refilled,
+               after == null ? -1 : after.cycle
+               ));
+      end
     end
     foreach (reached[name]) env.note($sformatf("reached: %s", name));
     for (int source = 0; source < Sources; source++)
