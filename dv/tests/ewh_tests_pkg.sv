@@ -14,6 +14,7 @@ package ewh_tests_pkg;
   `include "test_device.svh"
   `include "test_coverage.svh"
   `include "test_abort_timing.svh"
+  `include "test_dr34.svh"
   `include "test_predictor.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
@@ -377,6 +378,22 @@ package ewh_tests_pkg;
       end
       "abort_two_causes": begin
         test_abort_two_causes test = new(env);
+        return test;
+      end
+      "dr34_fill_requester_wins": begin
+        test_dr34 test = new(env, 1, 0);
+        return test;
+      end
+      "dr34_fill_older_wins": begin
+        test_dr34 test = new(env, 1, 1);
+        return test;
+      end
+      "dr34_drain_requester_wins": begin
+        test_dr34 test = new(env, 0, 0);
+        return test;
+      end
+      "dr34_drain_older_wins": begin
+        test_dr34 test = new(env, 0, 1);
         return test;
       end
       "tx_random_predictor", "tx_random_predictor_2": begin

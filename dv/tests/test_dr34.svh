@@ -1,0 +1,270 @@
+// Thread 1 holds R on a line in a transaction. Thread 0's fill or drained
+// store of the line wins and aborts it, and thread 1 begins again and loads
+// the line as early as the core allows, before the winner has performed.
+class test_dr34 extends ewh_abort_test;
+  localparam int FlagBase = 360000;
+  localparam int Rounds = 8;
+
+  bit     by_fill;
+  bit     older;
+  int     rounds = Rounds;
+  int     extras;
+  longint go_cycle[int];
+  longint done_cycle[int];
+
+  function new(ewh_env env, bit by_fill, bit older);
+    super.new(env);
+    this.by_fill = by_fill;
+    this.older   = older;
+    // Three other fills of the winner, released 0 to 7 cycles after its own,
+    // hold the fill's retry back in the fill buffers' round-robin. A drained
+    // store's retry needs no help, because the shared line sends it to the
+    // home node for ownership.
+    extras = by_fill ? 3 : 0;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    // a holder that keeps meeting the winner gives up after this many aborts
+    cfg.max_retries = 30;
+  endfunction
+
+  function int flag(int round, int step);
+    return FlagBase + 40 * round + step;
+  endfunction
+
+  function paddr_t round_line(int round);
+    return line_address((29 + 13 * round + 64 * by_fill) % 128, 7000 + 20 * round + 10 * older);
+  endfunction
+
+  // lines whose fills reach the control port around the retry
+  function paddr_t extra_line(int round, int index);
+    return line_address((31 + 13 * round + 3 * index + 64 * by_fill) % 128,
+                        7200 + 20 * round + index + 10 * older);
+  endfunction
+
+  function int source_id();
+    return by_fill ? SourceMshr : SourceDrain;
+  endfunction
+
+  function void build(int round, ewh_script winner, ewh_script holder, ewh_script sharer);
+    paddr_t line = round_line(round);
+
+    // the holder reads the line plain, shared with another core
+    sharer.wait_for(flag(round, 0));
+    sharer.load(line);
+    sharer.fence();
+    sharer.signal(flag(round, 6));
+    holder.wait_for(flag(round, 6));
+    holder.load(line);
+    holder.fence();
+    holder.signal(flag(round, 7));
+
+    // winner: plain misses parked at the home, then its transaction or store
+    winner.wait_for(flag(round, 10));
+    for (int i = 0; i < extras; i++) winner.load(extra_line(round, i));
+    if (by_fill || older) begin
+      winner.tx_begin();
+      if (by_fill) winner.store_random(line + 16, 16'hF00F);
+      winner.signal(flag(round, 11));
+      if (!by_fill) begin
+        winner.wait_for(flag(round, 2));
+        winner.store_random(line + 48, 16'hF00F);
+      end
+      winner.wait_for(flag(round, 12));
+      winner.tx_commit(1, 1);
+    end else begin
+      winner.signal(flag(round, 11));
+      winner.wait_for(flag(round, 2));
+      winner.store_random(line + 48, 16'hF00F);
+    end
+    winner.fence();
+    winner.signal(flag(round, 4));
+
+    // the holder's transaction: its first access after BEGIN is the line
+    holder.wait_for(flag(round, 8));
+    holder.tx_begin();
+    holder.load(line + 8);
+    holder.signal(flag(round, 1));
+    holder.wait_for(flag(round, 9));
+    holder.tx_commit(1, 1);
+    holder.fence();
+    holder.signal(flag(round, 3));
+  endfunction
+
+  virtual task body();
+    ewh_script winner = script(0);
+    ewh_script holder = script(1);
+    ewh_script sharer = script(4);
+
+    start(older);
+    for (int round = 0; round < rounds; round++) build(round, winner, holder, sharer);
+    submit(winner);
+    submit(holder);
+    submit(sharer);
+
+    for (int round = 0; round < rounds && !env.stopped; round++) run_round(round);
+    run_programs(100000);
+    finish();
+    if (env.stopped) return;
+    check();
+  endtask
+
+  task release_extras(int round);
+    for (int i = 0; i < extras; i++) env.home.release_fills(line_of(extra_line(round, i)), env.cycle);
+  endtask
+
+  task run_round(int round);
+    line_addr_t line = line_of(round_line(round));
+    int parked;
+
+    env.flags[flag(round, 0)] = 1;
+    wait_flag(flag(round, 7));
+    for (int i = 0; i < extras; i++) env.home.hold_fills(line_of(extra_line(round, i)));
+    if (by_fill) env.home.hold_fills(line);
+    env.flags[flag(round, 10)] = 1;
+    wait_flag(flag(round, 11));
+    // the winner's misses, and its ReadUnique, wait at the home node
+    parked = extras + by_fill;
+    for (int i = 0; i < 2000 && !env.stopped; i++) begin
+      int seen = by_fill ? env.home.parked_count(line) : 0;
+      for (int j = 0; j < extras; j++) seen += env.home.parked_count(line_of(extra_line(round, j)));
+      if (seen >= parked) break;
+      env.wait_cycles(1);
+    end
+    env.flags[flag(round, 8)] = 1;
+    wait_flag(flag(round, 1));
+    env.wait_cycles(4);
+    go_cycle[round] = env.cycle;
+
+    if (by_fill) env.home.release_fills(line, env.cycle);
+    else env.flags[flag(round, 2)] = 1;
+    env.wait_cycles(round);
+    release_extras(round);
+
+    // the winner commits once it has performed
+    for (int i = 0; i < 3000 && !env.stopped && performed(round) == Never; i++) env.wait_cycles(1);
+    env.flags[flag(round, 12)] = 1;
+    env.wait_cycles(60);
+    env.flags[flag(round, 9)] = 1;
+    wait_flag(flag(round, 3));
+    wait_flag(flag(round, 4));
+    done_cycle[round] = env.cycle;
+  endtask
+
+  // the winner's first operation on the line that aborts the holder: decision cycle
+  function longint first_decision(int round);
+    ewh_source_request request = watch.source_request(0, 1, source_id(), go_cycle[round]);
+    while (request != null && request.request.line != line_of(round_line(round)))
+      request = watch.source_request(0, 1, source_id(), request.cycle + 1);
+    return request == null ? Never : request.cycle - 1;
+  endfunction
+
+  // Decision cycles after a cycle of the winner's operations on the line that
+  // can perform: fill installs, and the plain store's writes. The line is
+  // shared, so an ownership lookup only sends the store to the home node.
+  function void attempts(int round, longint after, ref longint found[$]);
+    line_addr_t line = line_of(round_line(round));
+    found.delete();
+    foreach (watch.hazard.fills[i])
+    if (watch.hazard.fills[i].cache == 0 && watch.hazard.fills[i].sig_line == line &&
+        watch.hazard.fills[i].granted + 2 > after)
+      found.push_back(watch.hazard.fills[i].granted + 2);
+    if (!by_fill && !older)
+      foreach (watch.drain_ops[i])
+      if (watch.drain_ops[i].core == 0 && watch.drain_ops[i].on(line) &&
+          watch.drain_ops[i].decided > after && !watch.drain_ops[i].lookup_only)
+        found.push_back(watch.drain_ops[i].decided);
+    found.sort();
+  endfunction
+
+  // The cycle in which the winner has performed: its fill installed without
+  // aborting, or its plain store written, which empties its store buffer.
+  function longint performed(int round);
+    line_addr_t line = line_of(round_line(round));
+    longint first = first_decision(round);
+    if (first == Never) return Never;
+    if (by_fill || older) begin
+      foreach (watch.hazard.fills[i]) begin
+        ewh_fill_decision fill = watch.hazard.fills[i];
+        if (fill.cache == 0 && fill.sig_line == line && fill.granted + 2 > first &&
+            fill.granted + 3 < env.cycle && fill.aborts == '0)
+          return fill.granted + 2;
+      end
+      return Never;
+    end
+    return watch.hazard.first_after(watch.empty_rises[0][0], first);
+  endfunction
+
+  // conflict aborts of the holder on the line from the drain or the fill path
+  function int unit_aborts(int round, longint first, longint last);
+    line_addr_t line = line_of(round_line(round));
+    int total = 0;
+    foreach (watch.requests[i]) begin
+      ewh_source_request request = watch.requests[i];
+      if (request.core == 0 && request.thread == 1 && request.source inside {SourceDrain, SourceMshr} &&
+          request.request.cause == CauseConflict && request.request.line == line &&
+          request.cycle >= first && request.cycle <= last)
+        total++;
+    end
+    return total;
+  endfunction
+
+  function void check();
+    int reached = 0;
+    for (int round = 0; round < rounds; round++) begin
+      line_addr_t line = line_of(round_line(round));
+      longint go = go_cycle[round];
+      longint done = done_cycle[round];
+      longint first = first_decision(round);
+      longint perform = performed(round);
+      longint last = perform == Never ? done : perform + 4;
+      longint found[$];
+      longint retry;
+      ewh_command_seen again = null;
+      ewh_load_seen touch = null;
+      longint touched = Never;
+      int from_units;
+      int conflicts;
+      string where;
+
+      if (first != Never) again = watch.command_of(0, 1, TxBegin, first + 1, done);
+      if (again != null) touch = watch.load_of(0, 1, line, again.cycle + 1);
+      if (touch != null) touched = touch.accepted + 2;
+      attempts(round, first, found);
+      retry = found.size() > 0 ? found[0] : Never;
+      from_units = first == Never ? 0 : unit_aborts(round, first + 1, last);
+      conflicts = watch.aborts_in(0, 1, go, last);
+      where = $sformatf(
+          "round %0d (line %h): first decision in cycle %0d, holder BEGIN again in cycle %0d, its load C2 in cycle %0d, winner's next attempt decided in cycle %0d, performed by cycle %0d, %0d conflict aborts of the holder from the drain and fill path, %0d reported",
+          round,
+          line,
+          first,
+          again == null ? -1 : again.cycle,
+          touched,
+          retry,
+          perform,
+          from_units,
+          conflicts
+      );
+      env.note(where);
+      if (first == Never) begin
+        fail("no abort", {where, ": the winner never aborted the holder"});
+        continue;
+      end
+      // the case: the holder's load is decided before the winner's next attempt
+      if (touch == null || touched >= retry) continue;
+      reached++;
+      if (from_units != 1 || conflicts != 1)
+        fail("aborted again", {where, ": expected exactly one conflict abort of the holder"});
+      if (perform == Never) fail("not performed", {where, ": the winner never performed"});
+      else if (!by_fill && watch.hazard.first_after(watch.empty_rises[0][0], perform) > done)
+        fail("not visible", {where, ": the winner's store was never written"});
+    end
+    env.note($sformatf("rounds with the holder's load ahead of the winner's next attempt: %0d",
+                       reached));
+    if (reached == 0)
+      env.error("test", "case not reached: no holder load came before the winner's next attempt");
+    report_failures();
+  endfunction
+endclass

@@ -128,6 +128,6 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
 | The refusal-bound proof can run close to its time limit | age_fair_refusal took 457 s in the CI run of this release, but about 1,150 s against the 1,200 s limit of its sby file on a heavily loaded machine. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.912 to 1.906, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
-| Abort-cycle entries are tested for some sources only | abort_cycle_entries presents a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill and interrupt aborts, and an ownership request falling due in it for the load-pipe and interrupt aborts only. The command, capacity and device-access sources have no such case, because the core presents no store or BEGIN while its command awaits a response and no capacity or device case was built. |
+| Abort-cycle entries are not aligned for every source | abort_cycle_entries, abort_cycle_entries_device, abort_cycle_entries_capacity and abort_cycle_ownership present a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill, interrupt, device-load and capacity aborts, and an ownership request falling due in it for the snoop, load-pipe, drain, fill and interrupt aborts. The ownership request of the device-load and capacity aborts, and every entry of the Cancel and device-store aborts, have no case. An abort by the thread's own ABORT or eighth BEGIN cannot meet a store or BEGIN in its abort cycle, because the core presents nothing else on the thread while its command awaits a response. |
 | The load pipe's line compare with the control port is shown at the top level only | The unit testbench of ewh_lsu passes with the compare removed. abort_load_lookup and the pipeline model cover the case. |
-| A retried fill can lose a race with a holder that re-reads the line | A fill that would abort a holder waits for the abort and retries with no back-off. If the aborted holder reads the line again first, the fill meets it again. Found while fixing fairness_single_1024_3, which a 4-cycle back-off had pushed to 67 conflict aborts of one transaction; not shown to be bounded in general. |
+| A winner that aborts a holder can abort it again (DR-34) | A fill that would abort a holder waits for the abort and retries with no back-off, and a drained store that aborts a holder of a shared line asks the home node for ownership. If the aborted holder begins again and loads the line first, the same winner aborts it a second time. dr34_fill_requester_wins, dr34_fill_older_wins, dr34_drain_requester_wins and dr34_drain_older_wins each show the second abort (known failures). Found first while fixing fairness_single_1024_3, which a 4-cycle back-off had pushed to 67 conflict aborts of one transaction; not shown to be bounded in general. |
