@@ -1,5 +1,6 @@
 #!/bin/bash
-# usage: run.sh [-t TABLE] [-b BUILD] [-j JOBS] [-m MINUTES] [ID ...]
+# usage: run.sh [-t TABLE] [-b BUILD] [-j JOBS] [-m MINUTES] [-u LOG] [ID ...]
+#        run.sh -f LIST
 #
 # Applies each row of TABLE (default dv/mutants/mutants.tsv) to its own copy of
 # the repository in BUILD/ID and runs the row's test there. A row is killed when
@@ -7,13 +8,24 @@
 # build and 'time-out' past MINUTES of wall clock. Every test is also run once
 # on an unchanged copy, and a row whose test fails there is reported as
 # 'test fails unchanged'. A killed row passes. Any other outcome fails unless
-# waived.txt names the row with a reason (at most two rows). A survivor that
-# equivalent.txt names is run through eqy against the unchanged RTL, and passes
-# only when eqy proves the two designs equivalent.
+# waived.txt names the row with a reason (at most two rows). A row that
+# equivalent.txt names is first run through eqy against the unchanged RTL and
+# passes when eqy proves the two designs equivalent; otherwise its test runs as
+# for any other row.
 #
-# JOBS (default 4) is the number of processes in all. Each row and each
-# unchanged run builds and tests with two of them, and the runs of the
-# top-level testbench, the longest builds, start first.
+# JOBS (default 4) is the number of processes in all. A run of the top-level
+# testbench builds and tests with half of them (at least two), any other run
+# with two. Runs start in queue order while their processes fit, those of the
+# top-level testbench first, and of these the rows that waived.txt or
+# equivalent.txt name. A top-level row runs the tests named in the table's
+# optional eighth column first.
+#
+# LOG is the output of the top-level suite (make -C dv test) on this tree. It
+# stands for the unchanged top-level run when LOG.tree holds what 'run.sh -f'
+# printed for the same tree and test list before and after that run, and LOG
+# has the result of every test of the list at its seed. Its test times then
+# order the top-level rows, longest first. '-f LIST' prints the fingerprint of
+# the tree and of LIST.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -23,20 +35,40 @@ build=${BUILD:-$root/build/mutants}
 jobs=${JOBS:-4}
 row_jobs=2
 minutes=30
+unchanged_log=
+fingerprint_list=
 
-while getopts "t:b:j:m:" option; do
+while getopts "t:b:j:m:u:f:" option; do
   case $option in
     t) table=$OPTARG ;;
     b) build=$OPTARG ;;
     j) jobs=$OPTARG ;;
     m) minutes=$OPTARG ;;
+    u) unchanged_log=$(cd "$(dirname "$OPTARG")" && pwd)/$(basename "$OPTARG") ;;
+    f) fingerprint_list=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
+
+# files that copy_tree copies, by path, mode and contents
+tree_files() {
+  (cd "$root" && git ls-files -z --cached --others --exclude-standard |
+    while IFS= read -r -d '' name; do
+      [ -f "$name" ] && printf '%s\0' "$name"
+    done | LC_ALL=C sort -z)
+}
+fingerprint() {
+  local list=$1 tree
+  tree=$(tree_files | (cd "$root" && xargs -0 -r sh -c 'stat -c "%a %n" "$@"; sha256sum "$@"' _) |
+    sha256sum | cut -d ' ' -f 1)
+  echo "tree $tree list $(sha256sum < "$list" | cut -d ' ' -f 1)"
+}
+if [ -n "$fingerprint_list" ]; then
+  fingerprint "$fingerprint_list"
+  exit
+fi
 table=$(cd "$(dirname "$table")" && pwd)/$(basename "$table")
-slots=$((jobs / row_jobs))
-[ $slots -ge 1 ] || slots=1
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -50,9 +82,29 @@ copy_tree() {
     tar --null -T - -cf -) | tar -C "$destination" -xf -
 }
 
+# The top-level tests that a row names run first, then the others, longest first where
+# the unchanged run measured them. The order changes only how soon a killed row stops.
+order_tests() {
+  local first=$1 seconds=$build/baseline/dv.seconds
+  awk -v first="$first" -v seconds_file="$seconds" '
+    BEGIN {
+      count = split(first, names, ",")
+      for (i = 1; i <= count; i++) rank[names[i]] = i
+      while ((getline line < seconds_file) > 0) {
+        split(line, field, " ")
+        seconds[field[1]] = field[2]
+      }
+    }
+    /^#/ || NF == 0 { next }
+    $1 in rank { printf "0\t%d\t%d\t%s\n", rank[$1], NR, $0; next }
+    $1 in seconds { printf "1\t%d\t%d\t%s\n", -seconds[$1], NR, $0; next }
+    { printf "1\t%d\t%d\t%s\n", -1000000, NR, $0 }' |
+    sort -t $'\t' -k1,1n -k2,2n -k3,3n | cut -f 4-
+}
+
 # build and test in a copy; prints passes, fails, 'no build' or 'time-out'
 run_test() {
-  local tree=$1 test=$2 log=$3 status
+  local tree=$1 test=$2 log=$3 first=${4:-} status
   export JOBS=$row_jobs BUILD_JOBS=$row_jobs
   timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" build > "$log" 2>&1
   status=$?
@@ -68,7 +120,7 @@ run_test() {
   local tests=()
   if [ "$test" = dv ]; then
     grep -v -F -w -f <(awk '{print $1}' "$tree/dv/tests/known_failures.txt") \
-      "$tree/dv/tests/tests.list" > "$tree/mutant_tests.list"
+      "$tree/dv/tests/tests.list" | order_tests "$first" > "$tree/mutant_tests.list"
     tests=(TESTS="$tree/mutant_tests.list")
   fi
   EWH_STOP_ON_FAIL=1 timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" \
@@ -159,24 +211,27 @@ EOT
   fi
 }
 
-# the unchanged run of the row's test is judged when every run has ended
+# The unchanged run of the row's test is judged when every run has ended. A row that eqy
+# proves equivalent cannot be killed, so the proof goes before its test.
 run_row() {
-  local id=$1 file line class old new test tree start outcome nets
-  IFS=$'\t' read -r _ file line class old new test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  local id=$1 file line class old new test first tree start outcome nets proof=
+  IFS=$'\t' read -r _ file line class old new test first _ < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
   tree=$build/$id
   start=$(date +%s)
   copy_tree "$tree"
   if ! apply_row "$tree/$file" "$line" "$old" "$new"; then
     outcome="line gone"
   else
-    outcome=$(run_test "$tree" "$test" "$tree/test.log")
-    case $outcome in
-      fails) outcome="killed" ;;
-      passes) outcome="survived" ;;
-    esac
     nets=$(awk -v id="$id" '$1 == id { print $2 }' "$here/equivalent.txt" 2> /dev/null)
-    if [ "$outcome" = survived ] && [ -n "$nets" ]; then
-      outcome=$(prove_equivalent "$tree" "$file" "$nets")
+    [ -n "$nets" ] && proof=$(prove_equivalent "$tree" "$file" "$nets")
+    if [ "$proof" = "equivalent (eqy)" ]; then
+      outcome=$proof
+    else
+      outcome=$(run_test "$tree" "$test" "$tree/test.log" "$first")
+      case $outcome in
+        fails) outcome="killed" ;;
+        passes) outcome=${proof:-survived} ;;
+      esac
     fi
   fi
   printf '%s\t%s\t%s\n' "$outcome" "$test" "$(($(date +%s) - start))" > "$build/$id.result"
@@ -184,9 +239,6 @@ run_row() {
   # a row's build takes a few hundred megabytes; its log stays
   rm -rf "$tree/build"
 }
-
-export -f copy_tree run_test apply_row prove_equivalent run_row
-export root table build minutes here row_jobs
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
@@ -201,7 +253,6 @@ run_baseline() {
   run_test "$build/baseline/$name.tree" "$test" "$build/baseline/$name.log" > "$build/baseline/$name"
   rm -rf "$build/baseline/$name.tree"
 }
-export -f run_baseline
 
 # One queue of unchanged runs and rows. The top-level testbench takes the longest to build
 # and to run, so its runs go first, to avoid a long build at the tail.
@@ -211,27 +262,112 @@ run_job() {
     *) run_row "$1" ;;
   esac
 }
-export -f run_job
+
+# The unchanged top-level result from LOG: the tests that the rows run must all pass, and
+# every test of the list must have its result, at its seed, to show that the run was whole.
+take_unchanged() {
+  local log=$1 list=$root/dv/tests/tests.list known=$root/dv/tests/known_failures.txt
+  if [ ! -f "$log" ] || [ ! -f "$log.tree" ]; then
+    echo "unchanged top-level run: $log or its .tree file is missing, the suite runs here"
+    return 1
+  fi
+  if [ "$(cat "$log.tree")" != "$(fingerprint "$list")" ]; then
+    echo "unchanged top-level run: $log is of another tree or test list, the suite runs here"
+    return 1
+  fi
+  grep -v -F -w -f <(awk '{print $1}' "$known") "$list" > "$build/baseline/dv.list"
+  if ! awk -v seconds="$build/baseline/dv.seconds.new" '
+    FILENAME == ARGV[1] { if (NF && $1 !~ /^#/) { seed[$1] = $2; order[++count] = $1 }; next }
+    FILENAME == ARGV[2] { if (NF && $1 !~ /^#/) row_test[$1] = 1; next }
+    $1 ~ /^(PASS|FAIL|KNOWN)$/ && ($2 in seed) && $3 == "(seed" && $4 == seed[$2] "," {
+      result[$2] = $1
+      time = $5
+      sub(/s\).*/, "", time)
+      took[$2] = time
+    }
+    END {
+      for (i = 1; i <= count; i++)
+        if (!(order[i] in result)) exit 3
+      verdict = "passes"
+      for (i = 1; i <= count; i++) {
+        print order[i], took[order[i]] > seconds
+        if ((order[i] in row_test) && result[order[i]] != "PASS") verdict = "fails"
+      }
+      print verdict
+    }' "$list" "$build/baseline/dv.list" "$log" > "$build/baseline/dv.new"; then
+    echo "unchanged top-level run: $log lacks the result of a test, the suite runs here"
+    rm -f "$build/baseline/dv.new" "$build/baseline/dv.seconds.new"
+    return 1
+  fi
+  mv "$build/baseline/dv.seconds.new" "$build/baseline/dv.seconds"
+  mv "$build/baseline/dv.new" "$build/baseline/dv"
+  echo "unchanged top-level run: taken from $log ($(cat "$build/baseline/dv"))"
+}
 
 rm -rf "$build"/*.result "$build/baseline"
 mkdir -p "$build/baseline"
 tests=$(for id in "${ids[@]}"; do
   awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table"
 done | sort -u)
-{
+unchanged_taken=0
+if [ -n "$unchanged_log" ] && grep -q -x dv <<< "$tests" && take_unchanged "$unchanged_log"; then
+  unchanged_taken=1
+fi
+# Top-level rows that waived.txt or equivalent.txt name are expected to survive and run the
+# whole suite, so they start first.
+expected=$(cat "$here/waived.txt" "$here/equivalent.txt" 2> /dev/null | awk '$1 !~ /^#/ { print $1 }')
+mapfile -t queue < <(
   for test in $tests; do
-    [ "$test" = dv ] && echo "baseline:$test"
+    [ "$test" = dv ] && [ $unchanged_taken -eq 0 ] && echo "baseline:$test"
   done
   for id in "${ids[@]}"; do
     awk -F '\t' -v id="$id" '$1 == id && $7 == "dv" { print $1 }' "$table"
-  done
+  done | while read -r id; do
+    if grep -q -x "$id" <<< "$expected"; then echo "0 $id"; else echo "1 $id"; fi
+  done | sort -s -n -k 1,1 | cut -d ' ' -f 2
   for test in $tests; do
     [ "$test" = dv ] || echo "baseline:$test"
   done
   for id in "${ids[@]}"; do
     awk -F '\t' -v id="$id" '$1 == id && $7 != "dv" { print $1 }' "$table"
   done
-} | xargs -P "$slots" -I{} bash -c 'run_job "$1"' _ {}
+)
+
+# Queued runs start in order while their processes fit in JOBS. A top-level run takes half
+# of them, because a row that survives runs the whole suite; a unit run takes two.
+top_jobs=$((jobs / 2))
+[ $top_jobs -ge $row_jobs ] || top_jobs=$row_jobs
+declare -A running=()
+used=0
+next=0
+while [ $next -lt ${#queue[@]} ] || [ ${#running[@]} -gt 0 ]; do
+  while [ $next -lt ${#queue[@]} ]; do
+    case ${queue[$next]} in
+      baseline:dv) weight=$top_jobs ;;
+      baseline:*) weight=$row_jobs ;;
+      *)
+        weight=$row_jobs
+        awk -F '\t' -v id="${queue[$next]}" '$1 == id && $7 == "dv" { found = 1 } END { exit !found }' \
+          "$table" && weight=$top_jobs
+        ;;
+    esac
+    [ ${#running[@]} -eq 0 ] || [ $((used + weight)) -le "$jobs" ] || break
+    (
+      row_jobs=$weight
+      run_job "${queue[$next]}"
+    ) &
+    running[$!]=$weight
+    used=$((used + weight))
+    next=$((next + 1))
+  done
+  wait -n
+  for pid in "${!running[@]}"; do
+    kill -0 "$pid" 2> /dev/null && continue
+    wait "$pid"
+    used=$((used - running[$pid]))
+    unset "running[$pid]"
+  done
+done
 
 # a row whose test fails unchanged has no verdict of its own
 for id in "${ids[@]}"; do
@@ -262,7 +398,7 @@ fi
 passed=0
 failed=0
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ file line class _ _ test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ file line class _ _ test _ < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r outcome _ seconds < "$build/$id.result"
   verdict=$outcome
   if [ "$outcome" = "killed" ] || [ "$outcome" = "equivalent (eqy)" ]; then
