@@ -1,5 +1,5 @@
 #!/bin/bash
-# usage: run.sh [-t TABLE] [-b BUILD] [-j JOBS] [-m MINUTES] [-u LOG] [ID ...]
+# usage: run.sh [-t TABLE] [-b BUILD] [-j JOBS] [-m MINUTES] [-u LOG] [-U DIR] [ID ...]
 #        run.sh -f LIST
 #
 # Applies each row of TABLE (default dv/mutants/mutants.tsv) to its own copy of
@@ -24,8 +24,10 @@
 # stands for the unchanged top-level run when LOG.tree holds what 'run.sh -f'
 # printed for the same tree and test list before and after that run, and LOG
 # has the result of every test of the list at its seed. Its test times then
-# order the top-level rows, longest first. '-f LIST' prints the fingerprint of
-# the tree and of LIST.
+# order the top-level rows, longest first. In the same way DIR/NAME.status,
+# the exit status of make -C dv/unit/NAME test, stands for the unchanged run of
+# that unit testbench when DIR/units.tree holds the fingerprint from before and
+# after those runs. '-f LIST' prints the fingerprint of the tree and of LIST.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -36,15 +38,17 @@ jobs=${JOBS:-4}
 row_jobs=2
 minutes=30
 unchanged_log=
+unit_results=
 fingerprint_list=
 
-while getopts "t:b:j:m:u:f:" option; do
+while getopts "t:b:j:m:u:U:f:" option; do
   case $option in
     t) table=$OPTARG ;;
     b) build=$OPTARG ;;
     j) jobs=$OPTARG ;;
     m) minutes=$OPTARG ;;
     u) unchanged_log=$(cd "$(dirname "$OPTARG")" && pwd)/$(basename "$OPTARG") ;;
+    U) unit_results=$(cd "$OPTARG" && pwd) ;;
     f) fingerprint_list=$OPTARG ;;
     *) exit 2 ;;
   esac
@@ -313,6 +317,29 @@ unchanged_taken=0
 if [ -n "$unchanged_log" ] && grep -q -x dv <<< "$tests" && take_unchanged "$unchanged_log"; then
   unchanged_taken=1
 fi
+
+# unchanged unit results: exit status 0 passes, any other fails
+units_taken=0
+if [ -n "$unit_results" ]; then
+  if [ -f "$unit_results/units.tree" ] &&
+    [ "$(cat "$unit_results/units.tree")" = "$(fingerprint "$root/dv/tests/tests.list")" ]; then
+    units_taken=1
+  else
+    echo "unchanged unit runs: $unit_results is of another tree or lacks units.tree, they run here"
+  fi
+fi
+for test in $tests; do
+  status_file=$unit_results/$(basename "$test").status
+  if [ "$test" != dv ] && [ $units_taken -eq 1 ] && [ -f "$status_file" ]; then
+    if [ "$(cat "$status_file")" = 0 ]; then
+      echo passes > "$build/baseline/$(echo "$test" | tr / _)"
+    else
+      echo fails > "$build/baseline/$(echo "$test" | tr / _)"
+    fi
+    echo "unchanged run of $test: taken from $status_file ($(cat "$build/baseline/$(echo "$test" | tr / _)"))"
+  fi
+done
+
 # Top-level rows that waived.txt or equivalent.txt name are expected to survive and run the
 # whole suite, so they start first.
 expected=$(cat "$here/waived.txt" "$here/equivalent.txt" 2> /dev/null | awk '$1 !~ /^#/ { print $1 }')
@@ -326,7 +353,7 @@ mapfile -t queue < <(
     if grep -q -x "$id" <<< "$expected"; then echo "0 $id"; else echo "1 $id"; fi
   done | sort -s -n -k 1,1 | cut -d ' ' -f 2
   for test in $tests; do
-    [ "$test" = dv ] || echo "baseline:$test"
+    [ "$test" = dv ] || [ -f "$build/baseline/$(echo "$test" | tr / _)" ] || echo "baseline:$test"
   done
   for id in "${ids[@]}"; do
     awk -F '\t' -v id="$id" '$1 == id && $7 != "dv" { print $1 }' "$table"
