@@ -110,7 +110,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | make -C syn gate, make -C syn gate-smoke | the synthesized netlist from X under Icarus and the smoke test on it (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the mutant runner takes the top-level result of the same run as its unchanged run, instead of running the suite a second time, when the tree and the test list have not changed since the build began. The CI run before that change took 7,065 s on 8 cores against a limit of 120 minutes. The run with the change has not yet been timed as a whole.
+In CI the mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began. The CI run before that change took 7,065 s on 8 cores against a limit of 120 minutes. The run with the change has not yet been timed as a whole.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
