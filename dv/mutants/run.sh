@@ -8,7 +8,9 @@
 # build and 'time-out' past MINUTES of wall clock. Every test is also run once
 # on an unchanged copy, and a row whose test fails there is reported as
 # 'test fails unchanged'. A killed row passes. Any other outcome fails unless
-# waived.txt names the row with a reason (at most two rows). A row that
+# waived.txt names the row with a reason (at most two rows). A run of the
+# whole table leaves waived rows out and reports them as not run, because they
+# pass whatever their outcome; a waived row named on the command line runs. A row that
 # equivalent.txt names is first run through eqy against the unchanged RTL and
 # passes when eqy proves the two designs equivalent; otherwise its test runs as
 # for any other row.
@@ -249,6 +251,33 @@ if [ ${#ids[@]} -eq 0 ]; then
   mapfile -t ids < <(grep -v '^#' "$table" | tail -n +2 | cut -f 1)
 fi
 
+# waivers: ID and reason, at most two
+declare -A waived
+count=0
+if [ -f "$here/waived.txt" ]; then
+  while read -r id reason; do
+    [[ -z $id || $id == \#* ]] && continue
+    count=$((count + 1))
+    if [ -z "$reason" ] || [ $count -gt 2 ]; then
+      echo "waived.txt: $id is not waived, a waiver needs a reason and at most two are allowed"
+      continue
+    fi
+    waived[$id]=$reason
+  done < "$here/waived.txt"
+fi
+
+# A waived row passes whatever its outcome, and a survivor runs the whole suite, so a full
+# run leaves waived rows out. Naming a row on the command line runs it.
+run_ids=()
+declare -A not_run=()
+for id in "${ids[@]}"; do
+  if [ $# -eq 0 ] && [ -n "${waived[$id]:-}" ]; then
+    not_run[$id]=1
+  else
+    run_ids+=("$id")
+  fi
+done
+
 # each test once on an unchanged copy
 run_baseline() {
   local test=$1 name
@@ -310,7 +339,7 @@ take_unchanged() {
 
 rm -rf "$build"/*.result "$build/baseline"
 mkdir -p "$build/baseline"
-tests=$(for id in "${ids[@]}"; do
+tests=$(for id in "${run_ids[@]}"; do
   awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table"
 done | sort -u)
 unchanged_taken=0
@@ -347,7 +376,7 @@ mapfile -t queue < <(
   for test in $tests; do
     [ "$test" = dv ] && [ $unchanged_taken -eq 0 ] && echo "baseline:$test"
   done
-  for id in "${ids[@]}"; do
+  for id in "${run_ids[@]}"; do
     awk -F '\t' -v id="$id" '$1 == id && $7 == "dv" { print $1 }' "$table"
   done | while read -r id; do
     if grep -q -x "$id" <<< "$expected"; then echo "0 $id"; else echo "1 $id"; fi
@@ -355,7 +384,7 @@ mapfile -t queue < <(
   for test in $tests; do
     [ "$test" = dv ] || [ -f "$build/baseline/$(echo "$test" | tr / _)" ] || echo "baseline:$test"
   done
-  for id in "${ids[@]}"; do
+  for id in "${run_ids[@]}"; do
     awk -F '\t' -v id="$id" '$1 == id && $7 != "dv" { print $1 }' "$table"
   done
 )
@@ -399,6 +428,10 @@ done
 # a row whose test fails unchanged has no verdict of its own
 for id in "${ids[@]}"; do
   test=$(awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table")
+  if [ -n "${not_run[$id]:-}" ]; then
+    printf 'not run\t%s\t0\n' "$test" > "$build/$id.result"
+    continue
+  fi
   [ -f "$build/$id.result" ] || printf 'no result\t%s\t0\n' "$test" > "$build/$id.result"
   IFS=$'\t' read -r outcome _ seconds < "$build/$id.result"
   if [ "$outcome" != "line gone" ] &&
@@ -406,21 +439,6 @@ for id in "${ids[@]}"; do
     printf 'test fails unchanged\t%s\t%s\n' "$test" "$seconds" > "$build/$id.result"
   fi
 done
-
-# waivers: ID and reason, at most two
-declare -A waived
-count=0
-if [ -f "$here/waived.txt" ]; then
-  while read -r id reason; do
-    [[ -z $id || $id == \#* ]] && continue
-    count=$((count + 1))
-    if [ -z "$reason" ] || [ $count -gt 2 ]; then
-      echo "waived.txt: $id is not waived, a waiver needs a reason and at most two are allowed"
-      continue
-    fi
-    waived[$id]=$reason
-  done < "$here/waived.txt"
-fi
 
 passed=0
 failed=0

@@ -110,7 +110,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | make -C syn gate, make -C syn gate-smoke | the synthesized netlist from X under Icarus and the smoke test on it (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began. The CI run before that change took 7,065 s on 8 cores against a limit of 120 minutes. The run with the change has not yet been timed as a whole.
+In CI the mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. The CI run before that change took 7,065 s on 8 cores against a limit of 120 minutes. The run with the change has not yet been timed as a whole.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
@@ -126,7 +126,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
-| Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
+| Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. A run of the whole table (make mutants, .ci/run) does not run the two waived rows, because they pass whatever their outcome and a survivor costs a run of the whole suite; `dv/mutants/run.sh M22 M36` runs them. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.912 to 1.906, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
 | Abort-cycle entries are not aligned for every source | abort_cycle_entries, abort_cycle_entries_device, abort_cycle_entries_capacity and abort_cycle_ownership present a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill, interrupt, device-load and capacity aborts, and an ownership request falling due in it for the snoop, load-pipe, drain, fill and interrupt aborts. The ownership request of the device-load and capacity aborts, and every entry of the Cancel and device-store aborts, have no case. An abort by the thread's own ABORT or eighth BEGIN cannot meet a store or BEGIN in its abort cycle, because the core presents nothing else on the thread while its command awaits a response. |
 | The load pipe's line compare with the control port is shown at the top level only | The unit testbench of ewh_lsu passes with the compare removed. abort_load_lookup and the pipeline model cover the case. |
