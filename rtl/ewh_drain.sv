@@ -54,6 +54,9 @@ module ewh_drain
     // verilator lint_on UNUSEDSIGNAL
     output abort_req_t [NumThreads-1:0] abort_o,
 
+    input  reserve_t [ReserveSources-1:0][NumThreads-1:0] reserve_i,
+    output reserve_t [    NumThreads-1:0]                 reserve_o,
+
     output refuse_query_t refuse_query_o,
     input  logic          refuse_allowed_i,
     output logic          refuse_take_o,
@@ -100,6 +103,15 @@ module ewh_drain
     epoch_t                  epoch;
     slot_t                   slot;
   } op_t;
+
+  // operation that aborted a holder and is retried, by aborted thread
+  typedef struct packed {
+    logic                    valid;
+    logic [SbIndexWidth-1:0] index;
+    line_addr_t              line;
+    logic                    tx;
+    epoch_t                  epoch;
+  } win_t;
 
   typedef struct packed {
     op_t  op;
@@ -347,6 +359,12 @@ module ewh_drain
   logic live;
   logic writable;
   logic performed;
+  logic reserved;
+  logic same_win;
+  logic win_busy;
+  logic win;
+  logic sig_ignored;
+  win_t [NumThreads-1:0] win_q;
 
   assign thread2 = c2_q.thread;
   assign other2 = ~c2_q.thread;
@@ -357,14 +375,23 @@ module ewh_drain
   assign owned_state = ctrl_result_i.hit &&
       (ctrl_result_i.state == MesiE || ctrl_result_i.state == MesiM);
   assign own_write = ctrl_result_i.write[thread2];
+  // The retry of an operation that aborted the other thread ignores that thread's signature
+  // on the kept line. The thread has not read the line since its abort, so a hit there is a
+  // false positive.
+  assign same_win = win_q[other2].valid && (win_q[other2].index == c2_q.index) &&
+      (win_q[other2].line == line2);
+  assign sig_ignored = same_win;
   assign other_holds = (ctrl_result_i.hit &&
                         (ctrl_result_i.read[other2] || ctrl_result_i.write[other2])) ||
-      sig_query_hit_i[other2];
+      (sig_query_hit_i[other2] && !sig_ignored);
+
+  // a transactional operation on a line kept from its thread is retried untouched
+  assign reserved = c2_q.valid && c2_q.tx && line_reserved(reserve_i, thread2, line2);
 
   // a transactional write needs no check, its W bit already keeps the other thread out
   assign checked = c2_q.valid && !(c2_q.kind == OpWrite && c2_q.tx);
-  assign conflict = checked && epoch_ok2 && other_holds;
-  assign live = c2_q.valid && epoch_ok2 && !conflict;
+  assign conflict = checked && epoch_ok2 && other_holds && !reserved;
+  assign live = c2_q.valid && epoch_ok2 && !conflict && !reserved;
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
 
   // conflict decision, the conflicting operation is always retried
@@ -380,6 +407,11 @@ module ewh_drain
   assign refuse_take_o = conflict && !other_settled && refuse;
   assign refuse_tx_o = refuse_take_o && c2_q.tx;
 
+  // one kept line per aborted thread; another operation that would abort the same thread is
+  // retried without a decision until the first one has performed
+  assign win_busy = win_q[other2].valid && !same_win;
+  assign win = conflict && !other_settled && holder_abort && !win_busy;
+
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
   assign sig_query_line_o = c1_q.valid ? op_line(c1_q) : '0;
 
@@ -391,13 +423,13 @@ module ewh_drain
   always_comb begin
     abort_d = '0;
     if (conflict && !other_settled) begin
-      if (holder_abort) begin
+      if (win) begin
         abort_d[other2].valid = 1'b1;
         abort_d[other2].cause = CauseConflict;
         abort_d[other2].line = line2;
         abort_d[other2].epoch = tx_state_i[other2].epoch;
         abort_d[other2].winner_tx = c2_q.tx;
-      end else if (self_abort) begin
+      end else if (self_abort && !holder_abort) begin
         abort_d[thread2].valid = 1'b1;
         abort_d[thread2].cause = CauseConflict;
         abort_d[thread2].line = line2;
@@ -416,6 +448,44 @@ module ewh_drain
   end
 
   assign abort_o = abort_q;
+
+  // Kept lines. A reservation ends when its operation performs (any kind of the same
+  // entry and line) or when the winner's transaction has aborted and dropped the entry.
+  win_t [NumThreads-1:0] win_d;
+
+  always_comb begin
+    win_d = win_q;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if ((performed && (other2 == thread_t'(thread)) && (c2_q.index == win_q[thread].index) &&
+           (line2 == win_q[thread].line)) ||
+          (win_q[thread].tx && (tx_abort_i[~thread_t'(thread)] ||
+                                tx_state_i[~thread_t'(thread)].epoch != win_q[thread].epoch))) begin
+        win_d[thread] = '0;
+      end
+    end
+    if (win) begin
+      win_d[other2].valid = 1'b1;
+      win_d[other2].index = c2_q.index;
+      win_d[other2].line = line2;
+      win_d[other2].tx = c2_q.tx;
+      win_d[other2].epoch = c2_q.epoch;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_q <= '0;
+    end else begin
+      win_q <= win_d;
+    end
+  end
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      reserve_o[thread].valid = win_q[thread].valid;
+      reserve_o[thread].line  = win_q[thread].line;
+    end
+  end
 
   // copy slot of the line
   slot_mask_t slot_match;
@@ -782,6 +852,13 @@ module ewh_drain
   // a decided abort leaves the conflicting operation for a retry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (abort_d != '0) |-> !performed && !update.valid && !miss_req_o.valid);
+
+  // one retried operation aborts a holder at most once, and the holder sets no W on a kept line
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win |-> !same_win);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   update.valid && update.write_set[thread2] |-> !line_reserved(
+      reserve_i, thread2, line2
+  ));
 
   // one pending copy per thread and line
   logic copy_twice;

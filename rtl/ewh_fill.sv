@@ -63,6 +63,7 @@ module ewh_fill
     // verilator lint_on UNUSEDSIGNAL
 
     output abort_req_t [NumThreads-1:0] abort_o,
+    output reserve_t   [NumThreads-1:0] reserve_o,
     output logic       [NumThreads-1:0] sig_insert_o,
     output line_addr_t                  sig_insert_line_o,
     output line_addr_t                  sig_query_line_o,
@@ -97,11 +98,19 @@ module ewh_fill
     logic                  retry;
   } result_t;
 
+  // fill that aborted a holder and waits for its retry, by aborted thread
+  typedef struct packed {
+    logic                  valid;
+    logic [EntryWidth-1:0] entry;
+    line_addr_t            line;
+  } win_t;
+
   op_t arm_q;
   op_t c1_q;
   op_t c2_q;
   result_t c3_q;
   abort_req_t [NumThreads-1:0] abort_q;
+  win_t [NumThreads-1:0] win_q;
   logic [BackoffWidth-1:0] backoff_q;
 
   // request for the control port
@@ -190,6 +199,21 @@ module ewh_fill
   // without W.
   assign c2_wants_write = c2_q.tx && c2_live && c2_own[c2_q.thread];
 
+  // The retry of a fill that aborted a holder ignores that holder's signature hit on the line.
+  // The holder has not read the line since its abort, so the hit is a false positive.
+  logic [NumThreads-1:0] c2_same_win;
+  logic [NumThreads-1:0] c2_win_busy;
+  logic [NumThreads-1:0] c2_sig_hit;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      c2_same_win[thread] = win_q[thread].valid && (win_q[thread].entry == c2_entry) &&
+          (win_q[thread].line == c2_q.line);
+      c2_win_busy[thread] = win_q[thread].valid && !c2_same_win[thread];
+      c2_sig_hit[thread] = sig_query_hit_i[thread] && !c2_same_win[thread];
+    end
+  end
+
   // two ages never compare equal, so one order bit serves both directions
   assign c2_requester_older = (c2_q.thread == thread_t'(0)) == thread0_older_i;
 
@@ -198,7 +222,7 @@ module ewh_fill
       // a holder at its commit point counts as committed, so only its W bit meets the fill
       c2_holder[thread] = c2_wants_write && (thread_t'(thread) != c2_q.thread) &&
           ((tx_state_i[thread].active && !committing_i[thread] &&
-            (sig_query_hit_i[thread] ||
+            (c2_sig_hit[thread] ||
              (c2_hit && (ctrl_result_i.read[thread] || ctrl_result_i.write[thread])))) ||
            ((tx_state_i[thread].draining || committing_i[thread]) &&
             c2_hit && ctrl_result_i.write[thread]));
@@ -242,7 +266,8 @@ module ewh_fill
     end
 
     for (int thread = 0; thread < NumThreads; thread++) begin
-      c2_conflict[thread] = c2_defer && c2_holder[thread];
+      // a holder already kept from another fill's line is left alone, and this fill retries
+      c2_conflict[thread] = c2_defer && c2_holder[thread] && !c2_win_busy[thread];
       c2_spilled[thread]  = c2_evict && victim_i.read[thread];
     end
     if (c2_install && c2_lost) begin
@@ -338,6 +363,25 @@ module ewh_fill
 
   assign abort_o = abort_q;
 
+  // a kept line is released when its fill installs or is dropped
+  win_t [NumThreads-1:0] win_d;
+
+  always_comb begin
+    win_d = win_q;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (c2_q.valid && c2_same_win[thread] && (c2_install || c2_drop)) begin
+        win_d[thread] = '0;
+      end
+      if (c2_q.valid && c2_conflict[thread]) begin
+        win_d[thread].valid = 1'b1;
+        win_d[thread].entry = c2_entry;
+        win_d[thread].line = c2_q.line;
+      end
+      reserve_o[thread].valid = win_q[thread].valid;
+      reserve_o[thread].line = win_q[thread].line;
+    end
+  end
+
   // stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,6 +390,7 @@ module ewh_fill
       c2_q <= '0;
       c3_q <= '0;
       abort_q <= '0;
+      win_q <= '0;
       backoff_q <= '0;
     end else begin
       if (install_valid_i && install_ready_o) begin
@@ -362,6 +407,7 @@ module ewh_fill
 
       c1_q <= granted ? arm_q : '0;
       c2_q <= c1_q;
+      win_q <= win_d;
 
       c3_q <= '0;
       if (c2_q.valid) begin
@@ -432,6 +478,12 @@ module ewh_fill
   // a plain fill with no evictable way finds a W line in every candidate way
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_q.valid && !c2_way_found && !c2_q.tx |-> candidate_write_i != '0);
+
+  // one fill aborts a holder at most once
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_win_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c2_q.valid && c2_conflict[thread] |-> !c2_same_win[thread]);
+  end
 
   // a fill that aborts a holder changes nothing until a retry
   assert property (@(posedge clk_i) disable iff (!rst_ni)

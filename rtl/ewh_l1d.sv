@@ -109,6 +109,7 @@ module ewh_l1d
   abort_req_t [NumThreads-1:0] drain_abort;
   abort_req_t [NumThreads-1:0] mshr_abort;
   abort_req_t [NumThreads-1:0] store_abort;
+  reserve_t [ReserveSources-1:0][NumThreads-1:0] reserve;
   mode_cfg_t mode;
   logic mode_write;
 
@@ -329,6 +330,8 @@ module ewh_l1d
       .mode_i(mode),
       .abort_o(lsu_abort),
       .tx_loads_busy_o(tx_loads_in_pipe),
+      .reserve_i(reserve),
+      .reserve_o(reserve[ReserveLoad1:ReserveLoad0]),
       .refuse_query_o(refuse_query[TrackerLoad1:TrackerLoad0]),
       .refuse_allowed_i(refuse_allowed[TrackerLoad1:TrackerLoad0]),
       .refuse_take_o(refuse_take[TrackerLoad1:TrackerLoad0]),
@@ -433,6 +436,7 @@ module ewh_l1d
       .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(mshr_abort),
+      .reserve_o(reserve[ReserveFill]),
       .sig_insert_o(sig_insert),
       .sig_insert_line_o(sig_insert_line),
       .sig_query_line_o(sig_fill_line),
@@ -640,6 +644,8 @@ module ewh_l1d
       .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(drain_abort),
+      .reserve_i(reserve),
+      .reserve_o(reserve[ReserveDrain]),
       .refuse_query_o(refuse_query[TrackerDrain]),
       .refuse_allowed_i(refuse_allowed[TrackerDrain]),
       .refuse_take_o(refuse_take[TrackerDrain]),

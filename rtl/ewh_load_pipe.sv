@@ -45,6 +45,12 @@ module ewh_load_pipe
     input logic          ctrl_line_valid_i,
     input line_addr_t    ctrl_line_i,
 
+    input  reserve_t   [ReserveSources-1:0][NumThreads-1:0] reserve_i,
+    output load_win_t  [    NumThreads-1:0]                 win_o,
+    input  load_win_t  [    NumThreads-1:0]                 peer_win_i,
+    output load_done_t                                      done_o,
+    input  load_done_t                                      peer_done_i,
+
     output paddr_t                    forward_addr_o,
     input  forward_t [NumThreads-1:0] forward_i,
 
@@ -156,6 +162,7 @@ module ewh_load_pipe
   load_rsp_t rsp_q;
   logic [NumThreads-1:0] c4_busy_q;
   abort_req_t [NumThreads-1:0] abort_q;
+  load_win_t [NumThreads-1:0] win_q;
 
   logic [WaitWidth-1:0] fill_wait_q;
   logic [WaitWidth-1:0] fill_wait_d;
@@ -224,6 +231,8 @@ module ewh_load_pipe
   logic c2_update_way;
   logic c2_update_tag;
   logic c2_update_clash;
+  logic c2_reserved;
+  logic c2_aside;
   logic [NumThreads-1:0] c2_holder;
   thread_t c2_other;
   logic c2_conflict;
@@ -232,6 +241,10 @@ module ewh_load_pipe
   logic c2_refuse;
   logic c2_self_abort;
   logic c2_holder_abort;
+  logic c2_same_win;
+  logic c2_peer_win;
+  logic c2_win_busy;
+  logic c2_win;
   logic c2_release;
   logic c2_hit_done;
   action_e c2_action;
@@ -256,6 +269,11 @@ module ewh_load_pipe
   assign c2_update_clash = (c2_update_set && (c2_update_way || c2_update_tag)) ||
       (c2_tx_q && ctrl_line_valid_i && (ctrl_line_i == c2_line));
 
+  // A line kept for an operation that aborted this thread is not touched until that
+  // operation's retry has performed, so the retry cannot meet the thread a second time.
+  assign c2_reserved = c2_tx_q && line_reserved(reserve_i, c2_req_q.thread, c2_line);
+  assign c2_aside = c2_update_clash || c2_reserved;
+
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       c2_holder[thread] = tag_result_i.write[thread] && (c2_req_q.thread != thread_t'(thread));
@@ -263,16 +281,25 @@ module ewh_load_pipe
   end
 
   assign c2_conflict = c2_hit && (c2_holder != '0);
-  assign c2_hit_done = c2_live && c2_hit && !c2_update_clash && !c2_conflict;
+  assign c2_hit_done = c2_live && c2_hit && !c2_aside && !c2_conflict;
 
   // local conflict decision
   assign c2_other = ~c2_req_q.thread;
-  assign c2_met = c2_live && c2_conflict && !c2_update_clash && !tx_state_i[c2_other].draining &&
+  assign c2_met = c2_live && c2_conflict && !c2_aside && !tx_state_i[c2_other].draining &&
       !committing_i[c2_other];
   assign c2_holder_older = !c2_tx_q || ((c2_other == thread_t'(0)) == thread0_older_i);
   assign c2_refuse = older_wins_i && c2_holder_older && refuse_allowed_i;
   assign c2_self_abort = older_wins_i && c2_holder_older && !refuse_allowed_i && c2_tx_q;
   assign c2_holder_abort = !c2_refuse && !c2_self_abort;
+
+  // The port keeps one winning load per holder. A second load that would abort the same
+  // holder replays without a decision until the first one has performed.
+  assign c2_same_win = win_q[c2_other].valid && (win_q[c2_other].id == c2_req_q.id) &&
+      (win_q[c2_other].line == c2_line);
+  assign c2_peer_win = peer_win_i[c2_other].valid && (peer_win_i[c2_other].id == c2_req_q.id) &&
+      (peer_win_i[c2_other].line == c2_line);
+  assign c2_win_busy = win_q[c2_other].valid && !c2_same_win;
+  assign c2_win = c2_met && c2_holder_abort && !c2_win_busy;
 
   assign refuse_take_o = c2_met && c2_refuse;
   assign refuse_tx_o = refuse_take_o && c2_tx_q;
@@ -292,7 +319,7 @@ module ewh_load_pipe
       if (c2_tx_q) c2_action = ActionNone;
       else if (c2_forward_any_q) c2_action = ActionReplay;
       else c2_action = ActionMiss;
-    end else if (c2_update_clash || c2_conflict) begin
+    end else if (c2_aside || c2_conflict) begin
       c2_action = ActionReplay;
     end else if (c2_hit || c2_forward_all_q) begin
       c2_action = ActionData;
@@ -306,7 +333,7 @@ module ewh_load_pipe
   // abort of the losing side
   always_comb begin
     c2_abort = '0;
-    if (c2_met && c2_holder_abort) begin
+    if (c2_win) begin
       c2_abort[c2_other].valid = 1'b1;
       c2_abort[c2_other].cause = CauseConflict;
       c2_abort[c2_other].line  = c2_line;
@@ -381,6 +408,47 @@ module ewh_load_pipe
     miss_req_o.size = c3_req_q.size;
   end
 
+  // a winning load has performed once it returns data or its miss is taken
+  always_comb begin
+    done_o = '0;
+    done_o.valid = c3_valid_q && c3_live && !c3_req_q.device &&
+        ((c3_action_q == ActionData) || ((c3_action_q == ActionMiss) && miss_ack_i));
+    done_o.thread = c3_req_q.thread;
+    done_o.id = c3_req_q.id;
+    done_o.line = line_of(c3_req_q.addr);
+  end
+
+  // reservations of this port, by aborted thread
+  load_win_t [NumThreads-1:0] win_d;
+
+  function automatic logic done_matches(load_done_t done, thread_t thread, load_id_t id,
+                                         line_addr_t line);
+    return done.valid && (done.thread == thread) && (done.id == id) && (done.line == line);
+  endfunction
+
+  always_comb begin
+    win_d = win_q;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (done_matches(done_o, win_q[thread].thread, win_q[thread].id, win_q[thread].line) ||
+          done_matches(peer_done_i, win_q[thread].thread, win_q[thread].id, win_q[thread].line) ||
+          (win_q[thread].tx && (tx_abort_i[win_q[thread].thread] ||
+                                !tx_state_i[win_q[thread].thread].active ||
+                                tx_state_i[win_q[thread].thread].epoch != win_q[thread].epoch))) begin
+        win_d[thread] = '0;
+      end
+    end
+    if (c2_win) begin
+      win_d[c2_other].valid = 1'b1;
+      win_d[c2_other].thread = c2_req_q.thread;
+      win_d[c2_other].id = c2_req_q.id;
+      win_d[c2_other].line = c2_line;
+      win_d[c2_other].tx = c2_tx_q;
+      win_d[c2_other].epoch = c2_epoch_q;
+    end
+  end
+
+  assign win_o = win_q;
+
   // a load in c3 keeps its response slot even when the MSHR takes it, which keeps the
   // MSHR's acknowledge off the path to the miss-response ready
   assign c3_due = c3_valid_q && !c3_dead_q && (c3_action_q != ActionNone);
@@ -432,6 +500,7 @@ module ewh_load_pipe
       rsp_valid_q <= 1'b0;
       c4_busy_q <= '0;
       abort_q <= '0;
+      win_q <= '0;
       fill_wait_q <= '0;
     end else begin
       running_q <= 1'b1;
@@ -449,6 +518,7 @@ module ewh_load_pipe
       c4_busy_q <= '0;
       if (c3_valid_q && c3_tx_q) c4_busy_q[c3_req_q.thread] <= 1'b1;
       abort_q <= c2_abort;
+      win_q <= win_d;
       fill_wait_q <= fill_wait_d;
     end
   end
@@ -527,6 +597,11 @@ module ewh_load_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(refuse_take_o && refuse_release_o.valid));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !older_wins_i |-> !refuse_query_o.valid && !refuse_take_o && !refuse_release_o.valid);
+
+  // one winning load aborts a holder at most once, and the holder stays off the kept line
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c2_win |-> !c2_same_win && !c2_peer_win);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_read_set_o |-> !line_reserved(reserve_i, tag_thread_o, c2_line));
 `endif
 
 endmodule

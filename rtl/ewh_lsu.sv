@@ -71,6 +71,9 @@ module ewh_lsu
     output abort_req_t [NumThreads-1:0] abort_o,
     output logic       [NumThreads-1:0] tx_loads_busy_o,
 
+    input  reserve_t [ReserveSources-1:0][NumThreads-1:0] reserve_i,
+    output reserve_t [     LoadPorts-1:0][NumThreads-1:0] reserve_o,
+
     output refuse_query_t [LoadPorts-1:0] refuse_query_o,
     input  logic          [LoadPorts-1:0] refuse_allowed_i,
     output logic          [LoadPorts-1:0] refuse_take_o,
@@ -87,6 +90,8 @@ module ewh_lsu
   abort_req_t [LoadPorts-1:0][NumThreads-1:0] port_abort;
   logic [LoadPorts-1:0][NumThreads-1:0] port_busy;
   forward_t [LoadPorts-1:0][NumThreads-1:0] port_forward;
+  load_win_t [LoadPorts-1:0][NumThreads-1:0] port_win;
+  load_done_t [LoadPorts-1:0] port_done;
 
   logic older_wins;
 
@@ -175,6 +180,11 @@ module ewh_lsu
         .ctrl_update_i(ctrl_update_i),
         .ctrl_line_valid_i(ctrl_line_valid_q),
         .ctrl_line_i(ctrl_line),
+        .reserve_i(reserve_i),
+        .win_o(port_win[port]),
+        .peer_win_i(port_win[LoadPorts-1-port]),
+        .done_o(port_done[port]),
+        .peer_done_i(port_done[LoadPorts-1-port]),
         .forward_addr_o(forward_addr_o[port]),
         .forward_i(port_forward[port]),
         .macro_read_o(load_read[port]),
@@ -197,6 +207,16 @@ module ewh_lsu
         .rsp_valid_o(load_rsp_valid_o[port]),
         .rsp_o(load_rsp_o[port])
     );
+  end
+
+  // lines kept by winning loads, seen by the drain and by both ports
+  always_comb begin
+    for (int port = 0; port < LoadPorts; port++) begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        reserve_o[port][thread].valid = port_win[port][thread].valid;
+        reserve_o[port][thread].line  = port_win[port][thread].line;
+      end
+    end
   end
 
   // abort requests of both ports, the lower cause code wins

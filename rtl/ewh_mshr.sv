@@ -69,6 +69,7 @@ module ewh_mshr
     input mode_cfg_t                  mode_i,
 
     output abort_req_t [NumThreads-1:0] abort_o,
+    output reserve_t   [NumThreads-1:0] reserve_o,
     output logic       [NumThreads-1:0] sig_insert_o,
     output line_addr_t                  sig_insert_line_o,
     output line_addr_t                  sig_query_line_o,
@@ -533,6 +534,7 @@ module ewh_mshr
       .thread0_older_i(thread0_older_i),
       .mode_i(mode_i),
       .abort_o(fill_abort),
+      .reserve_o(reserve_o),
       .sig_insert_o(sig_insert_o),
       .sig_insert_line_o(sig_insert_line_o),
       .sig_query_line_o(sig_query_line_o),

@@ -409,6 +409,47 @@ package ewh_pkg;
   localparam int unsigned TrackerLoad1 = 2;
   localparam int unsigned TrackerDrain = 3;
 
+  // A line kept for an operation that aborted its holder and will retry. The entry is indexed
+  // by the aborted thread, whose transactional accesses to the line replay until it clears.
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } reserve_t;
+
+  localparam int unsigned ReserveSources = 4;
+  localparam int unsigned ReserveFill = 0;
+  localparam int unsigned ReserveDrain = 1;
+  localparam int unsigned ReserveLoad0 = 2;
+  localparam int unsigned ReserveLoad1 = 3;
+
+  // winning load that holds a reservation, and a load that went ahead
+  typedef struct packed {
+    logic       valid;
+    thread_t    thread;
+    load_id_t   id;
+    line_addr_t line;
+    logic       tx;
+    epoch_t     epoch;
+  } load_win_t;
+
+  typedef struct packed {
+    logic       valid;
+    thread_t    thread;
+    load_id_t   id;
+    line_addr_t line;
+  } load_done_t;
+
+  // true when a reservation of any source keeps the line from the thread
+  function automatic logic line_reserved(reserve_t [ReserveSources-1:0][Threads-1:0] reserve,
+                                         thread_t thread, line_addr_t line);
+    logic match;
+    match = 1'b0;
+    for (int source = 0; source < ReserveSources; source++) begin
+      match |= reserve[source][thread].valid && (reserve[source][thread].line == line);
+    end
+    return match;
+  endfunction
+
   // request for the control tag port in cycle t+1 and data macros in t+2 and t+3
   typedef struct packed {
     logic        valid;
