@@ -80,6 +80,18 @@ module tb_lsu;
   refuse_query_t [1:0] refuse_release;
   timestamp_t time_now;
 
+  // kept lines: the load ports' own fed back, the fill's and drain's driven here
+  reserve_t [LoadPorts-1:0][NumThreads-1:0] reserve_out;
+  reserve_t [1:0][NumThreads-1:0] reserve_other;
+  reserve_t [ReserveSources-1:0][NumThreads-1:0] reserve_in;
+
+  always_comb begin
+    reserve_in[ReserveFill] = reserve_other[0];
+    reserve_in[ReserveDrain] = reserve_other[1];
+    reserve_in[ReserveLoad0] = reserve_out[0];
+    reserve_in[ReserveLoad1] = reserve_out[1];
+  end
+
   ewh_lsu #(
       .Cfg(Cfg)
   ) u_dut (
@@ -126,6 +138,8 @@ module tb_lsu;
       .mode_i(mode),
       .abort_o(abort),
       .tx_loads_busy_o(tx_loads_busy),
+      .reserve_i(reserve_in),
+      .reserve_o(reserve_out),
       .refuse_query_o(refuse_query),
       .refuse_allowed_i(refuse_allowed),
       .refuse_take_o(refuse_take),
@@ -300,6 +314,9 @@ module tb_lsu;
 
   load_rec_t pipe_m[LoadPorts][5];
 
+  // replayed loads that the core sends again
+  load_rec_t reissue_q[$];
+
   function automatic load_rec_t empty_rec();
     load_rec_t rec;
     rec.valid = 1'b0;
@@ -323,6 +340,32 @@ module tb_lsu;
   } abort_exp_t;
 
   abort_exp_t abort_exp[$];
+
+  // winning loads that keep a line from the thread they aborted, by port and aborted thread
+  typedef struct {
+    bit valid;
+    int thread;
+    load_id_t id;
+    line_addr_t line;
+    bit tx;
+    epoch_t epoch;
+  } win_m_t;
+
+  win_m_t win_m[LoadPorts][NumThreads];
+  win_m_t win_next[LoadPorts][NumThreads];
+  int other_hold[2][NumThreads];
+
+  function automatic bit model_reserved(int thread, line_addr_t line);
+    for (int port = 0; port < LoadPorts; port++) begin
+      if (win_m[port][thread].valid && win_m[port][thread].line == line) return 1'b1;
+    end
+    for (int source = 0; source < 2; source++) begin
+      if (reserve_other[source][thread].valid && reserve_other[source][thread].line == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // observations of one cycle, applied at its end
   logic [LoadPorts-1:0] obs_accept;
@@ -367,6 +410,10 @@ module tb_lsu;
     CovPortClash,
     CovReservedGrant,
     CovReadSet,
+    CovReservedReplay,
+    CovWinKept,
+    CovWinWait,
+    CovWinDone,
     CovCount
   } cov_e;
 
@@ -385,6 +432,10 @@ module tb_lsu;
   int ow_cov[OwCount];
 
   int cov[CovCount];
+
+  // the kept-line points are rare in one phase, so they are required over all phases
+  localparam int FirstKeptCov = int'(CovReservedReplay);
+  int cov_total[CovCount];
 
   // helpers
 
@@ -547,6 +598,14 @@ module tb_lsu;
       sram_rdata[macro] = '0;
     end
     for (int port = 0; port < LoadPorts; port++) c1_set_q[port] = '0;
+    for (int port = 0; port < LoadPorts; port++) begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        win_m[port][thread] = '{default: 0};
+        win_next[port][thread] = '{default: 0};
+      end
+    end
+    reserve_other = '0;
+    other_hold = '{default: 0};
     for (int thread = 0; thread < NumThreads; thread++) begin
       sb[thread].delete();
       txm[thread] = '{default: 0};
@@ -554,6 +613,7 @@ module tb_lsu;
     end
     pool.delete();
     device_pool.delete();
+    reissue_q.delete();
     flight.delete();
     read_checks.delete();
     abort_exp.delete();
@@ -862,7 +922,9 @@ module tb_lsu;
         end
       end
       OpOwn: begin
-        if (result.hit && txm[op.thread].active && !txm[op.thread].pulse) begin
+        // like the drain, a line kept from the thread is retried without W
+        if (result.hit && txm[op.thread].active && !txm[op.thread].pulse &&
+            !model_reserved(op.thread, op.line)) begin
           op.update.valid = 1'b1;
           op.update.set = set;
           op.update.way = result.way;
@@ -1091,6 +1153,16 @@ module tb_lsu;
       if (!gen_valid[port] && chance(pc.load_pct)) begin
         gen_valid[port] = 1'b1;
         gen_req[port]   = make_load();
+        // a replayed load is sent again, on either port, unless its transaction has ended
+        while (reissue_q.size() > 0 && chance(60)) begin
+          load_rec_t again;
+          again = reissue_q.pop_front();
+          if (!again.tx || (txm[again.req.thread].active && !txm[again.req.thread].aborted &&
+                            txm[again.req.thread].epoch == again.epoch)) begin
+            gen_req[port] = again.req;
+            break;
+          end
+        end
       end
     end
     if (chance(pc.store_pct)) make_store();
@@ -1115,6 +1187,20 @@ module tb_lsu;
       tx_age[thread].timestamp = stamp[thread];
       tx_age[thread].core = CoreId;
       tx_age[thread].thread = thread_t'(thread);
+    end
+    // the fill's and the drain's kept lines come and go
+    for (int source = 0; source < 2; source++) begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (other_hold[source][thread] > 0) begin
+          other_hold[source][thread]--;
+        end else if (reserve_other[source][thread].valid) begin
+          reserve_other[source][thread] = '0;
+        end else if (pc.tx_pct > 0 && pool.size() > 0 && chance(2)) begin
+          reserve_other[source][thread].valid = 1'b1;
+          reserve_other[source][thread].line = pool[$urandom_range(pool.size()-1, 0)];
+          other_hold[source][thread] = $urandom_range(60, 4);
+        end
+      end
     end
     mode = '0;
     mode.policy = older_wins_phase() ? PolicyOlderWins : PolicyRequesterWins;
@@ -1318,6 +1404,44 @@ module tb_lsu;
       end
     end
 
+    // kept lines: a winning load ends its reservation once it has performed, a transactional
+    // one also when its transaction ends
+    for (int port = 0; port < LoadPorts; port++) begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        check(reserve_out[port][thread].valid == win_m[port][thread].valid &&
+              (!win_m[port][thread].valid || reserve_out[port][thread].line == win_m[port][thread].line),
+              $sformatf("port %0d kept line for thread %0d", port, thread));
+        win_next[port][thread] = win_m[port][thread];
+      end
+    end
+    for (int port = 0; port < LoadPorts; port++) begin
+      load_rec_t rec;
+      rec = pipe_m[port][3];
+      if (rec.valid && rec.launched && !rec.dead && !rec.req.device &&
+          (rec.action == ExpOk || (rec.action == ExpMiss && miss_ack[port]))) begin
+        for (int owner = 0; owner < LoadPorts; owner++) begin
+          for (int thread = 0; thread < NumThreads; thread++) begin
+            if (win_m[owner][thread].valid && win_m[owner][thread].thread == int'(rec.req.thread)
+                && win_m[owner][thread].id == rec.req.id
+                && win_m[owner][thread].line == line_of(rec.req.addr)) begin
+              win_next[owner][thread].valid = 1'b0;
+              cov[CovWinDone]++;
+            end
+          end
+        end
+      end
+    end
+    for (int port = 0; port < LoadPorts; port++) begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        win_m_t win;
+        win = win_m[port][thread];
+        if (win.valid && win.tx && (tx_abort[win.thread] || !tx_state[win.thread].active ||
+                                    tx_state[win.thread].epoch != win.epoch)) begin
+          win_next[port][thread].valid = 1'b0;
+        end
+      end
+    end
+
     for (int port = 0; port < LoadPorts; port++) begin
       // c1: the own thread's store buffer and the refusal query
       if (pipe_m[port][1].valid) begin
@@ -1403,6 +1527,11 @@ module tb_lsu;
               clash = 1'b1;
               cov[CovLineReplay]++;
             end
+            // and for a line kept from its thread by an operation that aborted it
+            if (!clash && rec.tx && model_reserved(thread, line)) begin
+              clash = 1'b1;
+              cov[CovReservedReplay]++;
+            end
             holder = result.hit && result.write[other];
             expect_release = older_wins_phase() && !clash && !holder &&
                 (result.hit || forward_all || !forward_any) && !(result.hit && result.read[other]);
@@ -1421,6 +1550,12 @@ module tb_lsu;
               end else if (refused) begin
                 expect_take = 1'b1;
                 ow_cov[OwRefused]++;
+              end else if (!(older_wins_phase() && holder_older && rec.tx) &&
+                           win_m[port][other].valid &&
+                           !(win_m[port][other].id == rec.req.id && win_m[port][other].line == line))
+                           begin
+                // the port already keeps a line from this holder for another load
+                cov[CovWinWait]++;
               end else begin
                 abort_exp_t exp;
                 bit self;
@@ -1431,6 +1566,15 @@ module tb_lsu;
                 exp.line = line;
                 abort_exp.push_back(exp);
                 cov[CovConflictAbort]++;
+                if (!self) begin
+                  win_next[port][other].valid = 1'b1;
+                  win_next[port][other].thread = thread;
+                  win_next[port][other].id = rec.req.id;
+                  win_next[port][other].line = line;
+                  win_next[port][other].tx = rec.tx;
+                  win_next[port][other].epoch = rec.epoch;
+                  cov[CovWinKept]++;
+                end
                 if (older_wins_phase()) begin
                   if (!holder_older) ow_cov[OwRequesterOlder]++;
                   else if (self) ow_cov[OwSpentTx]++;
@@ -1546,6 +1690,7 @@ module tb_lsu;
                 "port %0d response id %0d, expected %0d", port, load_rsp[port].id, rec.req.id));
           check(load_rsp[port].status == (rec.rsp == ExpOk ? LoadOk : LoadReplay), $sformatf(
                 "port %0d load %0d status %0d", port, rec.req.id, load_rsp[port].status));
+          if (rec.rsp == ExpReplay) reissue_q.push_back(rec);
           if (rec.rsp == ExpOk) begin
             check(load_rsp[port].data == rec.data, $sformatf(
                   "port %0d load %0d addr %h size %0d data %h, expected %h",
@@ -1573,6 +1718,10 @@ module tb_lsu;
       end
       check(fill_wait[port] <= int'(FillWaitBound), $sformatf(
             "port %0d miss response waited %0d cycles", port, fill_wait[port]));
+    end
+
+    for (int port = 0; port < LoadPorts; port++) begin
+      for (int thread = 0; thread < NumThreads; thread++) win_m[port][thread] = win_next[port][thread];
     end
   endtask
 
@@ -1701,6 +1850,7 @@ module tb_lsu;
     mode = '0;
     refuse_allowed = '0;
     time_now = '0;
+    reserve_other = '0;
   endtask
 
   int passed;
@@ -1744,8 +1894,9 @@ module tb_lsu;
       observe();
     end
 
+    for (int i = 0; i < CovCount; i++) cov_total[i] += cov[i];
     if (need_coverage) begin
-      for (int i = 0; i < CovCount; i++) begin
+      for (int i = 0; i < FirstKeptCov; i++) begin
         if (cov[i] == 0) fail($sformatf("coverage point %s never reached", cov_e'(i)));
       end
     end
@@ -1780,15 +1931,338 @@ module tb_lsu;
     checks = 0;
   endtask
 
+
+  // directed cases, driven cycle by cycle
+
+  set_t dir_c1_set[LoadPorts];
+
+  task automatic dir_start();
+    pc = '{kind: PhaseMixed, cycles: 0, load_pct: 0, device_pct: 0, store_pct: 0, snoop_pct: 0,
+           fill_pct: 0, tx_pct: 0, ack_pct: 0, pool_lines: 0, cached_pct: 0, allowed_pct: 0};
+    init_phase();
+    idle_inputs();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int port = 0; port < LoadPorts; port++) dir_c1_set[port] = '0;
+    cycle = 0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      tx_age[thread].timestamp = timestamp_t'(100 + thread);
+      tx_age[thread].core = CoreId;
+      tx_age[thread].thread = thread_t'(thread);
+    end
+  endtask
+
+  // a cached line in state E, with the W bits given
+  function automatic way_t dir_place(line_addr_t line, logic [NumThreads-1:0] write);
+    set_t set;
+    set = set_of(line);
+    for (int way = 0; way < NumWays; way++) begin
+      if (state_m[set][way] == MesiI) begin
+        tag_m[set][way] = tag_of(line);
+        state_m[set][way] = MesiE;
+        read_m[set][way] = '0;
+        write_m[set][way] = write;
+        return way_t'(way);
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic load_req_t dir_load(int thread, int id, line_addr_t line);
+    load_req_t req;
+    req = '0;
+    req.thread = thread_t'(thread);
+    req.id = load_id_t'(id);
+    req.addr = {line, 6'h08};
+    req.size = SizeDouble;
+    return req;
+  endfunction
+
+  // inputs of one cycle are set before this; the tag copies answer the dut's lookups
+  task automatic dir_settle();
+    #1;
+    for (int port = 0; port < LoadPorts; port++) begin
+      tag_result[port] = lookup(dir_c1_set[port], tag_tag[port]);
+      for (int thread = 0; thread < NumThreads; thread++) forward[thread][port] = '0;
+    end
+    #1;
+  endtask
+
+  // state writes of the cycle, then the next cycle with one-cycle inputs cleared
+  task automatic dir_clock();
+    for (int port = 0; port < LoadPorts; port++) begin
+      if (tag_read_set[port]) begin
+        lookup_result_t result;
+        result = lookup(dir_c1_set[port], tag_tag[port]);
+        if (result.hit) read_m[dir_c1_set[port]][result.way][tag_thread[port]] = 1'b1;
+      end
+    end
+    if (ctrl_update.valid) begin
+      write_m[ctrl_update.set][ctrl_update.way] =
+          (write_m[ctrl_update.set][ctrl_update.way] & ~ctrl_update.write_clear) |
+          ctrl_update.write_set;
+    end
+    for (int port = 0; port < LoadPorts; port++) begin
+      if (tag_lookup[port]) dir_c1_set[port] = tag_set[port];
+    end
+    @(negedge clk);
+    cycle++;
+    load_req_valid = '0;
+    ctrl_lookup = 1'b0;
+    ctrl_set = '0;
+    ctrl_tag = '0;
+    ctrl_update = '0;
+    tx_abort = '0;
+    miss_ack = '0;
+  endtask
+
+  // A transactional load of thread 0 and a control-port operation of thread 1 on the same
+  // line, the load's C2 one cycle before, in, or one cycle after the operation's C2. The
+  // operation sets W(T1) in its C2 when writes is set, else it decides without a state write.
+  task automatic dir_meet(int offset, bit writes);
+    line_addr_t line;
+    way_t way;
+    int op_c2;
+    int load_c0;
+    bit expect_read;
+    bit expect_abort;
+    dir_start();
+    line = new_line(NumSets);
+    way = dir_place(line, '0);
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      tx_state[thread] = '0;
+      tx_state[thread].active = 1'b1;
+      tx_state[thread].epoch = epoch_t'(1);
+    end
+    op_c2 = 4;
+    load_c0 = op_c2 + offset - 2;
+    expect_read = (offset < 0) || (offset > 0 && !writes);
+    expect_abort = (offset > 0) && writes;
+    for (int step = 0; step <= op_c2 + 5; step++) begin
+      if (step == load_c0) begin
+        load_req_valid[0] = 1'b1;
+        load_req[0] = dir_load(0, 7, line);
+      end
+      if (step == op_c2 - 1) begin
+        ctrl_lookup = 1'b1;
+        ctrl_set = set_of(line);
+      end
+      if (step == op_c2) begin
+        ctrl_tag = tag_of(line);
+        if (writes) begin
+          ctrl_update.valid = 1'b1;
+          ctrl_update.set = set_of(line);
+          ctrl_update.way = way;
+          ctrl_update.write_set[1] = 1'b1;
+        end
+      end
+      dir_settle();
+      if (step == load_c0) check(load_req_ready[0], "directed load not accepted");
+      if (step == load_c0 + 2) begin
+        check(tag_read_set[0] == expect_read, $sformatf(
+              "offset %0d writes %0d: read-set %0d, expected %0d", offset, writes,
+              tag_read_set[0], expect_read));
+      end
+      // the operation reads the load's R bit on the live state when the load came first
+      if (step == op_c2 && offset < 0) begin
+        check(read_m[set_of(line)][way][0], "R(T0) not in the state at the operation's C2");
+      end
+      if (step == load_c0 + 3) begin
+        check(abort[1].valid == expect_abort && !abort[0].valid, $sformatf(
+              "offset %0d writes %0d: abort %0d/%0d, expected thread 1 %0d", offset, writes,
+              abort[0].valid, abort[1].valid, expect_abort));
+        if (expect_abort) begin
+          check(abort[1].cause == CauseConflict && abort[1].line == line, "abort cause or line");
+        end
+      end
+      if (step == load_c0 + 4) begin
+        check(load_rsp_valid[0] && load_rsp[0].id == load_id_t'(7) &&
+              load_rsp[0].status == (expect_read ? LoadOk : LoadReplay), $sformatf(
+              "offset %0d writes %0d: response %0d status %0d", offset, writes,
+              load_rsp_valid[0], load_rsp[0].status));
+      end
+      dir_clock();
+    end
+  endtask
+
+  // one load on a port, checked at C2 (read set), C3 (miss, abort) and C4 (response)
+  typedef struct {
+    bit read;
+    bit miss;
+    int abort_thread;
+    bit replay;
+  } dir_expect_t;
+
+  task automatic dir_one(string what, int port, int thread, int id, line_addr_t line,
+                         dir_expect_t exp);
+    for (int step = 0; step <= 4; step++) begin
+      if (step == 0) begin
+        load_req_valid[port] = 1'b1;
+        load_req[port] = dir_load(thread, id, line);
+      end
+      dir_settle();
+      if (step == 0) check(load_req_ready[port], {what, ": load not accepted"});
+      if (step == 2) begin
+        check(tag_read_set[port] == exp.read, $sformatf(
+              "%s: read-set %0d, expected %0d", what, tag_read_set[port], exp.read));
+      end
+      if (step == 3) begin
+        check(miss_req[port].valid == exp.miss, $sformatf(
+              "%s: miss request %0d, expected %0d", what, miss_req[port].valid, exp.miss));
+        for (int other = 0; other < NumThreads; other++) begin
+          check(abort[other].valid == (exp.abort_thread == other), $sformatf(
+                "%s: abort of thread %0d is %0d", what, other, abort[other].valid));
+        end
+        miss_ack[port] = exp.miss;
+      end
+      if (step == 4) begin
+        if (exp.miss) begin
+          check(!load_rsp_valid[port], {what, ": response to a taken miss"});
+        end else begin
+          check(load_rsp_valid[port] && load_rsp[port].id == load_id_t'(id) &&
+                load_rsp[port].status == (exp.replay ? LoadReplay : LoadOk), $sformatf(
+                "%s: response %0d status %0d", what, load_rsp_valid[port], load_rsp[port].status));
+        end
+      end
+      if (step == 3 && exp.miss) begin
+        // the acknowledge is seen by the pipe in this cycle
+        #1;
+      end
+      dir_clock();
+    end
+  endtask
+
+  function automatic dir_expect_t outcome(bit read, bit miss, int abort_thread, bit replay);
+    dir_expect_t exp;
+    exp.read = read;
+    exp.miss = miss;
+    exp.abort_thread = abort_thread;
+    exp.replay = replay;
+    return exp;
+  endfunction
+
+  task automatic dir_check_kept(int port, int thread, bit valid, line_addr_t line, string what);
+    check(reserve_out[port][thread].valid == valid &&
+          (!valid || reserve_out[port][thread].line == line), $sformatf(
+          "%s: port %0d kept line for thread %0d valid %0d", what, port, thread,
+          reserve_out[port][thread].valid));
+  endtask
+
+  // lines kept from a thread by the fill path or by a winning load
+  task automatic dir_reserve();
+    line_addr_t line_x;
+    line_addr_t line_y;
+    way_t way_x;
+
+    // the fill keeps X from thread 0
+    dir_start();
+    line_x = new_line(NumSets);
+    line_y = new_line(NumSets);
+    void'(dir_place(line_x, '0));
+    void'(dir_place(line_y, '0));
+    tx_state = '0;
+    tx_state[0].active = 1'b1;
+    tx_state[0].epoch = epoch_t'(1);
+    tx_state[1].active = 1'b1;
+    tx_state[1].epoch = epoch_t'(1);
+    reserve_other[0][0].valid = 1'b1;
+    reserve_other[0][0].line = line_x;
+    dir_one("kept from T0, T0 load", 0, 0, 1, line_x, outcome(0, 0, -1, 1));
+    dir_one("kept from T0, T0 load of another line", 0, 0, 2, line_y, outcome(1, 0, -1, 0));
+    dir_one("kept from T0, T1 load", 1, 1, 3, line_x, outcome(1, 0, -1, 0));
+    tx_state[0].active = 1'b0;
+    dir_one("kept from T0, T0 plain load", 0, 0, 4, line_x, outcome(0, 0, -1, 0));
+    reserve_other = '0;
+
+    // a plain load of thread 0 aborts thread 1 and keeps X until it has been sent again
+    dir_start();
+    line_x = new_line(NumSets);
+    way_x = dir_place(line_x, 2'b10);
+    tx_state = '0;
+    tx_state[1].active = 1'b1;
+    tx_state[1].epoch = epoch_t'(1);
+    dir_one("plain winner", 0, 0, 5, line_x, outcome(0, 0, 1, 1));
+    dir_check_kept(0, 1, 1'b1, line_x, "plain winner");
+    tx_abort[1] = 1'b1;
+    dir_settle();
+    dir_clock();
+    state_m[set_of(line_x)][way_x] = MesiI;
+    write_m[set_of(line_x)][way_x] = '0;
+    tx_state[1].epoch = epoch_t'(2);
+    dir_one("aborted T1 loads the kept line", 1, 1, 9, line_x, outcome(0, 0, -1, 1));
+    dir_check_kept(0, 1, 1'b1, line_x, "before the reissue");
+    dir_one("plain winner sent again on port 1", 1, 0, 5, line_x, outcome(0, 1, -1, 0));
+    dir_check_kept(0, 1, 1'b0, line_x, "after the reissue");
+    dir_one("T1 loads the released line", 0, 1, 9, line_x, outcome(0, 1, -1, 0));
+
+    // a second winning load on the same port waits for the first
+    dir_start();
+    line_x = new_line(NumSets);
+    line_y = new_line(NumSets);
+    void'(dir_place(line_x, 2'b10));
+    void'(dir_place(line_y, 2'b10));
+    tx_state = '0;
+    tx_state[1].active = 1'b1;
+    tx_state[1].epoch = epoch_t'(1);
+    dir_one("first winner", 0, 0, 1, line_x, outcome(0, 0, 1, 1));
+    dir_one("second winner, same port", 0, 0, 2, line_y, outcome(0, 0, -1, 1));
+    dir_check_kept(0, 1, 1'b1, line_x, "second winner, same port");
+    dir_one("second winner, other port", 1, 0, 2, line_y, outcome(0, 0, 1, 1));
+    dir_check_kept(1, 1, 1'b1, line_y, "second winner, other port");
+
+    // a transactional winner gives the line up when its own transaction aborts
+    dir_start();
+    line_x = new_line(NumSets);
+    void'(dir_place(line_x, 2'b10));
+    tx_state = '0;
+    tx_state[0].active = 1'b1;
+    tx_state[0].epoch = epoch_t'(1);
+    tx_state[1].active = 1'b1;
+    tx_state[1].epoch = epoch_t'(1);
+    dir_one("transactional winner", 0, 0, 3, line_x, outcome(0, 0, 1, 1));
+    dir_check_kept(0, 1, 1'b1, line_x, "transactional winner");
+    tx_abort[0] = 1'b1;
+    dir_settle();
+    dir_clock();
+    dir_check_kept(0, 1, 1'b0, line_x, "winner aborted");
+  endtask
+
+  task automatic run_directed(string name, int kind);
+    int errors_before;
+    errors_before = errors;
+    errors = 0;
+    checks = 0;
+    if (kind == 0) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        dir_meet(offset, 1'b0);
+        dir_meet(offset, 1'b1);
+      end
+    end else begin
+      dir_reserve();
+    end
+    $display("%s %s: %0d checks, %0d errors", errors == 0 ? "PASS" : "FAIL", name, checks, errors);
+    if (errors == 0) passed++;
+    else failed++;
+    errors = errors_before + errors;
+    checks = 0;
+  endtask
+
   initial begin
     phase_cfg_t cfg;
     passed = 0;
     failed = 0;
     errors = 0;
+    for (int i = 0; i < CovCount; i++) cov_total[i] = 0;
     checks = 0;
     gen_id = 0;
     sb_next_id = 0;
     idle_inputs();
+
+    run_directed("control_port_meet", 0);
+    run_directed("kept_lines", 1);
 
     cfg = '{
         kind: PhaseMixed,
@@ -1885,6 +2359,20 @@ module tb_lsu;
         allowed_pct: 0
     };
     run_phase("throughput_small", cfg, 1'b0, 1.8);
+
+    begin
+      string line;
+      bit reached;
+      reached = 1'b1;
+      line = "kept-line coverage over all phases:";
+      for (int i = FirstKeptCov; i < CovCount; i++) begin
+        line = {line, $sformatf(" %s=%0d", cov_e'(i), cov_total[i])};
+        if (cov_total[i] == 0) reached = 1'b0;
+      end
+      $display("%s", line);
+      if (reached) passed++;
+      else failed++;
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");
