@@ -297,7 +297,9 @@ hold on the outer BEGIN that follows a conflict abort.
      - The load compares its line with the control port's operation of the
        same cycle, from registered addresses, and replays without setting R
        on a match.
-     - abort_load_lookup; the pipeline model
+     - abort_load_lookup; the pipeline model; lsu unit testbench case
+       control_port_meet (the load's C2 one cycle before, in and one cycle
+       after the operation's C2)
    * - DR-27
      - major
      - Thread 0's refused ReadUnique stays at the home node after the thread
@@ -361,3 +363,23 @@ hold on the outer BEGIN that follows a conflict abort.
      - The abort response and STATUS carry the run that drives the hint and
        the hold.
      - predictor_run_capacity; the run and hint of every response
+   * - DR-34
+     - major
+     - Thread 1 holds R on line X. Thread 0's fill (or drained store) for X
+       wins, defers and aborts thread 1. Thread 1 sends ACK, begins again
+       and loads X before the winner's retry, which waits for the control
+       port. The retry meets the new R bit and aborts thread 1 again,
+       without bound, so thread 1 exceeds 16 conflict aborts and the
+       install never lands. A load that wins and replays has the same
+       window.
+     - Until the winner's retry has performed, the line is kept for it. A
+       transactional load of the aborted thread to the line replays
+       without setting R, and a transactional lookup, copy or write of it
+       is retried without setting W. The fill path, the drain and each load
+       port keep one line per aborted thread, and another operation of the
+       same unit that would abort that thread waits without a decision.
+       The retry ignores a signature hit of the aborted thread on the line.
+     - dr34_fill_requester_wins, dr34_fill_older_wins,
+       dr34_drain_requester_wins, dr34_drain_older_wins; lsu unit testbench
+       case kept_lines; assertions in ewh_fill, ewh_drain and
+       ewh_load_pipe that one operation aborts a holder at most once

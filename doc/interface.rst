@@ -755,7 +755,8 @@ way for every cause:
   its transaction never reaches its commit point.
 * The winning access writes nothing that the abort will clear. A load
   replays, a drained store or ownership lookup is retried, and a fill waits
-  in its buffer and installs after the abort, on the new state.
+  in its buffer and installs after the abort, on the new state. The line is
+  kept for the winner until its retry has performed (below).
 * Transactional operations of the losing thread that complete between the
   decision and the abort carry the old epoch and are dropped. A
   transactional miss allocated then is marked dead by the abort and its
@@ -787,6 +788,47 @@ cycle. The snoop's own answer leaves on ``fab_rsp_out_o`` two cycles after
 the decision at the earliest, so the holder's abort response appears no
 later than the snoop's answer, and in the same cycle when the response
 channel does not hold the answer back.
+
+A local access that aborts the other thread and is then retried (a load, a
+drained store or ownership lookup, or a fill) keeps the line from the aborted
+thread, from the cycle after its decision until its retry has performed.
+While the line is kept, a transactional load of that thread to the line is
+answered ``LoadReplay`` without setting R, whether it hits or misses, and a
+transactional store of the thread is refused ownership of the line (its
+lookup is retried and neither sets W nor sends a request). Non-transactional
+accesses of the thread and all accesses of the winning thread are not
+affected. A holder that begins again at once therefore cannot meet the same
+winner a second time, and one winning access aborts a given thread at most
+once. A snoop keeps no line, because it is answered and not retried.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Winner
+     - Line kept until
+   * - fill
+     - The fill is installed, or dropped because its transaction has ended
+       and no way is evictable. A fill that waits after a capacity abort
+       keeps the line.
+   * - drained store or ownership lookup
+     - An operation of the same store-buffer entry performs on the line (a
+       write, an ownership mark, an ownership request taken by the MSHR, or
+       the WriteClean copy), or the winner's transaction aborts and discards
+       the entry.
+   * - load
+     - A load of the winning thread with the same load ID and line returns
+       data or has its miss taken, or, for a transactional winner, its
+       transaction commits or aborts. The core must send a replayed load
+       again, so a non-transactional winner always releases the line.
+
+The fill path, the store drain and each load port keep at most one line per
+aborted thread. An access of one of them that would abort a thread from
+which it already keeps a line for another access is not decided. The load
+replays and the store or fill is retried until the first line is released.
+The retry of a winning fill or drain operation ignores a signature hit of the
+thread it aborted on the kept line, because that thread has not read the
+line since its abort and the hit is a false positive.
 
 From the abort cycle until its ACK is accepted the thread is in the aborted
 state. Its loads and stores are accepted and discarded and every command
@@ -1861,6 +1903,19 @@ accept both.
      - The load replays and the drained store or ownership lookup is
        retried. A fill that aborts a holder is not installed, and its install
        is tried again at once, after the abort has landed.
+   * - Transactional access of an aborted thread and a line kept by the
+       access that aborted it
+     - The load replays without setting R, hit or miss. The store's
+       ownership lookup is retried without W and without a request. Both
+       go ahead once the winner's retry has performed (section Aborts).
+   * - Retry of a winning access and the thread it aborted
+     - The retry goes ahead and aborts nobody on that line, because the
+       thread cannot have touched it. A signature hit of the thread on the
+       line is ignored by a retried fill or drain operation.
+   * - Access of the fill path, the drain or a load port that would abort a
+       thread from which that unit keeps a line for another access
+     - No decision and no abort. The load replays and the store or fill is
+       retried until the first access has performed.
    * - Other thread's access and a committed drain
      - The load replays and the store retries until the drain ends.
    * - Abort and transactional loads in flight

@@ -156,8 +156,12 @@ A macro claimed at C0 is used at C2, so an accepted load never loses its
 data slot.
 
 A load in C2 replays when the control port updates, in the same cycle, the
-way it hits or writes its line's tag into its set. It neither sets R nor
-returns data. Every transactional load carries its thread's abort epoch, and
+way it hits or writes its line's tag into its set. A transactional load also
+replays when its line equals the line of the control port's operation in its
+C2 (the set registered from the C1 lookup and the agent's tag), whether or
+not that operation writes the state, and when its line is kept from its
+thread (section Kept lines). In each case it neither sets R nor returns
+data. Every transactional load carries its thread's abort epoch, and
 a load whose thread aborts, or whose epoch is no longer current, is dropped
 at the next stage.
 
@@ -597,6 +601,57 @@ The decision and abort cycles of each source can be found on these signals
 A source request that is valid while its thread is active, with the
 thread's current epoch (``g_thread[t].u_tx_mgr.state_o.epoch``), marks the
 abort cycle.
+
+Kept lines
+~~~~~~~~~~
+
+Each unit whose operation aborts a holder and is then retried keeps the line
+for that operation in a register of its own, one per aborted thread. The
+register is loaded in the decision cycle together with the abort request,
+so it is valid from the abort cycle on. Every kept line is collected in
+``reserve`` of ewh_l1d (``reserve_t``, indexed by source and aborted
+thread) and goes to both load pipes and the drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Source
+     - Register and key
+     - Cleared by
+   * - fill path
+     - ``u_mshr.u_fill.win_q[t]``, MSHR entry and line
+     - the C2 of the same entry that installs the line or drops the fill
+   * - store drain
+     - ``u_drain.win_q[t]``, store-buffer index and line
+     - a C2 of the winner's thread with the same index and line that
+       performs, or the abort pulse or an epoch change of the winner's
+       transaction for a transactional operation
+   * - load port p
+     - ``u_lsu.g_port[p].u_load_pipe.win_q[t]``, thread, load ID and line
+     - the C3 of a load with the same thread, ID and line on either port
+       that answers with data or whose miss is acknowledged, or for a
+       transactional winner the abort pulse, an epoch change or the end of
+       its transaction
+
+A load pipe in C2 replays a transactional load whose line matches a kept
+line of its own thread, and the drain retries a transactional lookup, copy
+or write of such a line without a state change, a request or a mark. Both
+compare registered lines only, in parallel with the tag compare, so the
+result joins the decision as one more term and adds no path from the
+control port's tag compare.
+
+A unit that already keeps a line from a thread does not decide a second
+abort of that thread for another operation. The fill's C2 defers without a
+conflict request, the drain's operation is retried without one, and the
+load replays. The fill install picker is round-robin and the store buffer
+offers its oldest lookup again, so the first operation returns and releases
+its line. A load port relies on the core sending its replayed load again.
+The retry of the operation that keeps a line ignores the other thread's
+signature hit on that line, and each of the three units asserts that an
+operation never decides a second abort of the thread it keeps a line from
+(``c2_win`` of the load pipe, ``win`` of the drain, ``c2_keep`` of the
+fill).
 
 The load-pipe part of the COMMIT condition is registered so that the command
 ready does not wait for the load acceptance of the same cycle, which depends
