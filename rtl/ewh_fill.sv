@@ -204,6 +204,7 @@ module ewh_fill
   logic [NumThreads-1:0] c2_same_win;
   logic [NumThreads-1:0] c2_win_busy;
   logic [NumThreads-1:0] c2_sig_hit;
+  logic [NumThreads-1:0] c2_keep;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -267,7 +268,8 @@ module ewh_fill
 
     for (int thread = 0; thread < NumThreads; thread++) begin
       // a holder already kept from another fill's line is left alone, and this fill retries
-      c2_conflict[thread] = c2_defer && c2_holder[thread] && !c2_win_busy[thread];
+      c2_keep[thread] = c2_q.valid && c2_defer && c2_holder[thread] && !c2_win_busy[thread];
+      c2_conflict[thread] = c2_keep[thread];
       c2_spilled[thread]  = c2_evict && victim_i.read[thread];
     end
     if (c2_install && c2_lost) begin
@@ -372,7 +374,8 @@ module ewh_fill
       if (c2_q.valid && c2_same_win[thread] && (c2_install || c2_drop)) begin
         win_d[thread] = '0;
       end
-      if (c2_q.valid && c2_conflict[thread]) begin
+      // only a deferring fill keeps a line, one that loses installs at once
+      if (c2_keep[thread]) begin
         win_d[thread].valid = 1'b1;
         win_d[thread].entry = c2_entry;
         win_d[thread].line = c2_q.line;
@@ -482,7 +485,7 @@ module ewh_fill
   // one fill aborts a holder at most once
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_win_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        c2_q.valid && c2_conflict[thread] |-> !c2_same_win[thread]);
+        c2_keep[thread] |-> !c2_same_win[thread]);
   end
 
   // a fill that aborts a holder changes nothing until a retry
