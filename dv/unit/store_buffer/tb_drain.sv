@@ -54,6 +54,14 @@ module tb_drain;
   line_addr_t sig_line;
   logic [T-1:0] sig_hit;
   abort_req_t [T-1:0] drain_abort;
+  reserve_t [ReserveSources-1:0][T-1:0] reserve_in;
+  reserve_t [T-1:0] reserve_out;
+
+  // the drain's own kept lines come back to it, as at the top
+  always_comb begin
+    reserve_in = '0;
+    reserve_in[ReserveDrain] = reserve_out;
+  end
   refuse_query_t refuse_query;
   refuse_query_t refuse_release;
   logic refuse_allowed;
@@ -142,6 +150,8 @@ module tb_drain;
       .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(drain_abort),
+      .reserve_i(reserve_in),
+      .reserve_o(reserve_out),
       .refuse_query_o(refuse_query),
       .refuse_allowed_i(refuse_allowed),
       .refuse_take_o(refuse_take),
@@ -409,6 +419,7 @@ module tb_drain;
     if (!rst_n) begin
       grant_history <= '0;
       expect_abort_q = '0;
+      for (int h = 0; h < T; h++) kept_valid[h] = 0;
     end else begin
       cycle++;
       grant_history <= {grant_history[1:0], ctrl_req.valid && ctrl_gnt};
@@ -556,10 +567,11 @@ module tb_drain;
           present[event_line] = 0;
         end
         EventLoad: begin
-          if (!write_bit[event_line][~event_thread]) read_bit[event_line][event_thread] = 1;
+          if (!write_bit[event_line][~event_thread] && !kept_from(event_thread, event_line))
+            read_bit[event_line][event_thread] = 1;
         end
         EventReadShared: install(event_line, MesiS);
-        EventSpill: signature[event_line][event_thread] = 1;
+        EventSpill: if (!kept_from(event_thread, event_line)) signature[event_line][event_thread] = 1;
         default: ;
       endcase
 
@@ -852,6 +864,22 @@ module tb_drain;
   // conflict decision of the operation in C2, from the model's state and the policy
   abort_req_t [T-1:0] expect_abort_q = '0;
 
+  // A drain operation that aborts the other thread keeps the line from it until that
+  // operation has performed, by aborted thread. The release is taken from the drain's
+  // perform strobe, because this bench does not predict when an operation performs.
+  bit kept_valid[T];
+  logic [SbIndexWidth-1:0] kept_index[T];
+  line_addr_t kept_line[T];
+  bit kept_tx[T];
+  epoch_t kept_epoch[T];
+  int seen_kept;
+  int seen_kept_wait;
+  int seen_kept_replay;
+
+  function automatic bit kept_from(int thread, int i);
+    return i >= 0 && kept_valid[thread] && kept_line[thread] == line_addr[i];
+  endfunction
+
   task automatic check_decision();
     bit older_wins;
     bit checked;
@@ -875,8 +903,16 @@ module tb_drain;
     // plain operations outlive an abort of their thread
     checked = u_drain.c2_q.valid && !(u_drain.c2_q.kind == 2'd1 && u_drain.c2_q.tx) &&
         (!u_drain.c2_q.tx || u_drain.c2_q.epoch == epoch[t]);
-    conflict = checked && i >= 0 &&
-        ((present[i] && (read_bit[i][o] || write_bit[i][o])) || signature[i][o]);
+    begin
+      bit reserved;
+      bit same;
+      reserved = u_drain.c2_q.valid && u_drain.c2_q.tx && kept_from(t, i);
+      if (reserved) seen_kept_replay++;
+      same = kept_from(o, i) && kept_index[o] == u_drain.c2_q.index;
+      // the retry of the operation that keeps the line ignores the holder's signature
+      conflict = checked && i >= 0 && !reserved &&
+          ((present[i] && (read_bit[i][o] || write_bit[i][o])) || (signature[i][o] && !same));
+    end
     // a holder at its commit point counts as committed
     if (conflict && phase[o] != PhaseDraining && !tx_commit[o]) begin
       bit holder_older;
@@ -887,6 +923,10 @@ module tb_drain;
       end else if (older_wins && holder_older && u_drain.c2_q.tx) begin
         expect_abort[t] = '{1'b1, CauseConflict, line_addr[i], epoch[t], 1'b1};
         seen_spent_tx++;
+      end else if (kept_valid[o] &&
+                   !(kept_line[o] == line_addr[i] && kept_index[o] == u_drain.c2_q.index)) begin
+        // a line is already kept from the holder for another operation, no decision
+        seen_kept_wait++;
       end else begin
         expect_abort[o] = '{1'b1, CauseConflict, line_addr[i], epoch[o], u_drain.c2_q.tx};
         if (older_wins && holder_older) seen_spent_plain++;
@@ -894,6 +934,29 @@ module tb_drain;
       end
     end
     expect_abort_q = expect_abort;
+
+    // kept lines of the next cycle
+    for (int h = 0; h < T; h++) begin
+      if (reserve_out[h].valid != kept_valid[h] ||
+          (kept_valid[h] && reserve_out[h].line != kept_line[h])) begin
+        fail($sformatf("kept line of thread %0d: %p", h, reserve_out[h]));
+      end
+      if (kept_valid[h] && u_drain.performed && u_drain.c2_q.valid && t == 1 - h &&
+          u_drain.c2_q.index == kept_index[h] && i >= 0 && line_addr[i] == kept_line[h]) begin
+        kept_valid[h] = 0;
+      end
+      if (kept_valid[h] && kept_tx[h] && (tx_abort[1-h] || epoch[1-h] != kept_epoch[h])) begin
+        kept_valid[h] = 0;
+      end
+    end
+    if (expect_abort[o].valid) begin
+      kept_valid[o] = 1;
+      kept_index[o] = u_drain.c2_q.index;
+      kept_line[o] = line_addr[i];
+      kept_tx[o] = u_drain.c2_q.tx;
+      kept_epoch[o] = u_drain.c2_q.epoch;
+      seen_kept++;
+    end
     if (refuse_take != expect_take) begin
       fail($sformatf("refusal take %0d, expected %0d", refuse_take, expect_take));
     end
@@ -1079,10 +1142,12 @@ module tb_drain;
         seen_retry_draining, seen_withheld);
     $display("covered: refused %0d spent plain %0d spent tx %0d requester older %0d release %0d",
              seen_refused, seen_spent_plain, seen_spent_tx, seen_requester_older, seen_release);
+    $display("covered: kept %0d kept-line replays %0d waits behind a kept line %0d", seen_kept,
+             seen_kept_replay, seen_kept_wait);
     if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
-        seen_release == 0) begin
+        seen_release == 0 || seen_kept == 0 || seen_kept_replay == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
