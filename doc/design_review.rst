@@ -381,5 +381,6 @@ hold on the outer BEGIN that follows a conflict abort.
        The retry ignores a signature hit of the aborted thread on the line.
      - dr34_fill_requester_wins, dr34_fill_older_wins,
        dr34_drain_requester_wins, dr34_drain_older_wins; lsu unit testbench
-       case kept_lines; assertions in ewh_fill, ewh_drain and
-       ewh_load_pipe that one operation aborts a holder at most once
+       case kept_lines and the drain unit testbench; assertions in
+       ewh_fill, ewh_drain and ewh_load_pipe that one operation aborts a
+       holder at most once

@@ -564,6 +564,15 @@ Left out
   budget running out, a run was stopped after 1,220,000 states and 362
   seconds, and with one pipe after 2,020,000 states and 450 seconds, each
   with its queue still growing.
+* The line that a winning load, drain operation or fill keeps from the
+  thread it aborted until its retry has performed (Interface, section
+  Aborts). A form of the model with one kept line per aborted thread, the
+  replay of that thread's loads and transactional K2 operations on the
+  line, and an error on a second abort by the same winner reached the
+  300-second limit after about 410,000 states with its queue still growing
+  (two verifier threads beside other jobs), so the rule is not in the model.
+  It is covered by the unit testbenches of the load pipes and the drain and
+  by the assertions of the load pipe, the drain and the fill path.
 * Data macros, claims and the C3 and C4 stages. The claims keep a write and
   a load's read off one macro in one cycle, and a load's value is fixed at
   C2.
