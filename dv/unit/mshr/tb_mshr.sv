@@ -147,6 +147,7 @@ module tb_mshr;
       .thread0_older_i(thread0_older),
       .mode_i(mode),
       .abort_o(abort_req),
+      .reserve_o(),
       .sig_insert_o(sig_insert),
       .sig_insert_line_o(sig_insert_line),
       .sig_query_line_o(sig_query_line),

@@ -98,6 +98,7 @@ module tb_mshr_tx_flag;
       .tx_age_i(tx_age),
       .mode_i('0),
       .abort_o(abort_req),
+      .reserve_o(),
       .sig_insert_o(),
       .sig_insert_line_o(),
       .sig_query_line_o(),
