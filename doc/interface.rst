@@ -813,10 +813,9 @@ once. A snoop keeps no line, because it is answered and not retried.
        keeps the line.
    * - drained store or ownership lookup
      - An operation of the same store-buffer entry performs on the line (a
-       write, an ownership mark on a line in E or M, or the WriteClean
-       copy), or the winner's transaction aborts and discards the entry. An
-       ownership request sent to the home node keeps the line until its
-       fill has been installed and the entry is marked or written.
+       write, an ownership mark, an ownership request taken by the MSHR, or
+       the WriteClean copy), or the winner's transaction aborts and discards
+       the entry.
    * - load
      - A load of the winning thread with the same load ID and line returns
        data or has its miss taken, or, for a transactional winner, its

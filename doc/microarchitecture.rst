@@ -625,9 +625,8 @@ thread) and goes to both load pipes and the drain.
    * - store drain
      - ``u_drain.win_q[t]``, store-buffer index and line
      - a C2 of the winner's thread with the same index and line that
-       performs other than by an ownership request, or the abort pulse or
-       an epoch change of the winner's transaction for a transactional
-       operation
+       performs, or the abort pulse or an epoch change of the winner's
+       transaction for a transactional operation
    * - load port p
      - ``u_lsu.g_port[p].u_load_pipe.win_q[t]``, thread, load ID and line
      - the C3 of a load with the same thread, ID and line on either port
