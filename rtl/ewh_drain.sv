@@ -449,19 +449,14 @@ module ewh_drain
 
   assign abort_o = abort_q;
 
-  // Kept lines. A reservation ends when an operation of the same entry and line performs on
-  // the line (a write, an owned mark or the copy) or when the winner's transaction has
-  // aborted and dropped the entry. An ownership request to the home node keeps the line, so
-  // that the holder cannot read it again before the fill or the store meets it.
-  logic settled;
+  // Kept lines. A reservation ends when its operation performs (any kind of the same
+  // entry and line) or when the winner's transaction has aborted and dropped the entry.
   win_t [NumThreads-1:0] win_d;
-
-  assign settled = performed && !((c2_q.kind == OpLookup) && !owned_state);
 
   always_comb begin
     win_d = win_q;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if ((settled && (other2 == thread_t'(thread)) && (c2_q.index == win_q[thread].index) &&
+      if ((performed && (other2 == thread_t'(thread)) && (c2_q.index == win_q[thread].index) &&
            (line2 == win_q[thread].line)) ||
           (win_q[thread].tx && (tx_abort_i[~thread_t'(thread)] ||
                                 tx_state_i[~thread_t'(thread)].epoch != win_q[thread].epoch))) begin

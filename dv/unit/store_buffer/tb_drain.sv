@@ -866,8 +866,7 @@ module tb_drain;
 
   // A drain operation that aborts the other thread keeps the line from it until that
   // operation has performed, by aborted thread. The release is taken from the drain's
-  // perform strobe, because this bench does not predict when an operation performs, except
-  // for an ownership request, which keeps the line.
+  // perform strobe, because this bench does not predict when an operation performs.
   bit kept_valid[T];
   logic [SbIndexWidth-1:0] kept_index[T];
   line_addr_t kept_line[T];
@@ -942,11 +941,8 @@ module tb_drain;
           (kept_valid[h] && reserve_out[h].line != kept_line[h])) begin
         fail($sformatf("kept line of thread %0d: %p", h, reserve_out[h]));
       end
-      // an ownership request to the home node keeps the line
       if (kept_valid[h] && u_drain.performed && u_drain.c2_q.valid && t == 1 - h &&
-          u_drain.c2_q.index == kept_index[h] && i >= 0 && line_addr[i] == kept_line[h] &&
-          !(u_drain.c2_q.kind == 2'd0 &&
-            !(present[i] && (state_of[i] == MesiE || state_of[i] == MesiM)))) begin
+          u_drain.c2_q.index == kept_index[h] && i >= 0 && line_addr[i] == kept_line[h]) begin
         kept_valid[h] = 0;
       end
       if (kept_valid[h] && kept_tx[h] && (tx_abort[1-h] || epoch[1-h] != kept_epoch[h])) begin
