@@ -383,4 +383,9 @@ hold on the outer BEGIN that follows a conflict abort.
        dr34_drain_requester_wins, dr34_drain_older_wins; lsu unit testbench
        case kept_lines and the drain unit testbench; assertions in
        ewh_fill, ewh_drain and ewh_load_pipe that one operation aborts a
-       holder at most once
+       holder at most once. The two drain tests still fail, because the
+       drain lets the line go when its ownership request is taken, and the
+       holder reads it again before the fill or the store write meets it.
+       Keeping the line until the entry is written deadlocked
+       corner_same_core_conflict, where a second store of the winner waited
+       behind the kept line ahead of the entry that would release it.
