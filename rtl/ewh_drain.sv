@@ -452,14 +452,20 @@ module ewh_drain
   assign abort_o = abort_q;
 
   // Kept lines. A reservation ends when its operation performs (any kind of the same
-  // entry and line) or when the winner's transaction has aborted and dropped the entry.
+  // entry and line, an ownership miss once the MSHR takes it in C3) or when the winner's
+  // transaction has aborted and dropped the entry.
   win_t [NumThreads-1:0] win_d;
+  thread_t thread3;
+  line_addr_t line3;
+  logic miss_taken;
 
   always_comb begin
     win_d = win_q;
     for (int thread = 0; thread < NumThreads; thread++) begin
       if ((performed && (other2 == thread_t'(thread)) && (c2_q.index == win_q[thread].index) &&
            (line2 == win_q[thread].line)) ||
+          (miss_taken && (~thread3 == thread_t'(thread)) &&
+           (c3_q.op.index == win_q[thread].index) && (line3 == win_q[thread].line)) ||
           (win_q[thread].tx && (tx_abort_i[~thread_t'(thread)] ||
                                 tx_state_i[~thread_t'(thread)].epoch != win_q[thread].epoch))) begin
         win_d[thread] = '0;
@@ -678,8 +684,6 @@ module ewh_drain
   end
 
   // stage C3: merge write of a partial store, marks, WriteClean push
-  thread_t thread3;
-  line_addr_t line3;
   logic epoch_ok3;
   logic write_ok3;
   logic [3:0] macro3;
@@ -694,7 +698,6 @@ module ewh_drain
   assign macro3 = op_macro(c3_q.op);
 
   // ownership miss, registered after the C2 lookup
-  logic miss_taken;
 
   always_comb begin
     miss_req_o = '0;
