@@ -323,6 +323,43 @@ class test_fairness_older_wins extends ewh_older_wins_test;
     else figure("lowest over highest commit count", real'(low) / real'(high), 0.8, 1);
   endfunction
 
+  // per-thread begins, ends, holds and abort winners under +fairness_trace
+  task trace_threads();
+    thread_state_e state_seen[Agents];
+    bit held_seen[Agents];
+    int logged[Cores];
+    forever begin
+      @(env.cycle_done);
+      if (env.reset_active) continue;
+      for (int agent = 0; agent < Agents; agent++) begin
+        ewh_core_driver core = env.cores[agent/2];
+        ewh_thread_state st = core.threads[agent%2];
+        if (st.state == ThreadActive && state_seen[agent] != ThreadActive)
+          $display("trace: %0d agent %0d begin age %0d", env.cycle, agent, st.age_time);
+        if (st.state == ThreadIdle && state_seen[agent] == ThreadActive)
+          $display("trace: %0d agent %0d commit unit %0d", env.cycle, agent, st.unit);
+        if (held_seen[agent] && !st.held_last)
+          $display("trace: %0d agent %0d held %0d", env.cycle, agent, st.held_span);
+        state_seen[agent] = st.state;
+        held_seen[agent]  = st.held_last;
+      end
+      for (int c = 0; c < Cores; c++)
+      while (logged[c] < env.cores[c].abort_log.size()) begin
+        ewh_abort_note note = env.cores[c].abort_log[logged[c]];
+        int winner = -1;
+        if (env.model.accesses.exists(note.line))
+          for (int i = env.model.accesses[note.line].size() - 1; i >= 0 && winner < 0; i--) begin
+            ewh_access_record access = env.model.accesses[note.line][i];
+            if (access.tx != null && access.agent != 2 * c + note.thread) winner = access.agent;
+          end
+        $display("trace: %0d agent %0d abort %s run %0d winners %b bound %0d winner %0d",
+                 note.cycle, 2 * c + note.thread, note.cause.name(), note.run, note.winners,
+                 note.hold_bound, winner);
+        logged[c]++;
+      end
+    end
+  endtask
+
   // every counter ends at its start value plus the increments committed to it
   function void check_counters();
     int unsigned increments[8];
@@ -348,10 +385,16 @@ class test_fairness_older_wins extends ewh_older_wins_test;
 
   virtual task body();
     int worst;
+    int unsigned hold_cap;
     for (int k = 0; k < 8; k++)
     start_values[k] = env.home.line_data(line_of(counters[k]))[64*counters[k][5:3]+:64];
     if (requester_wins) set_modes(0, 0, 0);
     else older_wins(budget);
+    if ($value$plusargs("hold_cap=%d", hold_cap)) set_hold_cap(hold_cap);
+    if ($test$plusargs("fairness_trace"))
+      fork
+        trace_threads();
+      join_none
     feed_until(env.cycle + warmup);
     for (int agent = 0; agent < Agents; agent++) opening[agent] = counts_of(agent);
     feed_until(env.cycle + window);
