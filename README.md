@@ -67,11 +67,14 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 10 | make test (fairness_single_16_1 to _5) |
 | fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.917 (seed 61) | make test (fairness_single_1024_1 to _5) |
 | fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 7 | make test (fairness_single_1024_1 to _5) |
-| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 71, missed (known issues) | make test (fairness_all_16_1 to _5) |
-| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 207, missed (known issues) | make test (fairness_all_1024_1 to _5) |
-| fairness with the retry predictor, one counter, budgets 16 and 1,024, seed 61: commit ratio and most conflict aborts | 0.8 and 16 | 0.920 and 4, 0.885 and 5 (seeds 62 to 65 not run on this RTL) | make test (fairness_single_predictor_16_1, fairness_single_predictor_1024_1) |
-| fairness with the retry predictor, every counter, budgets 16 and 1,024, seed 61: commit ratio and most conflict aborts | 0.8 and 16 | 0.580 and 9, 0.610 and 7, ratio missed and the 200-commit floor not reached (known issues; seeds 62 to 65 not run on this RTL) | make test (fairness_all_predictor_16_1, fairness_all_predictor_1024_1) |
+| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 71, missed (known issues) | make test and make fairness (fairness_all_16_1 to _5) |
+| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 207, missed (known issues) | make test and make fairness (fairness_all_1024_1 to _5) |
+| fairness with the retry predictor, one counter, budget 16, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.817 (seed 65) and 5 | make test and make fairness (fairness_single_predictor_16_1 to _5) |
+| fairness with the retry predictor, one counter, budget 1,024, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.783 (seed 63), missed (known issues), and 5 | make test and make fairness (fairness_single_predictor_1024_1 to _5) |
+| fairness with the retry predictor, every counter, budget 16: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.580 (seed 61), 9 and 67 (seed 64) in the 200,000-cycle window, ratio and floor missed (known issues) | make test and make fairness (fairness_all_predictor_16_1 to _5) |
+| fairness with the retry predictor, every counter, budget 1,024: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.442 (seed 65), 8 and 35 (seed 63) in the 200,000-cycle window, ratio and floor missed (known issues) | make test and make fairness (fairness_all_predictor_1024_1 to _5) |
 | one counter under requester wins, for contrast | none | 0.823 and 43 conflict aborts | make test (fairness_single_requester_wins) |
+| load hit latency, loads per cycle, commit and abort latency with the retry predictor on | as above | every hit 4 cycles, 1.914 and 1.909 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
 | cells after synthesis (tag array 84,076, MSHR 64,722, write-back buffer 39,205) | none | 376,176 | make synth (c28a3e0) |
@@ -105,7 +108,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | make cfg | lint of every configuration field at a second legal value and at an illegal one |
 | make lint elab dv REDUCED=1 | the reduced build (32 sets, 8 MSHR entries) |
 | make model | the Murphi models with rumur (outside CI) |
-| make fairness | the fairness runs with the retry predictor on at seeds 2 to 5 (outside CI; seed 1 of each runs in make test) |
+| make fairness | the fairness runs at seeds 2 to 5 with the retry predictor on, and the every-counter runs at seeds 2 to 5 without it (outside CI; seed 1 of each runs in make test) |
 | make synth, make pnr, make layouts | ASAP7 synthesis of the block, unit layouts and their table (outside CI), see doc/physical.rst |
 | make -C syn gate, make -C syn gate-smoke | the synthesized netlist from X under Icarus and the smoke test on it (outside CI), see doc/physical.rst |
 
@@ -117,13 +120,13 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | issue | reason |
 | --- | --- |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 71 and 207 conflict aborts of one transaction against 16, and 13 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
-| The retry predictor does not yet meet the fairness target | With the predictor on (K 5, HOLD_CAP 4,096), the conflict-abort target is met on every run made on this RTL (at most 9 conflict aborts of one transaction), but the every-counter runs at seed 61 give commit ratios of 0.580 (budget 16) and 0.610 (budget 1,024), with 76 and 47 commits for the lowest thread in the 200,000-cycle window. The one-counter runs at seed 61 meet both targets (0.920 and 0.885). On the RTL before the abort change, fairness_single_predictor_16_3 gave 0.794 (seed 63). The five-seed runs (make fairness) were not run on this RTL, and neither a longer window nor a change of the back-off was tried. At budget 16 core 0 thread 0 commits 131 transactions against 76 to 99 for the other threads; the cause of that lead was not found. |
+| The retry predictor does not meet the fairness target on the every-counter workload | With the predictor on at its reset values (K 5, HOLD_CAP 4,096), no transaction takes more than 9 conflict aborts, but over seeds 61 to 65 the every-counter runs give lowest over highest commit counts of 0.580 to 0.673 (budget 16) and 0.442 to 0.610 (budget 1,024), and the lowest thread commits only 67 to 76 and 35 to 47 transactions in the 200,000-cycle window. The one-counter runs meet the target on every seed except fairness_single_predictor_1024_3 (0.783, seed 63). The cause is the capture effect of exponential back-off. A thread that commits begins its next transaction within 20 cycles, while each thread that lost a conflict sits out a hold that grows with its run, and a held thread holds no line, so the thread that just committed runs unopposed. At budget 16 and seed 61, all seven other threads were between a conflict abort and their next BEGIN at 600 of the 739 commits in the window, the mean time from a conflict abort to the next BEGIN was 851 to 1,081 cycles per thread against a mean committed length of 171 to 246 cycles, and 53% to 69% of each thread's commits followed its own previous commit directly (91 of the 131 of core 0 thread 0). The thread that has lost most often carries the oldest timestamp and would win at once, but it also draws the longest hold. The unit adds to the effect, because a thread that commits unopposed measures short transactions and then draws short holds (core 0 thread 0 averaged 171 cycles from BEGIN to commit, the others 187 to 246). Equal timestamps play no part (no BEGIN in the windows of seed 61 took the timestamp of another thread's transaction), and the workload is the same for every thread (the leading thread changes with the seed and the budget, and core 0 thread 0 leads only at budget 16, seed 61). A lower HOLD_CAP, written by the test (`+hold_cap`), trades commits for fairness. At seed 61 a cap of 1,024 gives ratios of 0.694 (budget 16) and 0.783 (budget 1,024), and a cap of 512 gives 0.833 and 0.889 with at most 13 conflict aborts, but the lowest thread then commits 50 and 32 transactions in the 200,000-cycle window against 76 and 47 at the reset cap. At that rate the 200-commit floor needs a window of about 800,000 cycles at budget 16 and 1,250,000 at budget 1,024. A run of 800,000 cycles at budget 16 and seed 61 was started and had not ended when this tree was handed over, and no five-seed run was made with a lower cap. No change of the RTL or of the reset values was made. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. |
 | Timing at 320 MHz is not met | With every abort cause leaving from a register of the unit that decides it, the worst setup slack after pre-placement buffering went from -647.2 ps over 3,763 endpoints (f900bf8) to -63.8 ps over 307 endpoints (c28a3e0, whose RTL is that of this tree; make synth). No failing path runs through an abort any more. The remaining paths start at the control port's tag compare in C2 and run through the drain's ownership lookup, the MSHR allocation and its acceptance back into the drain and, through the drain's refusal release, into the refusal tracker (doc/physical.rst). Registering the drain's miss request is the next change; it was not made. |
 | Layout is unit by unit and partial | ewh_signature meets every target (make pnr, doc/physical.rst). The ewh_store_buffer layout of f900bf8 was still in detailed routing after its first pass (12,615 violations, 10.9 GB) and was stopped by hand to free memory for the test runs; the earlier run left no log, and running out of memory beside other jobs is the likely cause. ewh_wb_buffer stopped in clock tree synthesis: laid out alone, its 4,096 line-data flops are written from inputs whose 50 ps minimum delay is taken against an ideal clock, and hold repair reached the flow's buffer limit with -216.7 ps left. The reduced ewh_tag_array was started and stopped for the same memory reason, and the other units, which the abort change and the retry predictor touched, were not laid out on this RTL. |
 | The top-level test on the netlist was not run | make -C syn gate on the ewh_l1d netlist of f900bf8 (ASAP7 cell models and the macro models of syn/) leaves reset with every output known except the payloads that doc/interface.rst leaves undefined while their valid is low, and none of those is X under a high valid; with that rule switched off the check fails on four payload outputs, as it should. make -C syn gate-smoke, which runs the smoke test with every ewh_l1d instance replaced by the netlist, was stopped after 25 minutes of verilation at 7.3 GB to keep a layout from running out of memory. The netlist of this RTL was not simulated. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
-| Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
+| Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
 | Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
 | The refusal-bound proof can run close to its time limit | age_fair_refusal took 457 s in the CI run of this release, but about 1,150 s against the 1,200 s limit of its sby file on a heavily loaded machine. |
