@@ -120,7 +120,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | issue | reason |
 | --- | --- |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 71 and 207 conflict aborts of one transaction against 16, and 13 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
-| The retry predictor does not meet the fairness target on the every-counter workload | With the predictor on at its reset values (K 5, HOLD_CAP 4,096), no transaction takes more than 9 conflict aborts, but over seeds 61 to 65 the every-counter runs give lowest over highest commit counts of 0.580 to 0.673 (budget 16) and 0.442 to 0.610 (budget 1,024), and the lowest thread commits only 67 to 76 and 35 to 47 transactions in the 200,000-cycle window. The one-counter runs meet the target on every seed except fairness_single_predictor_1024_3 (0.783, seed 63). The cause is the capture effect of exponential back-off. A thread that commits begins its next transaction within 20 cycles, while each thread that lost a conflict sits out a hold that grows with its run, and a held thread holds no line, so the thread that just committed runs unopposed. At budget 16 and seed 61, all seven other threads were between a conflict abort and their next BEGIN at 600 of the 739 commits in the window, the mean time from a conflict abort to the next BEGIN was 851 to 1,081 cycles per thread against a mean committed length of 171 to 246 cycles, and 53% to 69% of each thread's commits followed its own previous commit directly (91 of the 131 of core 0 thread 0). The thread that has lost most often carries the oldest timestamp and would win at once, but it also draws the longest hold. The unit adds to the effect, because a thread that commits unopposed measures short transactions and then draws short holds (core 0 thread 0 averaged 171 cycles from BEGIN to commit, the others 187 to 246). Equal timestamps play no part (no BEGIN in the windows of seed 61 took the timestamp of another thread's transaction), and the workload is the same for every thread (the leading thread changes with the seed and the budget, and core 0 thread 0 leads only at budget 16, seed 61). A lower HOLD_CAP, written by the test (`+hold_cap`), trades commits for fairness. At seed 61 a cap of 1,024 gives ratios of 0.694 (budget 16) and 0.783 (budget 1,024), and a cap of 512 gives 0.833 and 0.889 with at most 13 conflict aborts, but the lowest thread then commits 50 and 32 transactions in the 200,000-cycle window against 76 and 47 at the reset cap. At that rate the 200-commit floor needs a window of about 800,000 cycles at budget 16 and 1,250,000 at budget 1,024. A run of 800,000 cycles at budget 16 and seed 61 was started and had not ended when this tree was handed over, and no five-seed run was made with a lower cap. No change of the RTL or of the reset values was made. |
+| The retry predictor does not meet the fairness target on the every-counter workload | With the predictor on at its reset values (K 5, HOLD_CAP 4,096), no transaction takes more than 9 conflict aborts, but over seeds 61 to 65 the every-counter runs give lowest over highest commit counts of 0.580 to 0.673 (budget 16) and 0.442 to 0.610 (budget 1,024), and the lowest thread commits only 67 to 76 and 35 to 47 transactions in the 200,000-cycle window. The one-counter runs meet the target on every seed except fairness_single_predictor_1024_3 (0.783, seed 63). The cause is the capture effect of exponential back-off. A thread that commits begins its next transaction within 20 cycles, while each thread that lost a conflict sits out a hold that grows with its run, and a held thread holds no line, so the thread that just committed runs unopposed. At budget 16 and seed 61, all seven other threads were between a conflict abort and their next BEGIN at 600 of the 739 commits in the window, the mean time from a conflict abort to the next BEGIN was 851 to 1,081 cycles per thread against a mean committed length of 171 to 246 cycles, and 53% to 69% of each thread's commits followed its own previous commit directly (91 of the 131 of core 0 thread 0). The thread that has lost most often carries the oldest timestamp and would win at once, but it also draws the longest hold. The unit adds to the effect, because a thread that commits unopposed measures short transactions and then draws short holds (core 0 thread 0 averaged 171 cycles from BEGIN to commit, the others 187 to 246). Equal timestamps play no part (no BEGIN in the windows of seed 61 took the timestamp of another thread's transaction), and the workload is the same for every thread (the leading thread changes with the seed and the budget, and core 0 thread 0 leads only at budget 16, seed 61). A lower HOLD_CAP, written by the test (`+hold_cap`), trades commits for fairness. At seed 61 a cap of 1,024 gives ratios of 0.694 (budget 16) and 0.783 (budget 1,024), and a cap of 512 gives 0.833 and 0.889 with at most 13 conflict aborts, but the lowest thread then commits 50 and 32 transactions in the 200,000-cycle window against 76 and 47 at the reset cap. At that rate the 200-commit floor needs a window of about 800,000 cycles at budget 16 and 1,250,000 at budget 1,024. With a cap of 512, budget 16, seed 61 and an 800,000-cycle window (`+hold_cap=512 +window=800000 +max_cycles=2000000`), the run meets all three targets: ratio 0.901, lowest 219 and highest 243 commits, at most 13 conflict aborts of one transaction. That run takes about 20 minutes of CPU time, beyond what CI allows, and budget 1,024 and the other seeds were not run with a lower cap. No change of the RTL or of the reset values was made. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. |
 | Timing at 320 MHz is not met | With every abort cause leaving from a register of the unit that decides it, the worst setup slack after pre-placement buffering went from -647.2 ps over 3,763 endpoints (f900bf8) to -63.8 ps over 307 endpoints (c28a3e0, whose RTL is that of this tree; make synth). No failing path runs through an abort any more. The remaining paths start at the control port's tag compare in C2 and run through the drain's ownership lookup, the MSHR allocation and its acceptance back into the drain and, through the drain's refusal release, into the refusal tracker (doc/physical.rst). Registering the drain's miss request is the next change; it was not made. |
 | Layout is unit by unit and partial | ewh_signature meets every target (make pnr, doc/physical.rst). The ewh_store_buffer layout of f900bf8 was still in detailed routing after its first pass (12,615 violations, 10.9 GB) and was stopped by hand to free memory for the test runs; the earlier run left no log, and running out of memory beside other jobs is the likely cause. ewh_wb_buffer stopped in clock tree synthesis: laid out alone, its 4,096 line-data flops are written from inputs whose 50 ps minimum delay is taken against an ideal clock, and hold repair reached the flow's buffer limit with -216.7 ps left. The reduced ewh_tag_array was started and stopped for the same memory reason, and the other units, which the abort change and the retry predictor touched, were not laid out on this RTL. |
