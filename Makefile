@@ -49,7 +49,7 @@ unit:
 dv:
 	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) test
 
-# five-seed fairness runs with the retry predictor on, outside CI
+# five-seed fairness runs with the retry predictor on, and the contrast seeds without it, outside CI
 fairness:
 	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) TESTS=$(CURDIR)/dv/tests/fairness.list test
 
