@@ -55,8 +55,13 @@ GATE_PAYLOADS = $(GATE_PAYLOADS_$(GATE_UNIT))
 GATE_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --build-jobs $(BUILD_JOBS) \
               --output-groups 0 --output-split 20000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-# top-level tests with every ewh_l1d replaced by the netlist
+# top-level tests with every ewh_l1d replaced by the netlist, or with GATE_ONE=1 only that of
+# core 0; REDUCED=1 builds the testbench and RTL to match a reduced netlist
 GATE_TESTS ?= smoke
+GATE_ONE ?= 0
+GATE_DEFINES = $(if $(filter 1,$(REDUCED)),-DEWH_REDUCED) $(if $(filter 1,$(GATE_ONE)),-DEWH_GATE_ONE)
+GATE_RTL = $(addprefix $(ROOT)/,$(filter-out rtl/ewh_pkg.sv rtl/$(TOP).sv,$(filter %.sv,$(shell cat $(ROOT)/rtl/$(TOP).f))))
+GATE_DUT = $(if $(filter 1,$(GATE_ONE)),$(GATE_RTL) $(addprefix $(GATE_DIR)/top/,$(TOP)_rtl.sv $(TOP)_pick.sv gate_netlist.v),$(GATE_NETLIST))
 GATE_TEST_SECONDS ?= 14400
 GATE_TB_FILES := $(ROOT)/dv/tb/ewh_tb_if.sv $(ROOT)/dv/tb/ewh_tb_pkg.sv \
                  $(ROOT)/dv/tests/ewh_tests_pkg.sv $(ROOT)/dv/tb/ewh_tb_top.sv
@@ -122,11 +127,13 @@ gate-smoke:
 	@mkdir -p $(GATE_DIR)/top
 	for test in $(GATE_TESTS); do grep -E "^$$test " $(ROOT)/dv/tests/tests.list || exit 1; done \
 	  > $(GATE_DIR)/top/tests.list
+	$(if $(filter 1,$(GATE_ONE)),python3 $(SYN_DIR)/gate_one.py --top $(TOP) --netlist $(GATE_NETLIST) \
+	  --rtl-top $(ROOT)/rtl/$(TOP).sv --out $(GATE_DIR)/top)
 	$(VERILATOR) $(GATE_VFLAGS) --assert --x-assign unique --x-initial unique \
 	  -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-	  -DEWH_GATE --top-module ewh_tb_top -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
+	  -DEWH_GATE $(GATE_DEFINES) --top-module ewh_tb_top -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
 	  -Mdir $(GATE_DIR)/top/obj -o ewh_tb_top \
-	  $(ROOT)/rtl/ewh_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(GATE_TB_FILES) \
+	  $(ROOT)/rtl/ewh_pkg.sv $(GATE_DUT) $(GATE_CELLS) $(GATE_TB_FILES) \
 	  > $(GATE_DIR)/top/build.log 2>&1 || { tail -40 $(GATE_DIR)/top/build.log; exit 1; }
 	JOBS=$(JOBS) TEST_SECONDS=$(GATE_TEST_SECONDS) $(ROOT)/dv/tests/run_tests.sh $(GATE_DIR)/top/obj/ewh_tb_top $(GATE_DIR)/top/tests.list \
 	  /dev/null $(GATE_DIR)/top/logs | tee $(GATE_DIR)/top/result.txt

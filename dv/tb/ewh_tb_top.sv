@@ -27,7 +27,13 @@ module ewh_tb_top;
   end
 
   for (genvar c = 0; c < Cores; c++) begin : gen_core
-    ewh_l1d dut (
+    ewh_l1d
+`ifdef EWH_GATE_ONE
+    #(
+        .Gate(c == 0)
+    )
+`endif
+    dut (
         .clk_i               (clk),
         .rst_ni              (sys.rst_n),
         .core_id_i           (core_id_t'(c)),
@@ -85,7 +91,8 @@ module ewh_tb_top;
 
   // With EWH_GATE every ewh_l1d is the synthesized netlist (make -C syn gate-smoke), which
   // has none of the internal signals that the tracker checks, the cover points and the
-  // probes read.
+  // probes read. With EWH_GATE_ONE as well, only core 0 is the netlist and the other cores
+  // run the RTL, but the same checks stay out.
 `ifndef EWH_GATE
 
   bind ewh_l1d ewh_cover #(
