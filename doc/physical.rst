@@ -117,12 +117,26 @@ All times are in picoseconds. There is no timing exception.
    * - clock uncertainty
      - 50 setup, 20 hold
    * - input delay on every input but ``clk_i``
-     - 625 maximum, 50 minimum
+     - 625 maximum, 50 minimum, from the clock at the reference flop
    * - output delay on every output
-     - 625 maximum, 0 minimum
+     - 625 maximum, 0 minimum, from the ideal clock
 
 ``rst_ni`` is timed like any other input. At the top level it only reaches
 the two flops of the reset synchronizer.
+
+The input delays are taken from the clock pin of one flop of the design
+(``set_input_delay -reference_pin``), the flop of the DFF cells whose name
+sorts first. In the block every input of a unit is driven by flops on the
+same clock tree as the unit's own flops, so an input changes about one clock
+insertion delay after the ideal edge. Timed from the ideal clock, every path
+from an input straight into a flop of a unit laid out alone failed hold by
+the whole insertion delay, which the hold repair had to fill with delay
+buffers. Before clock tree synthesis the clock is ideal and the reference
+flop adds nothing, so the synthesized netlist is timed as before. The
+outputs stay on the ideal clock. For setup that is pessimistic by the
+insertion delay, and the hold of a path between two units is covered by the
+minimum input delay of the receiving unit. A path from an input straight to
+an output pays the insertion delay once.
 
 Before placement the synchronized reset drives every flop with no buffer, so
 the synth report gives the clock path group (register and port paths) and
@@ -413,43 +427,51 @@ full-size build, each with its own floorplan sized by
 ``CORE_UTILIZATION``. The ports of a unit are placed by the flow, with no
 pin constraint.
 
-A unit laid out alone sees its input delays from an ideal clock at the port,
-while its own flops see the clock after the clock tree. Every path from an
-input straight into a flop therefore starts with a hold violation of about
-the clock insertion delay, and the flow repairs it with
-delay buffers after clock tree synthesis. The flow stops with an error when
-the buffers it needs exceed 20 % of the instances.
+The flow repairs hold violations with delay buffers after clock tree
+synthesis and stops with an error when the buffers it needs exceed 20 % of
+the instances. While the input delays were taken from the ideal clock, every
+path from an input straight into a flop of a unit laid out alone started
+with a hold violation of about the clock insertion delay. ewh_wb_buffer,
+whose 4,096 line-data flops are written from its inputs, then needed more
+buffers than the flow allows. With the input delays taken from the
+reference flop (Constraints, above) these violations are gone. The table
+gives the hold repair after clock tree synthesis under both constraint sets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 16 16 30
+   :widths: 22 14 14 14 12 24
 
    * - Unit
+     - Input delays from
      - Hold endpoints after CTS
      - Worst hold slack before repair
      - Hold buffers
      - Result of the repair
    * - ewh_store_buffer
+     - ideal clock
      - 3,098
      - -229.1
      - 2,555
      - repaired
    * - ewh_signature
+     - ideal clock
      - 861
      - -179.7
      - 921
      - repaired
    * - ewh_wb_buffer
+     - ideal clock
      - 4,852
      - -278.5
      - 8,368
      - stopped at the buffer limit with -216.7 left (error RSZ-0060), so
        the layout ended in clock tree synthesis
-
-Most of the failing endpoints of ewh_wb_buffer are its 4,096 line-data
-flops, which are written from the unit's inputs. In the block the same ports
-are driven by flops under the same clock tree, so the violations belong to
-the unit-level set-up rather than to the RTL.
+   * - ewh_store_buffer
+     - reference flop
+     - 0
+     - no violation
+     - 0
+     - nothing to repair
 
 Results
 -------
@@ -465,8 +487,10 @@ and its MSHR probe in the snoop unit's C1 stage. The release figures are
 those of the RTL of release 1.0. The f900bf8 figures are those of commit
 f900bf8, on a machine shared with layout runs, which explains its longer
 synthesis time. The c28a3e0 figures are those of the RTL with every abort
-cause registered and the retry predictor, whose RTL has not changed since. The ewh_tx_mgr figures predate the command register of
-ewh_tx_mgr.
+cause registered and the retry predictor, whose RTL has not changed since.
+The reduced figures are those of the reduced build of commit 021d6db, whose
+netlist is the one of the gate-level checks below. The ewh_tx_mgr figures
+predate the command register of ewh_tx_mgr.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +562,23 @@ ewh_tx_mgr.
        pre-placement buffering, c28a3e0
      - -63.8 and -4,385.5 (307 failing endpoints)
      - make synth
+   * - ewh_l1d cells after synthesis, reduced, 021d6db
+     - 296,583
+     - make synth REDUCED=1
+   * - ewh_l1d cell area after synthesis, reduced, 021d6db
+     - 62,070.4
+     - make synth REDUCED=1
+   * - ewh_l1d synthesis wall-clock time and peak memory, reduced, 021d6db
+     - 28 min 54 s and 1.33 GB
+     - make synth REDUCED=1
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       reduced, 021d6db
+     - -48,058.9 (3,078 failing endpoints)
+     - make synth REDUCED=1
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, reduced, 021d6db
+     - 48.7 (no failing endpoint)
+     - make synth REDUCED=1
    * - ewh_tx_mgr cells after synthesis
      - 1,021
      - make pnr PNR_UNITS=ewh_tx_mgr
@@ -816,6 +857,15 @@ of a macro model becomes a random value. The C++ of a netlist is compiled
 without optimization, because the optimized build of the ewh_l1d netlist
 does not finish within hours.
 
+With ``GATE_ONE=1`` only core 0 runs the netlist and the other three cores
+run the RTL. ``syn/gate_one.py`` gives every module of the netlist the
+prefix ``gate_``, renames the RTL top to ``ewh_l1d_rtl`` and writes a
+wrapper named ewh_l1d with the netlist's ports, which instantiates one of
+the two by its parameter ``Gate``. The testbench sets ``Gate`` for core 0
+when ``EWH_GATE_ONE`` is defined. The same checks are left out as with
+every core on the netlist. ``REDUCED=1`` builds the RTL and the testbench
+with ``EWH_REDUCED``, which a netlist of the reduced build needs.
+
 The netlist and the testbench must come from one commit, because the ports
 follow the package. The runs below were made in a checkout of the commit
 that was synthesized, with the gate-level targets of this revision.
@@ -857,6 +907,20 @@ that was synthesized, with the gate-level targets of this revision.
        layout runs on the same machine left less than 1 GB free. The
        build of the ewh_store_buffer netlist (32,447 cells) takes 4
        minutes, and the ewh_l1d netlist is 11 times larger.
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth REDUCED=1, 296,583 cells with the 28 macros,
+       commit 021d6db
+     - passed: every output other than the six payloads known 4 cycles
+       after reset, and no payload field X while its valid is high (1 min
+       45 s and 3.3 GB under Icarus)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - the same, with every output checked in full
+     - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
+       fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
+       port, all with their valid at 0
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_ONE=1 REDUCED=1 GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
+     - the same, core 0 only
+     - not run (Not run, below)
 
 Not run
 -------
