@@ -598,8 +598,10 @@ predate the command register of ewh_tx_mgr.
 The unit layouts below were made with ``make pnr PNR_UNITS=<unit>
 NUM_CORES=4`` (``REDUCED=1`` for ewh_tag_array), each in a work folder of
 its own, and read with ``make layouts LAYOUT_BUILDS="<work folders>"``.
-The RTL column gives the commit laid out. Cells are counted after synthesis
-and the area is the routed design area.
+The RTL column gives the commit laid out. The rows of f900bf8 and 5dc2594
+were laid out with the input delays taken from the ideal clock, the row of
+021d6db with the constraints of this tree. Cells are counted after
+synthesis and the area is the routed design area.
 
 .. list-table::
    :header-rows: 1
@@ -614,13 +616,21 @@ and the area is the routed design area.
      - Unrouted, DRC
      - Result
    * - ewh_store_buffer
+     - 021d6db
+     - 32,454
+     - 4,236 after global routing
+     - 0.3 at WC after global routing
+     - 30.4 at WC after global routing
+     - in detailed routing
+     - not finished (Not run, below)
+   * - ewh_store_buffer
      - f900bf8
      - 32,447
      - 4,407 after global routing
      - 107.0 at WC after global routing
      - no violation after global routing
      - in detailed routing
-     - not finished (Not run, below)
+     - stopped by hand (Not run, below)
    * - ewh_wb_buffer
      - f900bf8
      - 39,563
@@ -925,26 +935,48 @@ that was synthesized, with the gate-level targets of this revision.
 Not run
 -------
 
-The layout of ewh_store_buffer was still in detailed routing when this was
-written, in the first router iteration after 38 minutes, with 5,947
-violations at 70 % of the design and 9.6 GB of memory in use. Its global
-routing had no overflow on any layer and gave a worst setup slack of 107.0
-at WC with estimated parasitics and no hold violation, so no flow setting
-was changed. The earlier run that stopped in detailed routing left no log,
-so its cause is not known. During this run two layouts and other builds
-brought the machine to within 1 GB of its 23 GB, so an out-of-memory stop
-is the likely cause when the machine is shared, and detailed routing of
-this unit should run with no other large job beside it.
+The layout of ewh_store_buffer on commit 021d6db was still in detailed
+routing when this was written, so make layouts, which needs the timing log
+of every layout it reads, was not run. The unit was laid out alone with
+``NUM_CORES=4`` on a machine shared with test and synthesis runs (load
+average about 24 on 8 cores). Global routing had no overflow on any layer
+and used 24 % of the routing resources, 45 % on M2 and 43 % on M3, so
+congestion is not the cause of the slow detailed routing and no flow
+setting was changed. The router's pin access took 21 minutes in global
+routing and 12 minutes again in detailed routing. The first
+router iteration took 27 minutes and ended with 12,239 violations, close to
+the 12,615 of the earlier run, with a peak of 10.4 GB. Most are on M2 at the
+cell pins (5,703 end-of-line keep-out, 1,116 shorts, 1,075 end-of-line
+spacing). Whether the router converges is not known. The second iteration
+was running when this was written, and
+its log (``logs/asap7/ewh_store_buffer/base/5_2_route.tmp.log`` in the work
+folder) gives the violations of each iteration. make pnr then writes the
+timing log that make layouts reads.
 
-The ewh_wb_buffer layout needs a hold repair that may use more buffers than
-the flow allows, or port delays that include the clock insertion delay of
-the driving units. Neither was tried. The layout of the reduced
-ewh_tag_array (``make pnr REDUCED=1 PNR_UNITS=ewh_tag_array NUM_CORES=2``)
-was started after that of ewh_signature and had not finished. ewh_fabric
-was synthesized in its work folder but not laid out.
-ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
-from the reduced build, ewh_mshr have not been laid out. The reduced build
-of ewh_l1d has not been synthesized.
+The worst setup path after global routing runs from hold_line_i straight to
+lookup_o. It is timed from the reference flop at the input and from the
+ideal clock at the output, so it carries the clock insertion delay of
+246 ps, and the repair after global routing left it at 0.3 ps. Should the
+routed parasitics make it negative, the outputs are to be timed from the
+same reference flop as the inputs, which gives the path the insertion delay
+back.
 
-The top-level smoke test has not been run on the netlist (Gate-level check,
-above). No laid-out netlist has been simulated.
+The earlier ewh_store_buffer layout of f900bf8 was stopped by hand in
+detailed routing after its first pass (12,615 violations, 10.9 GB) to free
+memory for test runs. The run before it left no log.
+
+The ewh_wb_buffer layout was not run with the new input delays, because
+only one layout runs at a time and the ewh_store_buffer layout held the
+machine until this was written. The unit is synthesized in its work folder
+(39,563 cells). Its hold failures had the same cause as the 3,098 hold
+endpoints that ewh_store_buffer showed under the ideal clock, which are
+gone with the reference flop. The reduced ewh_tag_array and ewh_mshr,
+ewh_snoop, ewh_apb_regs and ewh_fabric have not been laid out on this RTL,
+for the same reason. ewh_lsu, ewh_age_fair, ewh_drain, ewh_fill and
+ewh_tx_mgr have not been laid out on this RTL either.
+
+make gate-smoke was not run on the reduced netlist. Its Verilator build
+needs several gigabytes and must not run beside a detailed routing, and the
+ewh_store_buffer routing lasted until this was written. The reset check of the same
+netlist (make gate) ran while that layout was in global routing. No
+laid-out netlist has been simulated.

@@ -107,7 +107,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | make model | the Murphi models with rumur (outside CI) |
 | make fairness | the fairness runs with the retry predictor on at seeds 2 to 5 (outside CI; seed 1 of each runs in make test) |
 | make synth, make pnr, make layouts | ASAP7 synthesis of the block, unit layouts and their table (outside CI), see doc/physical.rst |
-| make -C syn gate, make -C syn gate-smoke | the synthesized netlist from X under Icarus and the smoke test on it (outside CI), see doc/physical.rst |
+| make -C syn gate, make -C syn gate-smoke | the synthesized netlist from X under Icarus and the smoke test on it, on every core or with GATE_ONE=1 on core 0 only (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
@@ -120,8 +120,8 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The retry predictor does not yet meet the fairness target | With the predictor on (K 5, HOLD_CAP 4,096), the conflict-abort target is met on every run made on this RTL (at most 9 conflict aborts of one transaction), but the every-counter runs at seed 61 give commit ratios of 0.580 (budget 16) and 0.610 (budget 1,024), with 76 and 47 commits for the lowest thread in the 200,000-cycle window. The one-counter runs at seed 61 meet both targets (0.920 and 0.885). On the RTL before the abort change, fairness_single_predictor_16_3 gave 0.794 (seed 63). The five-seed runs (make fairness) were not run on this RTL, and neither a longer window nor a change of the back-off was tried. At budget 16 core 0 thread 0 commits 131 transactions against 76 to 99 for the other threads; the cause of that lead was not found. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. |
 | Timing at 320 MHz is not met | With every abort cause leaving from a register of the unit that decides it, the worst setup slack after pre-placement buffering went from -647.2 ps over 3,763 endpoints (f900bf8) to -63.8 ps over 307 endpoints (c28a3e0, whose RTL is that of this tree; make synth). No failing path runs through an abort any more. The remaining paths start at the control port's tag compare in C2 and run through the drain's ownership lookup, the MSHR allocation and its acceptance back into the drain and, through the drain's refusal release, into the refusal tracker (doc/physical.rst). Registering the drain's miss request is the next change; it was not made. |
-| Layout is unit by unit and partial | ewh_signature meets every target (make pnr, doc/physical.rst). The ewh_store_buffer layout of f900bf8 was still in detailed routing after its first pass (12,615 violations, 10.9 GB) and was stopped by hand to free memory for the test runs; the earlier run left no log, and running out of memory beside other jobs is the likely cause. ewh_wb_buffer stopped in clock tree synthesis: laid out alone, its 4,096 line-data flops are written from inputs whose 50 ps minimum delay is taken against an ideal clock, and hold repair reached the flow's buffer limit with -216.7 ps left. The reduced ewh_tag_array was started and stopped for the same memory reason, and the other units, which the abort change and the retry predictor touched, were not laid out on this RTL. |
-| The top-level test on the netlist was not run | make -C syn gate on the ewh_l1d netlist of f900bf8 (ASAP7 cell models and the macro models of syn/) leaves reset with every output known except the payloads that doc/interface.rst leaves undefined while their valid is low, and none of those is X under a high valid; with that rule switched off the check fails on four payload outputs, as it should. make -C syn gate-smoke, which runs the smoke test with every ewh_l1d instance replaced by the netlist, was stopped after 25 minutes of verilation at 7.3 GB to keep a layout from running out of memory. The netlist of this RTL was not simulated. |
+| Layout is unit by unit and partial | ewh_signature meets every target (make pnr on 5dc2594, doc/physical.rst). Input delays are now taken from the clock at a flop of the design (syn/constraints.sdc), because the flops that drive a unit's inputs in the block sit on the same clock tree; with the ideal clock every input-to-flop path of a unit laid out alone failed hold by the insertion delay. With that change ewh_store_buffer shows no hold violation after clock tree synthesis (3,098 endpoints before). Its layout of 021d6db routed globally without overflow and with 0.3 ps of setup slack at WC, and was still in detailed routing when this was written (12,239 router violations after the first of its iterations, as in the earlier run, at 10.4 GB; whether it converges is not known). ewh_wb_buffer, which stopped in clock tree synthesis at the hold buffer limit (-216.7 ps) under the ideal clock, was not laid out again, because only one layout runs at a time. The reduced ewh_tag_array and ewh_mshr and the other units were not laid out on this RTL. |
+| The top-level test on the netlist was not run | make -C syn gate on the netlist of make synth REDUCED=1 of 021d6db (296,583 cells, ASAP7 cell models and the macro models of syn/) leaves reset with every output known except the payloads that doc/interface.rst leaves undefined while their valid is low, and none of those is X under a high valid; with that rule switched off the check fails on four payload outputs, as it should. make -C syn gate-smoke, which can now replace only core 0 by the netlist (GATE_ONE=1), was not run, because its Verilator build must not run beside a detailed routing and the ewh_store_buffer routing lasted until this was written. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. Not measured as a cause of spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
