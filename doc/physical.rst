@@ -117,12 +117,26 @@ All times are in picoseconds. There is no timing exception.
    * - clock uncertainty
      - 50 setup, 20 hold
    * - input delay on every input but ``clk_i``
-     - 625 maximum, 50 minimum
+     - 625 maximum, 50 minimum, from the clock at the reference flop
    * - output delay on every output
-     - 625 maximum, 0 minimum
+     - 625 maximum, 0 minimum, from the ideal clock
 
 ``rst_ni`` is timed like any other input. At the top level it only reaches
 the two flops of the reset synchronizer.
+
+The input delays are taken from the clock pin of one flop of the design
+(``set_input_delay -reference_pin``), the flop of the DFF cells whose name
+sorts first. In the block every input of a unit is driven by flops on the
+same clock tree as the unit's own flops, so an input changes about one clock
+insertion delay after the ideal edge. Timed from the ideal clock, every path
+from an input straight into a flop of a unit laid out alone failed hold by
+the whole insertion delay, which the hold repair had to fill with delay
+buffers. Before clock tree synthesis the clock is ideal and the reference
+flop adds nothing, so the synthesized netlist is timed as before. The
+outputs stay on the ideal clock. For setup that is pessimistic by the
+insertion delay, and the hold of a path between two units is covered by the
+minimum input delay of the receiving unit. A path from an input straight to
+an output pays the insertion delay once.
 
 Before placement the synchronized reset drives every flop with no buffer, so
 the synth report gives the clock path group (register and port paths) and
@@ -413,43 +427,51 @@ full-size build, each with its own floorplan sized by
 ``CORE_UTILIZATION``. The ports of a unit are placed by the flow, with no
 pin constraint.
 
-A unit laid out alone sees its input delays from an ideal clock at the port,
-while its own flops see the clock after the clock tree. Every path from an
-input straight into a flop therefore starts with a hold violation of about
-the clock insertion delay, and the flow repairs it with
-delay buffers after clock tree synthesis. The flow stops with an error when
-the buffers it needs exceed 20 % of the instances.
+The flow repairs hold violations with delay buffers after clock tree
+synthesis and stops with an error when the buffers it needs exceed 20 % of
+the instances. While the input delays were taken from the ideal clock, every
+path from an input straight into a flop of a unit laid out alone started
+with a hold violation of about the clock insertion delay. ewh_wb_buffer,
+whose 4,096 line-data flops are written from its inputs, then needed more
+buffers than the flow allows. With the input delays taken from the
+reference flop (Constraints, above) these violations are gone. The table
+gives the hold repair after clock tree synthesis under both constraint sets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 16 16 30
+   :widths: 22 14 14 14 12 24
 
    * - Unit
+     - Input delays from
      - Hold endpoints after CTS
      - Worst hold slack before repair
      - Hold buffers
      - Result of the repair
    * - ewh_store_buffer
+     - ideal clock
      - 3,098
      - -229.1
      - 2,555
      - repaired
    * - ewh_signature
+     - ideal clock
      - 861
      - -179.7
      - 921
      - repaired
    * - ewh_wb_buffer
+     - ideal clock
      - 4,852
      - -278.5
      - 8,368
      - stopped at the buffer limit with -216.7 left (error RSZ-0060), so
        the layout ended in clock tree synthesis
-
-Most of the failing endpoints of ewh_wb_buffer are its 4,096 line-data
-flops, which are written from the unit's inputs. In the block the same ports
-are driven by flops under the same clock tree, so the violations belong to
-the unit-level set-up rather than to the RTL.
+   * - ewh_store_buffer
+     - reference flop
+     - 0
+     - no violation
+     - 0
+     - nothing to repair
 
 Results
 -------
@@ -465,8 +487,10 @@ and its MSHR probe in the snoop unit's C1 stage. The release figures are
 those of the RTL of release 1.0. The f900bf8 figures are those of commit
 f900bf8, on a machine shared with layout runs, which explains its longer
 synthesis time. The c28a3e0 figures are those of the RTL with every abort
-cause registered and the retry predictor, whose RTL has not changed since. The ewh_tx_mgr figures predate the command register of
-ewh_tx_mgr.
+cause registered and the retry predictor, whose RTL has not changed since.
+The reduced figures are those of the reduced build of commit 021d6db, whose
+netlist is the one of the gate-level checks below. The ewh_tx_mgr figures
+predate the command register of ewh_tx_mgr.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +562,23 @@ ewh_tx_mgr.
        pre-placement buffering, c28a3e0
      - -63.8 and -4,385.5 (307 failing endpoints)
      - make synth
+   * - ewh_l1d cells after synthesis, reduced, 021d6db
+     - 296,583
+     - make synth REDUCED=1
+   * - ewh_l1d cell area after synthesis, reduced, 021d6db
+     - 62,070.4
+     - make synth REDUCED=1
+   * - ewh_l1d synthesis wall-clock time and peak memory, reduced, 021d6db
+     - 28 min 54 s and 1.33 GB
+     - make synth REDUCED=1
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       reduced, 021d6db
+     - -48,058.9 (3,078 failing endpoints)
+     - make synth REDUCED=1
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, reduced, 021d6db
+     - 48.7 (no failing endpoint)
+     - make synth REDUCED=1
    * - ewh_tx_mgr cells after synthesis
      - 1,021
      - make pnr PNR_UNITS=ewh_tx_mgr
@@ -557,8 +598,10 @@ ewh_tx_mgr.
 The unit layouts below were made with ``make pnr PNR_UNITS=<unit>
 NUM_CORES=4`` (``REDUCED=1`` for ewh_tag_array), each in a work folder of
 its own, and read with ``make layouts LAYOUT_BUILDS="<work folders>"``.
-The RTL column gives the commit laid out. Cells are counted after synthesis
-and the area is the routed design area.
+The RTL column gives the commit laid out. The rows of f900bf8 and 5dc2594
+were laid out with the input delays taken from the ideal clock, the row of
+021d6db with the constraints of this tree. Cells are counted after
+synthesis and the area is the routed design area.
 
 .. list-table::
    :header-rows: 1
@@ -573,13 +616,21 @@ and the area is the routed design area.
      - Unrouted, DRC
      - Result
    * - ewh_store_buffer
+     - 021d6db
+     - 32,454
+     - 4,236 after global routing
+     - 0.3 at WC after global routing
+     - 30.4 at WC after global routing
+     - in detailed routing
+     - not finished (Not run, below)
+   * - ewh_store_buffer
      - f900bf8
      - 32,447
      - 4,407 after global routing
      - 107.0 at WC after global routing
      - no violation after global routing
      - in detailed routing
-     - not finished (Not run, below)
+     - stopped by hand (Not run, below)
    * - ewh_wb_buffer
      - f900bf8
      - 39,563
@@ -816,6 +867,15 @@ of a macro model becomes a random value. The C++ of a netlist is compiled
 without optimization, because the optimized build of the ewh_l1d netlist
 does not finish within hours.
 
+With ``GATE_ONE=1`` only core 0 runs the netlist and the other three cores
+run the RTL. ``syn/gate_one.py`` gives every module of the netlist the
+prefix ``gate_``, renames the RTL top to ``ewh_l1d_rtl`` and writes a
+wrapper named ewh_l1d with the netlist's ports, which instantiates one of
+the two by its parameter ``Gate``. The testbench sets ``Gate`` for core 0
+when ``EWH_GATE_ONE`` is defined. The same checks are left out as with
+every core on the netlist. ``REDUCED=1`` builds the RTL and the testbench
+with ``EWH_REDUCED``, which a netlist of the reduced build needs.
+
 The netlist and the testbench must come from one commit, because the ports
 follow the package. The runs below were made in a checkout of the commit
 that was synthesized, with the gate-level targets of this revision.
@@ -857,30 +917,66 @@ that was synthesized, with the gate-level targets of this revision.
        layout runs on the same machine left less than 1 GB free. The
        build of the ewh_store_buffer netlist (32,447 cells) takes 4
        minutes, and the ewh_l1d netlist is 11 times larger.
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth REDUCED=1, 296,583 cells with the 28 macros,
+       commit 021d6db
+     - passed: every output other than the six payloads known 4 cycles
+       after reset, and no payload field X while its valid is high (1 min
+       45 s and 3.3 GB under Icarus)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - the same, with every output checked in full
+     - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
+       fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
+       port, all with their valid at 0
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_ONE=1 REDUCED=1 GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
+     - the same, core 0 only
+     - not run (Not run, below)
 
 Not run
 -------
 
-The layout of ewh_store_buffer was still in detailed routing when this was
-written, in the first router iteration after 38 minutes, with 5,947
-violations at 70 % of the design and 9.6 GB of memory in use. Its global
-routing had no overflow on any layer and gave a worst setup slack of 107.0
-at WC with estimated parasitics and no hold violation, so no flow setting
-was changed. The earlier run that stopped in detailed routing left no log,
-so its cause is not known. During this run two layouts and other builds
-brought the machine to within 1 GB of its 23 GB, so an out-of-memory stop
-is the likely cause when the machine is shared, and detailed routing of
-this unit should run with no other large job beside it.
+The layout of ewh_store_buffer on commit 021d6db was still in detailed
+routing when this was written, so make layouts, which needs the timing log
+of every layout it reads, was not run. The unit was laid out alone with
+``NUM_CORES=4`` on a machine shared with test and synthesis runs (load
+average about 24 on 8 cores). Global routing had no overflow on any layer
+and used 24 % of the routing resources, 45 % on M2 and 43 % on M3, so
+congestion is not the cause of the slow detailed routing and no flow
+setting was changed. The router's pin access took 21 minutes in global
+routing and 12 minutes again in detailed routing. The first
+router iteration took 27 minutes and ended with 12,239 violations, close to
+the 12,615 of the earlier run, with a peak of 10.4 GB. Most are on M2 at the
+cell pins (5,703 end-of-line keep-out, 1,116 shorts, 1,075 end-of-line
+spacing). Whether the router converges is not known. The second iteration
+was running when this was written, and
+its log (``logs/asap7/ewh_store_buffer/base/5_2_route.tmp.log`` in the work
+folder) gives the violations of each iteration. make pnr then writes the
+timing log that make layouts reads.
 
-The ewh_wb_buffer layout needs a hold repair that may use more buffers than
-the flow allows, or port delays that include the clock insertion delay of
-the driving units. Neither was tried. The layout of the reduced
-ewh_tag_array (``make pnr REDUCED=1 PNR_UNITS=ewh_tag_array NUM_CORES=2``)
-was started after that of ewh_signature and had not finished. ewh_fabric
-was synthesized in its work folder but not laid out.
-ewh_apb_regs, ewh_lsu, ewh_snoop, ewh_age_fair, ewh_drain, ewh_fill and,
-from the reduced build, ewh_mshr have not been laid out. The reduced build
-of ewh_l1d has not been synthesized.
+The worst setup path after global routing runs from hold_line_i straight to
+lookup_o. It is timed from the reference flop at the input and from the
+ideal clock at the output, so it carries the clock insertion delay of
+246 ps, and the repair after global routing left it at 0.3 ps. Should the
+routed parasitics make it negative, the outputs are to be timed from the
+same reference flop as the inputs, which gives the path the insertion delay
+back.
 
-The top-level smoke test has not been run on the netlist (Gate-level check,
-above). No laid-out netlist has been simulated.
+The earlier ewh_store_buffer layout of f900bf8 was stopped by hand in
+detailed routing after its first pass (12,615 violations, 10.9 GB) to free
+memory for test runs. The run before it left no log.
+
+The ewh_wb_buffer layout was not run with the new input delays, because
+only one layout runs at a time and the ewh_store_buffer layout held the
+machine until this was written. The unit is synthesized in its work folder
+(39,563 cells). Its hold failures had the same cause as the 3,098 hold
+endpoints that ewh_store_buffer showed under the ideal clock, which are
+gone with the reference flop. The reduced ewh_tag_array and ewh_mshr,
+ewh_snoop, ewh_apb_regs and ewh_fabric have not been laid out on this RTL,
+for the same reason. ewh_lsu, ewh_age_fair, ewh_drain, ewh_fill and
+ewh_tx_mgr have not been laid out on this RTL either.
+
+make gate-smoke was not run on the reduced netlist. Its Verilator build
+needs several gigabytes and must not run beside a detailed routing, and the
+ewh_store_buffer routing lasted until this was written. The reset check of the same
+netlist (make gate) ran while that layout was in global routing. No
+laid-out netlist has been simulated.
