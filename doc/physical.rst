@@ -487,7 +487,8 @@ and its MSHR probe in the snoop unit's C1 stage. The release figures are
 those of the RTL of release 1.0. The f900bf8 figures are those of commit
 f900bf8, on a machine shared with layout runs, which explains its longer
 synthesis time. The c28a3e0 figures are those of the RTL with every abort
-cause registered and the retry predictor, whose RTL has not changed since.
+cause registered and the retry predictor. The 8c57c4e figures are those of
+the same RTL with the drain's ownership miss registered.
 The reduced figures are those of the reduced build of commit 021d6db, whose
 netlist is the one of the gate-level checks below. The ewh_tx_mgr figures
 predate the command register of ewh_tx_mgr.
@@ -561,6 +562,23 @@ predate the command register of ewh_tx_mgr.
    * - ewh_l1d worst and total setup slack, WC, clock group, after
        pre-placement buffering, c28a3e0
      - -63.8 and -4,385.5 (307 failing endpoints)
+     - make synth
+   * - ewh_l1d cells after synthesis, 8c57c4e
+     - 376,880
+     - make synth
+   * - ewh_l1d cell area after synthesis, 8c57c4e
+     - 71,605.8
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 8c57c4e
+     - 35 min 50 s and 1.25 GB
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       8c57c4e
+     - -20,030.8 (8,310 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 8c57c4e
+     - +208.6 (no failing endpoint)
      - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
@@ -824,9 +842,14 @@ tracker.
      - -26.8
      - the same start through the MSHR allocation to the target offsets
 
-The fix is to register the drain's miss request, or the acceptance that
-returns to it, so that the MSHR allocation starts a cycle after the
-ownership lookup. It has not been made.
+The drain's ownership miss is now registered after its C2 lookup and
+leaves for the MSHR file from C3, and the drain's refusal releases leave
+from C3 with it (Microarchitecture, section Store drain). On commit 8c57c4e,
+whose only RTL change over c28a3e0 is that one, no endpoint fails after
+pre-placement buffering (make synth). The worst path, +208.6, runs from the
+drain's registered refusal release to the load-request ready output, and
+the next ones, +240.3, end at the MSHR target offsets. The kept lines of
+DR-34 (Design review) came later and were not part of that run.
 
 Gate-level check
 ----------------
