@@ -488,7 +488,8 @@ those of the RTL of release 1.0. The f900bf8 figures are those of commit
 f900bf8, on a machine shared with layout runs, which explains its longer
 synthesis time. The c28a3e0 figures are those of the RTL with every abort
 cause registered and the retry predictor. The 8c57c4e figures are those of
-the same RTL with the drain's ownership miss registered.
+the same RTL with the drain's ownership miss registered, and the e3e15e1
+figures add the kept lines of DR-34 (the RTL of this tree).
 The reduced figures are those of the reduced build of commit 021d6db, whose
 netlist is the one of the gate-level checks below. The ewh_tx_mgr figures
 predate the command register of ewh_tx_mgr.
@@ -579,6 +580,23 @@ predate the command register of ewh_tx_mgr.
    * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
        buffering, 8c57c4e
      - +208.6 (no failing endpoint)
+     - make synth
+   * - ewh_l1d cells after synthesis, e3e15e1
+     - 380,959
+     - make synth
+   * - ewh_l1d cell area after synthesis, e3e15e1
+     - 72,235.4
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, e3e15e1
+     - 37 min 22 s and 1.27 GB
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       e3e15e1
+     - -20,001.9 (8,494 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, e3e15e1
+     - +84.1 (no failing endpoint)
      - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
@@ -849,7 +867,10 @@ whose only RTL change over c28a3e0 is that one, no endpoint fails after
 pre-placement buffering (make synth). The worst path, +208.6, runs from the
 drain's registered refusal release to the load-request ready output, and
 the next ones, +240.3, end at the MSHR target offsets. The kept lines of
-DR-34 (Design review) came later and were not part of that run.
+DR-34 (Design review) came later. With them, on commit e3e15e1, whose RTL is
+that of this tree, no endpoint fails either. The worst path, +84.1, runs
+from the drain's C2 thread register through the kept-line compare to the
+drain's C1 register.
 
 Gate-level check
 ----------------
