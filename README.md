@@ -82,7 +82,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | RTL line and branch coverage (Verilator points) | 90% | 98.2% and 98.8% | make coverage |
 | test plan cover points (covergroup bins) | every reachable bin | 110 of 110, 1 bin declared unreachable | make coverage |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 4 of 4 runs pass, the longest 141 s | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 44 of 44 rows pass: 40 killed, M39 and M47 proved equivalent by eqy, M22 and M36 survived and waived (known issues) | make mutants (dv/mutants/run.sh), in .ci/run |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 44 of 44 rows passed in the CI run of the previous landing: 40 killed, M39 and M47 proved equivalent by eqy, M22 and M36 survived and waived (known issues). The two waived rows are no longer run by make mutants, and no rows were drawn on the lines of the registered drain miss or the kept lines | make mutants (dv/mutants/run.sh), in .ci/run |
 
 ## Documents
 
