@@ -657,8 +657,8 @@ synthesis and the area is the routed design area.
      - 4,236 after global routing
      - 0.3 at WC after global routing
      - 30.4 at WC after global routing
-     - in detailed routing
-     - not finished (Not run, below)
+     - stopped in detailed routing
+     - stopped by hand (Not run, below)
    * - ewh_store_buffer
      - f900bf8
      - 32,447
@@ -991,11 +991,10 @@ routing and 12 minutes again in detailed routing. The first
 router iteration took 27 minutes and ended with 12,239 violations, close to
 the 12,615 of the earlier run, with a peak of 10.4 GB. Most are on M2 at the
 cell pins (5,703 end-of-line keep-out, 1,116 shorts, 1,075 end-of-line
-spacing). Whether the router converges is not known. The second iteration
-was running when this was written, and
-its log (``logs/asap7/ewh_store_buffer/base/5_2_route.tmp.log`` in the work
-folder) gives the violations of each iteration. make pnr then writes the
-timing log that make layouts reads.
+spacing). The second iteration had
+9,811 violations at 40 % when the run was stopped by hand to free memory
+for the test runs, so whether the router converges is not known and the
+timing log that make layouts reads was not written.
 
 The worst setup path after global routing runs from hold_line_i straight to
 lookup_o. It is timed from the reference flop at the input and from the
