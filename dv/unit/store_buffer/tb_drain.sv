@@ -246,6 +246,7 @@ module tb_drain;
   int unsigned seen_spent_tx;
   int unsigned seen_requester_older;
   int unsigned seen_release;
+  int unsigned seen_hold;
 
   // ages: begin timestamps of both threads on core 9
   localparam core_id_t CoreId = 6'd9;
@@ -993,6 +994,24 @@ module tb_drain;
       end
     end
 
+    // The store buffer skips the line of a lookup whose mark or ownership miss is due in C3,
+    // and holds no line there for writes or for the other thread.
+    for (int h = 0; h < T; h++) begin
+      bit own_lookup;
+      bit due;
+      own_lookup = c3_valid && c3_lookup && c3_thread == h && c3_line >= 0;
+      due = sb_mark[h].valid || (miss_req.valid && miss_req.thread == thread_t'(h));
+      if (sb_hold_valid[h][2] && !(own_lookup && sb_hold_line[2] == line_addr[c3_line])) begin
+        fail($sformatf("thread %0d skips the C3 line without a lookup of its own there", h));
+      end
+      if (own_lookup && due) begin
+        seen_hold++;
+        if (!sb_hold_valid[h][2] || sb_hold_line[2] != line_addr[c3_line]) begin
+          fail($sformatf("thread %0d does not skip the line of its lookup in C3", h));
+        end
+      end
+    end
+
     // releases follow in C3, and wait while C2 holds a checked operation of the same key
     if (older_wins && u_drain.release_held && (u_drain.c3_q.release_due || u_drain.miss_taken)) begin
       seen_release_held++;
@@ -1185,11 +1204,12 @@ module tb_drain;
              seen_miss_release, seen_release_held);
     $display("covered: kept %0d kept-line replays %0d waits behind a kept line %0d", seen_kept,
              seen_kept_replay, seen_kept_wait);
+    $display("covered: lines skipped for a lookup in C3 %0d", seen_hold);
     if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
         seen_release == 0 || seen_miss_release == 0 || seen_release_held == 0 ||
-        seen_kept == 0 || seen_kept_replay == 0) begin
+        seen_kept == 0 || seen_kept_replay == 0 || seen_hold == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
