@@ -82,7 +82,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.8% | make coverage |
 | test plan cover points (covergroup bins) | every reachable bin | 110 of 110, 1 bin declared unreachable | make coverage |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 4 of 4 runs pass, the longest 141 s | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 44 of 44 rows pass: 40 killed, M39 and M47 proved equivalent by eqy, M22 and M36 waived and not run (known issues). No rows were drawn on the lines of the registered drain miss or the kept lines | make mutants (dv/mutants/run.sh), in .ci/run |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 49 rows. M48 to M52, drawn on the lines changed since 021d6db (the registered drain miss and the kept lines), were run on their own and all five are killed: M48 and M50 by dv/unit/lsu (the load pipe's assertion that one winning load aborts a holder at most once), M49, M51 and M52 by dv/unit/store_buffer. M49 survived the drain unit testbench until it checked the line that the store buffer skips for a lookup in C3, and that check now also kills M52. The changed lines held one datapath line, so one datapath row was drawn instead of two. The other 44 rows were not run again, and in the CI run of the tree before the draw all 44 passed: 40 killed, M39 and M47 proved equivalent by eqy, M22 and M36 waived and not run (known issues) | dv/mutants/run.sh M48 M49 M50 M51 M52; make mutants, in .ci/run |
 
 ## Documents
 
