@@ -799,7 +799,10 @@ lookup is retried and neither sets W nor sends a request). Non-transactional
 accesses of the thread and all accesses of the winning thread are not
 affected. A holder that begins again at once therefore cannot meet the same
 winner a second time, and one winning access aborts a given thread at most
-once. A snoop keeps no line, because it is answered and not retried.
+once. A drained store or ownership lookup that meets a thread in that
+thread's abort cycle is retried without a decision, because the R and W bits
+of the aborted transaction are still on the line until the end of that
+cycle. A snoop keeps no line, because it is answered and not retried.
 
 .. list-table::
    :header-rows: 1

@@ -345,6 +345,14 @@ the thread, line and other thread as holder, and the answer is read in C2,
 where the take strobe is driven without a register. The abort requests are
 registered in C2 with the epoch of the aborted transaction and leave in C3.
 A holder at its commit point in C2 counts as committed, like a draining one.
+A holder in its abort cycle still has its R and W bits on the line until the
+flash clear at the end of that cycle. An operation that meets it then is
+retried without a decision, with no abort request, refusal or kept line.
+Such an operation is typically the head write of the entry whose ownership
+lookup aborted the holder one cycle earlier. The two are in flight together
+when the fill's ownership grant arrives in the cycle that the lookup is
+granted the control port, and a decision on the write would repeat the abort
+of the same transaction.
 Plain operations carry no epoch check, so an abort of their thread never
 drops them.
 An operation that is performed (an owned mark, an accepted ownership miss, a

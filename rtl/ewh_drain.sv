@@ -402,10 +402,12 @@ module ewh_drain
   assign self_abort = older_wins && holder_older && !refuse_allowed_i && c2_q.tx;
   assign holder_abort = !refuse && !self_abort;
 
-  // a holder at its commit point counts as committed, like one that drains
+  // A holder at its commit point counts as committed, like one that drains. A holder in its
+  // abort cycle still shows its R and W bits until the flash clear, so the operation is only
+  // retried and decides no second abort.
   logic other_settled;
 
-  assign other_settled = tx_state_i[other2].draining || committing_i[other2];
+  assign other_settled = tx_state_i[other2].draining || committing_i[other2] || tx_abort_i[other2];
   assign refuse_take_o = conflict && !other_settled && refuse;
   assign refuse_tx_o = refuse_take_o && c2_q.tx;
 

@@ -923,8 +923,9 @@ module tb_drain;
       conflict = checked && i >= 0 && !reserved &&
           ((present[i] && (read_bit[i][o] || write_bit[i][o])) || (signature[i][o] && !same));
     end
-    // a holder at its commit point counts as committed
-    if (conflict && phase[o] != PhaseDraining && !tx_commit[o]) begin
+    // a holder at its commit point counts as committed, and one in its abort cycle is only
+    // waited for
+    if (conflict && phase[o] != PhaseDraining && !tx_commit[o] && !tx_abort[o]) begin
       bit holder_older;
       holder_older = !u_drain.c2_q.tx || older_than(stamp[o], o, stamp[t], t);
       if (older_wins && holder_older && refuse_allowed) begin
