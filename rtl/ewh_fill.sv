@@ -174,7 +174,6 @@ module ewh_fill
   logic [NumThreads-1:0] c2_own_grant;
   logic [NumThreads-1:0] c2_spilled;
   logic [NumThreads-1:0] c2_capacity;
-  logic [NumThreads-1:0] c2_conflict;
   line_addr_t c2_capacity_line;
   logic [Ways-1:0] c2_mask;
 
@@ -251,7 +250,6 @@ module ewh_fill
     c2_read_set = '0;
     c2_write_set = '0;
     c2_own_grant = '0;
-    c2_conflict = '0;
     c2_capacity = '0;
     c2_spilled = '0;
     c2_capacity_line = c2_q.line;
@@ -269,11 +267,7 @@ module ewh_fill
     for (int thread = 0; thread < NumThreads; thread++) begin
       // a holder already kept from another fill's line is left alone, and this fill retries
       c2_keep[thread] = c2_q.valid && c2_defer && c2_holder[thread] && !c2_win_busy[thread];
-      c2_conflict[thread] = c2_keep[thread];
       c2_spilled[thread]  = c2_evict && victim_i.read[thread];
-    end
-    if (c2_install && c2_lost) begin
-      c2_conflict[c2_q.thread] = 1'b1;
     end
 
     // read-set lines leaving the cache
@@ -428,7 +422,8 @@ module ewh_fill
 
       for (int thread = 0; thread < NumThreads; thread++) begin
         abort_q[thread] <= '0;
-        if (c2_q.valid && c2_conflict[thread]) begin
+        if (c2_keep[thread] || (c2_q.valid && c2_install && c2_lost &&
+                                c2_q.thread == thread_t'(thread))) begin
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseConflict;
           abort_q[thread].line  <= c2_q.line;
