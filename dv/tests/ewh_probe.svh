@@ -35,6 +35,7 @@
         probe_abort_req[c][1][s] = gen_core[c].dut.g_thread[1].u_tx_mgr.abort_req_i[s];
       end
       probe_drain_grant[c] = gen_core[c].dut.u_drain.ctrl_gnt_i;
+      probe_drain_thread[c] = gen_core[c].dut.u_drain.request_op.thread;
       probe_drain_req[c] = gen_core[c].dut.u_drain.ctrl_req_o;
       probe_drain_set[c] = gen_core[c].dut.u_drain.ctrl_set_o;
       probe_drain_tag[c] = gen_core[c].dut.u_drain.ctrl_tag_o;

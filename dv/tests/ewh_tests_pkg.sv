@@ -396,6 +396,14 @@ package ewh_tests_pkg;
         test_dr34 test = new(env, 0, 1);
         return test;
       end
+      "dr34_abort_cycle_write": begin
+        test_dr34_abort_cycle_write test = new(env, 0);
+        return test;
+      end
+      "dr34_drain_store_retouch": begin
+        test_dr34_abort_cycle_write test = new(env, 1);
+        return test;
+      end
       "tx_random_predictor", "tx_random_predictor_2": begin
         test_tx_random test = new(env, 0);
         return test;

@@ -2,6 +2,7 @@
 bit probe_tx_interrupt[Cores][2];
 abort_req_t probe_abort_req[Cores][2][AbortSources];
 bit probe_drain_grant[Cores];
+thread_t probe_drain_thread[Cores];
 ctrl_req_t probe_drain_req[Cores];
 set_t probe_drain_set[Cores];
 tag_t probe_drain_tag[Cores];
@@ -36,6 +37,7 @@ endclass
 // one control-port operation of the drain, line from C1 and C2
 class ewh_drain_op;
   int         core;
+  int         thread;
   longint     granted;
   longint     decided;
   bit         lookup_only;
@@ -197,6 +199,7 @@ class ewh_abort_watch;
     if (probe_drain_grant[c]) begin
       ewh_drain_op op = new();
       op.core = c;
+      op.thread = int'(probe_drain_thread[c]);
       op.granted = now;
       op.decided = now + 2;
       op.lookup_only = probe_drain_req[c].macros_first == '0 && probe_drain_req[c].macros_second == '0;

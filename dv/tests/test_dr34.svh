@@ -268,3 +268,204 @@ class test_dr34 extends ewh_abort_test;
     report_failures();
   endfunction
 endclass
+
+// Thread 0's plain store waits at the home node for ownership until its store
+// buffer sends the entry to a lookup again. The fill's grant arrives while that
+// lookup is in flight, so the head write of the same entry enters the drain one
+// cycle behind it. Thread 1's transactional store sets W on the installed line
+// in between, the lookup aborts thread 1, and the head write is decided in
+// thread 1's abort cycle, when the W bit is still on the line. With retouch,
+// thread 1 begins again at once and stores to the line again.
+class test_dr34_abort_cycle_write extends ewh_abort_test;
+  localparam int FlagBase = 370000;
+
+  bit     retouch;
+  int     rounds;
+  // release of the fill to its ownership grant, measured in every round
+  int     grant_latency = 16;
+  longint start_cycle[int];
+  longint done_cycle[int];
+
+  function new(ewh_env env, bit retouch);
+    super.new(env);
+    this.retouch = retouch;
+    rounds = retouch ? 4 : 12;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    // a holder that keeps meeting the winner gives up after this many aborts
+    cfg.max_retries = 30;
+  endfunction
+
+  function int flag(int round, int step);
+    return FlagBase + 20 * round + step;
+  endfunction
+
+  function paddr_t round_line(int round);
+    return line_address((45 + 11 * round) % 128, 7600 + round);
+  endfunction
+
+  // thread 1 starts in each phase of its lookup retries, at three release offsets
+  function int round_offset(int round);
+    return (round / 4) % 3 == 0 ? 0 : ((round / 4) % 3 == 1 ? -1 : 1);
+  endfunction
+
+  function void build(int round, ewh_script winner, ewh_script holder);
+    paddr_t line = round_line(round);
+
+    winner.wait_for(flag(round, 0));
+    winner.store_random(line);
+    winner.fence();
+    winner.signal(flag(round, 4));
+
+    holder.wait_for(flag(round, 1));
+    if (round % 4 != 0) holder.delay(round % 4);
+    holder.tx_begin();
+    holder.store_random(line + 32);
+    holder.signal(flag(round, 2));
+    holder.wait_for(flag(round, 3));
+    holder.tx_commit(1, retouch);
+    holder.fence();
+    holder.signal(flag(round, 5));
+  endfunction
+
+  virtual task body();
+    ewh_script winner = script(0);
+    ewh_script holder = script(1);
+
+    start(0);
+    for (int round = 0; round < rounds; round++) build(round, winner, holder);
+    submit(winner);
+    submit(holder);
+
+    for (int round = 0; round < rounds && !env.stopped; round++) run_round(round);
+    run_programs(100000);
+    finish();
+    if (env.stopped) return;
+    check();
+  endtask
+
+  // the next ownership miss of thread 0 on the line taken by the MSHR
+  task wait_miss(line_addr_t line, longint after, output ewh_miss_seen seen);
+    seen = null;
+    for (int i = 0; i < 1000 && !env.stopped; i++) begin
+      seen = watch.miss_of(0, 0, line, after);
+      if (seen != null) return;
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task run_round(int round);
+    line_addr_t line = line_of(round_line(round));
+    ewh_miss_seen first;
+    ewh_miss_seen again;
+    ewh_fill_decision fill;
+    longint lookup_at;
+    longint release_at;
+    longint released;
+
+    start_cycle[round] = env.cycle;
+    env.home.hold_fills(line);
+    env.flags[flag(round, 0)] = 1;
+    wait_miss(line, env.cycle, first);
+    if (first == null) return;
+    env.flags[flag(round, 1)] = 1;
+
+    // the entry looks the line up again after each request wait, and its lookup is granted
+    // three cycles ahead of the miss
+    wait_miss(line, first.cycle + 1, again);
+    if (again == null) return;
+    lookup_at = 2 * again.cycle - first.cycle - 3;
+    release_at = lookup_at - grant_latency + round_offset(round);
+    while (env.cycle < release_at && !env.stopped) env.wait_cycles(1);
+    released = env.cycle;
+    env.home.release_fills(line, released);
+
+    wait_flag(flag(round, 4));
+    fill = watch.fill_of(0, line, released);
+    if (fill != null) grant_latency = int'(fill.granted + 3 - released);
+    env.flags[flag(round, 3)] = 1;
+    wait_flag(flag(round, 5));
+    done_cycle[round] = env.cycle;
+  endtask
+
+  function int unit_aborts(line_addr_t line, longint first, longint last);
+    int total = 0;
+    foreach (watch.requests[i]) begin
+      ewh_source_request request = watch.requests[i];
+      if (request.core == 0 && request.thread == 1 && request.source == SourceDrain &&
+          request.request.cause == CauseConflict && request.request.line == line &&
+          request.cycle >= first && request.cycle <= last)
+        total++;
+    end
+    return total;
+  endfunction
+
+  function void check();
+    int reached = 0;
+    int aborted = 0;
+    for (int round = 0; round < rounds; round++) begin
+      line_addr_t line = line_of(round_line(round));
+      longint first = start_cycle.exists(round) ? start_cycle[round] : Never;
+      longint last = done_cycle.exists(round) ? done_cycle[round] : Never;
+      ewh_drain_op lookup = null;
+      ewh_drain_op write = null;
+      longint pulse = Never;
+      int from_drain;
+      int conflicts;
+      string where;
+
+      if (last == Never) begin
+        fail("not finished", $sformatf("round %0d (line %h) never finished", round, line));
+        continue;
+      end
+      // a lookup of the winner that aborts thread 1, and the head write one cycle behind it
+      foreach (watch.drain_ops[i]) begin
+        ewh_drain_op op = watch.drain_ops[i];
+        if (op.core != 0 || op.thread != 0 || !op.lookup_only || !op.on(line) ||
+            op.granted < first || op.granted > last ||
+            watch.source_request(0, 1, SourceDrain, op.decided + 1, op.decided + 1) == null)
+          continue;
+        foreach (watch.drain_ops[j]) begin
+          ewh_drain_op next = watch.drain_ops[j];
+          if (next.core == 0 && next.thread == 0 && !next.lookup_only && next.on(line) &&
+              next.granted == op.granted + 1)
+            write = next;
+        end
+        if (write == null) continue;
+        lookup = op;
+        break;
+      end
+      if (lookup != null) pulse = watch.abort_pulse(0, 1, lookup.decided);
+      from_drain = unit_aborts(line, first, last);
+      conflicts = watch.aborts_in(0, 1, first, last);
+      where = $sformatf(
+          "round %0d (line %h): lookup decided in cycle %0d, head write decided in cycle %0d, thread 1 abort pulse in cycle %0d, %0d drain conflict requests for thread 1, %0d aborts reported",
+          round,
+          line,
+          lookup == null ? -1 : lookup.decided,
+          write == null ? -1 : write.decided,
+          pulse == Never ? -1 : pulse,
+          from_drain,
+          conflicts
+      );
+      env.note(where);
+      if (from_drain > 0) aborted++;
+      // the case: the head write is decided in thread 1's abort cycle
+      if (lookup != null && pulse == write.decided) reached++;
+      if (from_drain > 1 || conflicts > 1)
+        fail("aborted again", {where, ": the winning store aborted thread 1 more than once"});
+    end
+    env.note($sformatf(
+             "rounds with thread 1 aborted by the store: %0d, with the head write decided in its abort cycle: %0d",
+             aborted,
+             reached
+             ));
+    if (retouch && aborted == 0)
+      env.error("test", "case not reached: the store never aborted thread 1");
+    if (!retouch && reached == 0)
+      env.error("test", "case not reached: no head write was decided in the holder's abort cycle");
+    report_failures();
+  endfunction
+endclass
