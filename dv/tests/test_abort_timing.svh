@@ -23,6 +23,13 @@ class ewh_command_seen;
   tx_op_e op;
 endclass
 
+class ewh_response_seen;
+  int      core;
+  int      thread;
+  longint  cycle;
+  tx_rsp_t response;
+endclass
+
 class ewh_load_seen;
   int           core;
   int           thread;
@@ -72,6 +79,7 @@ class ewh_trigger;
   int         flag_offset;
   int         pin_thread   = -1;
   int         pin_offset;
+  bit         write_op;
   longint     decided      = Never;
   bit         late;
 endclass
@@ -87,6 +95,7 @@ class ewh_abort_watch;
   longint            empty_rises       [Cores] [2]      [$];
   bit                empty_last        [Cores] [2];
   ewh_command_seen   commands          [    $];
+  ewh_response_seen  responses         [    $];
   ewh_load_seen      loads             [    $];
   ewh_load_seen      open_loads        [Cores] [2][int];
   ewh_drain_op       drain_ops         [    $];
@@ -140,6 +149,16 @@ class ewh_abort_watch;
     end
 
     // core ports
+    for (int t = 0; t < 2; t++) begin
+      if (core.tx_rsp_valid[t]) begin
+        ewh_response_seen answer = new();
+        answer.core = c;
+        answer.thread = t;
+        answer.cycle = now;
+        answer.response = core.tx_rsp[t];
+        responses.push_back(answer);
+      end
+    end
     if (core.tx_cmd_valid && core.tx_cmd_ready[core.tx_cmd.thread]) begin
       ewh_command_seen command = new();
       command.core = c;
@@ -237,7 +256,7 @@ class ewh_abort_watch;
         end
         TriggerDrain: begin
           foreach (drain_ops[j])
-          if (drain_ops[j].core == trigger.core && drain_ops[j].lookup_only &&
+          if (drain_ops[j].core == trigger.core && drain_ops[j].lookup_only != trigger.write_op &&
               drain_ops[j].granted + 1 == now && drain_ops[j].set == set_of(
                   trigger.line
               ) && drain_ops[j].granted >= trigger.after)
@@ -330,6 +349,14 @@ class ewh_abort_watch;
     if (commands[i].core == core && commands[i].thread == thread && commands[i].op == op &&
         commands[i].cycle >= first && commands[i].cycle <= last)
       return commands[i];
+    return null;
+  endfunction
+
+  function ewh_response_seen response_of(int core, int thread, tx_rsp_op_e op, longint first);
+    foreach (responses[i])
+    if (responses[i].core == core && responses[i].thread == thread &&
+        responses[i].response.op == op && responses[i].cycle >= first)
+      return responses[i];
     return null;
   endfunction
 
@@ -1093,6 +1120,7 @@ class test_abort_cycle_entries extends ewh_abort_test;
   localparam int Sources = 7;
   localparam int Entries = 3;
   localparam int Attempts = 4;
+  localparam int DrainAttempts = 9;
 
   string source_names[Sources] = '{
       "snoop", "load pipe", "store drain", "fill path", "interrupt", "device load", "capacity"
@@ -1112,6 +1140,12 @@ class test_abort_cycle_entries extends ewh_abort_test;
   bit predicted[int];
   longint released[int];
   int latency[int];
+
+  // drain attempts after the first step the entry's store around the cycle
+  // predicted from the last attempt whose write no lookup of the victim held back
+  int round_attempt[int];
+  int drain_steps[DrainAttempts-1] = '{0, 0, -1, -1, 1, 1, 0, 0};
+  int write_latency = -1;
 
   function new(ewh_env env, entries_plan_e plan = EntriesFirst);
     super.new(env);
@@ -1140,6 +1174,27 @@ class test_abort_cycle_entries extends ewh_abort_test;
       EntriesOwnership: return source inside {0, 2, 3} && entry != 1;
       default: return source < 5 && (entry != 2 || source == 1 || source == 4);
     endcase
+  endfunction
+
+  // the agent's store ahead of its store to the victim's line, with its fill held
+  function paddr_t blocker_line(int round);
+    return line_address((13 + 11 * round) % 128, 7200 + round);
+  endfunction
+
+  // a drain ownership round decided by the agent's store write
+  function bit by_write(int round);
+    return round_source[round] == 2 && predicted[round];
+  endfunction
+
+  // A tie at the drain goes to the thread not served last. Every other attempt
+  // puts a lookup of the victim in the cycle ahead of the entry's, where it
+  // wins against the agent's write and so leaves the next tie to the write.
+  function bit with_lookup(int round);
+    return by_write(round) && round_attempt[round] > 0 && round_attempt[round] % 2 == 0;
+  endfunction
+
+  function paddr_t held_line(int round);
+    return line_address((15 + 11 * round) % 128, 7300 + round);
   endfunction
 
   function paddr_t device_address(int round);
@@ -1171,8 +1226,15 @@ class test_abort_cycle_entries extends ewh_abort_test;
     // for a store or a fill, the eight ways of one set for a capacity abort
     if (source == 6) victim.wait_for(flag(round, 6));
     if (source == 2) begin
+      if (with_lookup(round)) victim.load(held_line(round));
       victim.load(line);
       victim.fence();
+      // the agent's store is looked up before the victim reads the line
+      if (by_write(round)) begin
+        victim.signal(flag(round, 12));
+        victim.wait_for(flag(round, 13));
+        victim.delay(20);
+      end
     end else if (source == 3) begin
       remote.load(line);
       remote.fence();
@@ -1204,7 +1266,10 @@ class test_abort_cycle_entries extends ewh_abort_test;
     if (entry == 1) begin
       victim.tx_begin();
       victim.tx_commit(0);
-    end else victim.store_random(other, 16'h3C3C);
+    end else begin
+      if (with_lookup(round)) victim.store_random(held_line(round) + 16, 16'h00FF);
+      victim.store_random(other, 16'h3C3C);
+    end
     victim.delay(10);
     victim.tx_commit(1, 0);
     victim.fence();
@@ -1226,8 +1291,15 @@ class test_abort_cycle_entries extends ewh_abort_test;
         local_agent.fence();
       end
       2: begin
-        local_agent.wait_for(flag(round, 2));
-        local_agent.store_random(line + 48, 16'hF00F);
+        if (by_write(round)) begin
+          local_agent.wait_for(flag(round, 12));
+          local_agent.store_random(blocker_line(round), 16'h0FF0);
+          local_agent.store_random(line + 48, 16'hF00F);
+          local_agent.signal(flag(round, 13));
+        end else begin
+          local_agent.wait_for(flag(round, 2));
+          local_agent.store_random(line + 48, 16'hF00F);
+        end
         local_agent.fence();
       end
       3: begin
@@ -1286,18 +1358,22 @@ class test_abort_cycle_entries extends ewh_abort_test;
     for (int source = 0; source < Sources; source++)
       for (int entry = 0; entry < Entries; entry++) begin
         // a snoop, drain or fill decision cannot be seen far enough ahead, so
-        // its ownership rounds take the latency of the source's store round
+        // its ownership rounds are predicted from earlier rounds of the source
         bit guessed = entry == 2 && source inside {0, 2, 3};
+        int attempts = !guessed ? 1 : source == 2 ? DrainAttempts : Attempts;
         if (!planned(source, entry)) continue;
-        for (int attempt = 0; attempt < (guessed ? Attempts : 1); attempt++) begin
-          round_source[rounds] = source;
-          round_entry[rounds]  = entry;
-          predicted[rounds]    = guessed;
+        for (int attempt = 0; attempt < attempts; attempt++) begin
+          round_source[rounds]  = source;
+          round_entry[rounds]   = entry;
+          predicted[rounds]     = guessed;
+          round_attempt[rounds] = attempt;
           rounds++;
         end
       end
-    for (int round = 0; round < rounds; round++)
+    for (int round = 0; round < rounds; round++) begin
+      if (by_write(round)) env.home.hold_fills(line_of(blocker_line(round)));
       build(round, victim, local_agent, remote, observer);
+    end
     submit(victim);
     submit(local_agent);
     submit(remote);
@@ -1334,6 +1410,9 @@ class test_abort_cycle_entries extends ewh_abort_test;
     if (source == 6)
       while (env.home.parked_count(line_of(set_line(round, 8))) == 0 && !env.stopped)
       env.wait_cycles(1);
+    if (by_write(round))
+      while (env.home.parked_count(line_of(blocker_line(round))) == 0 && !env.stopped)
+      env.wait_cycles(1);
     env.wait_cycles(4);
     go_cycle[round] = env.cycle;
     decided[round]  = Never;
@@ -1345,7 +1424,30 @@ class test_abort_cycle_entries extends ewh_abort_test;
       6: trigger = watch.arm(TriggerFill, 0, line_of(set_line(round, 8)));
       default: trigger = null;
     endcase
-    if (trigger != null && predicted[round]) begin
+    if (by_write(round)) begin
+      // The entry's lookup asks for the control port in the cycle that the
+      // agent's write is granted. A lookup of the agent would need its store on
+      // the one store port in the entry's cycle, so the agent's write waits
+      // behind a store whose fill is released here instead. The first attempt
+      // only measures the write's latency.
+      longint start = env.cycle + 4 + lead;
+      int attempt = round_attempt[round];
+      trigger.write_op = 1;
+      if (write_latency < 0) begin
+        trigger.flag = flag(round, 5);
+        trigger.flag_offset = 1;
+      end else
+        watch.schedule_flag(flag(round, 5),
+                            start + write_latency + 1 - lead - 2 + drain_steps[attempt-1]);
+      env.wait_cycles(int'(start - env.cycle));
+      released[round] = env.cycle;
+      env.home.release_fills(line_of(blocker_line(round)), env.cycle);
+      for (int i = 0; i < 400 && trigger.decided == Never && !env.stopped; i++) env.wait_cycles(1);
+      decided[round] = trigger.decided;
+      late[round] = trigger.late;
+      if (trigger.decided != Never && !entry_lookup_first(round))
+        write_latency = int'(trigger.decided - released[round]);
+    end else if (trigger != null && predicted[round]) begin
       // released so that the predicted decision's abort cycle meets the
       // ownership request of a store accepted own_latency cycles before it
       longint start = env.cycle + 4 + lead;
@@ -1394,6 +1496,23 @@ class test_abort_cycle_entries extends ewh_abort_test;
     done_cycle[round] = env.cycle;
   endtask
 
+  // first lookup of the drain on a line's set from a cycle on
+  function longint lookup_granted(line_addr_t line, longint first);
+    foreach (watch.drain_ops[i])
+    if (watch.drain_ops[i].core == 0 && watch.drain_ops[i].lookup_only &&
+        watch.drain_ops[i].set == set_of(line) && watch.drain_ops[i].granted >= first)
+      return watch.drain_ops[i].granted;
+    return Never;
+  endfunction
+
+  function bit entry_lookup_first(int round);
+    longint entry_lookup = lookup_granted(line_of(entry_line(round)), released[round]);
+    longint held_lookup = lookup_granted(line_of(held_line(round)), released[round]);
+    if (decided[round] == Never) return 0;
+    if (with_lookup(round) && held_lookup < decided[round] - 2) return 1;
+    return entry_lookup != Never && entry_lookup < decided[round] - 2;
+  endfunction
+
   function void check();
     bit reached[string];
     for (int round = 0; round < rounds; round++) begin
@@ -1430,6 +1549,18 @@ class test_abort_cycle_entries extends ewh_abort_test;
               aborted
           )
       );
+      if (by_write(round)) begin
+        string ahead = with_lookup(round) ? ", a lookup of the victim ahead of the entry's" : "";
+        where = $sformatf(
+            "%s, the agent's write granted in cycle %0d and the lookup of the entry's line in cycle %0d%s",
+            where,
+            decided[round] == Never ? -1 : decided[round] - 2,
+            lookup_granted(other, released[round]) == Never ? -1 : lookup_granted(
+                other, released[round]
+            ),
+            ahead
+        );
+      end
 
       if (aborted == null || aborted.cause != cause || aborted.line != abort_line(round))
         fail($sformatf("%s, cause", source_names[source]), {
@@ -1447,6 +1578,25 @@ class test_abort_cycle_entries extends ewh_abort_test;
         continue;
       end
       reached[name] = 1;
+      if (by_write(round)) env.note({where, ": aligned"});
+      // a BEGIN accepted in the abort cycle is answered with the abort
+      if (entry == 1) begin
+        ewh_response_seen answer = watch.response_of(0, 0, RspBegin, entered + 1);
+        if (answer == null || answer.response.result != TxAborted ||
+            answer.response.cause != cause || answer.response.line != abort_line(round))
+          fail($sformatf("%s, BEGIN answer", name), $sformatf(
+               "%s: the nested BEGIN was answered %s",
+               where,
+               answer == null ? "never" : $sformatf(
+                   "%s cause %s line %h depth %0d in cycle %0d",
+                   answer.response.result.name(),
+                   answer.response.cause.name(),
+                   answer.response.line,
+                   answer.response.depth,
+                   answer.cycle
+               )
+               ));
+      end
       // nothing of the discarded entry may ask the fabric for its line
       if (entry != 1 && request != null)
         fail($sformatf("%s, ownership request", name), $sformatf(
