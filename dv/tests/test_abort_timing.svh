@@ -1612,9 +1612,9 @@ class test_abort_cycle_entries extends ewh_abort_test;
              other,
              miss.cycle
              ));
-      // the store buffer empties with the discard and takes nothing after it
-      if (plan != EntriesFirst) begin
-        // up to the BEGIN that follows the round's fence
+      // the store buffer empties with the discard and takes nothing after it,
+      // up to the BEGIN that follows the round's fence
+      begin
         ewh_command_seen after = watch.command_of(0, 0, TxBegin, pulse + 1, done);
         longint refilled = watch.hazard.first_after(watch.empty_rises[0][0], pulse + 3);
         if (after == null || refilled <= after.cycle)
