@@ -363,9 +363,9 @@ module ewh_drain
   logic performed;
   logic reserved;
   logic same_win;
+  logic ahead_of_kept;
   logic win_busy;
   logic win;
-  logic sig_ignored;
   win_t [NumThreads-1:0] win_q;
 
   assign thread2 = c2_q.thread;
@@ -382,10 +382,9 @@ module ewh_drain
   // false positive.
   assign same_win = win_q[other2].valid && (win_q[other2].index == c2_q.index) &&
       (win_q[other2].line == line2);
-  assign sig_ignored = same_win;
   assign other_holds = (ctrl_result_i.hit &&
                         (ctrl_result_i.read[other2] || ctrl_result_i.write[other2])) ||
-      (sig_query_hit_i[other2] && !sig_ignored);
+      (sig_query_hit_i[other2] && !same_win);
 
   // a transactional operation on a line kept from its thread is retried untouched
   assign reserved = c2_q.valid && c2_q.tx && line_reserved(reserve_i, thread2, line2);
@@ -409,9 +408,13 @@ module ewh_drain
   assign refuse_take_o = conflict && !other_settled && refuse;
   assign refuse_tx_o = refuse_take_o && c2_q.tx;
 
-  // one kept line per aborted thread; another operation that would abort the same thread is
-  // retried without a decision until the first one has performed
-  assign win_busy = win_q[other2].valid && !same_win;
+  // One kept line per aborted thread. Another operation that would abort the same thread is
+  // retried without a decision until the kept entry is written, unless its entry is older than
+  // the kept one. Stores are written in order, so the kept entry waits for that older entry,
+  // and the older operation decides the abort and takes the register over.
+  assign ahead_of_kept = (c2_q.index - sb_head_i[thread2].index) <
+      (win_q[other2].index - sb_head_i[thread2].index);
+  assign win_busy = win_q[other2].valid && !same_win && !ahead_of_kept;
   assign win = conflict && !other_settled && holder_abort && !win_busy;
 
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
@@ -431,7 +434,7 @@ module ewh_drain
         abort_d[other2].line = line2;
         abort_d[other2].epoch = tx_state_i[other2].epoch;
         abort_d[other2].winner_tx = c2_q.tx;
-      end else if (self_abort && !holder_abort) begin
+      end else if (self_abort) begin
         abort_d[thread2].valid = 1'b1;
         abort_d[thread2].cause = CauseConflict;
         abort_d[thread2].line = line2;
@@ -451,9 +454,10 @@ module ewh_drain
 
   assign abort_o = abort_q;
 
-  // Kept lines. A reservation ends when its operation performs (any kind of the same
-  // entry and line, an ownership miss once the MSHR takes it in C3) or when the winner's
-  // transaction has aborted and dropped the entry.
+  // Kept lines. A line stays kept until its entry is popped with the data write, because an
+  // ownership mark or request ahead of the write would let the holder read the line again and
+  // meet the write or the install. It also ends when the winner's transaction aborts and
+  // discards the entry.
   win_t [NumThreads-1:0] win_d;
   thread_t thread3;
   line_addr_t line3;
@@ -462,10 +466,8 @@ module ewh_drain
   always_comb begin
     win_d = win_q;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if ((performed && (other2 == thread_t'(thread)) && (c2_q.index == win_q[thread].index) &&
-           (line2 == win_q[thread].line)) ||
-          (miss_taken && (~thread3 == thread_t'(thread)) &&
-           (c3_q.op.index == win_q[thread].index) && (line3 == win_q[thread].line)) ||
+      if ((sb_pop_o[~thread_t'(thread)] &&
+           (sb_head_i[~thread_t'(thread)].index == win_q[thread].index)) ||
           (win_q[thread].tx && (tx_abort_i[~thread_t'(thread)] ||
                                 tx_state_i[~thread_t'(thread)].epoch != win_q[thread].epoch))) begin
         win_d[thread] = '0;
