@@ -64,6 +64,7 @@ module ewh_fill
 
     output abort_req_t [NumThreads-1:0] abort_o,
     output reserve_t   [NumThreads-1:0] reserve_o,
+    input  reserve_t   [NumThreads-1:0] drain_reserve_i,
     output logic       [NumThreads-1:0] sig_insert_o,
     output line_addr_t                  sig_insert_line_o,
     output line_addr_t                  sig_query_line_o,
@@ -199,9 +200,11 @@ module ewh_fill
   // without W.
   assign c2_wants_write = c2_q.tx && c2_live && c2_own[c2_q.thread];
 
-  // The retry of a fill that aborted a holder ignores that holder's signature hit on the line.
-  // The holder has not read the line since its abort, so the hit is a false positive.
+  // The retry of a fill that aborted a holder ignores that holder's signature hit on the line,
+  // and so does any fill of a line that the drain keeps from the holder. The holder has not
+  // read such a line since its abort, so the hit is a false positive.
   logic [NumThreads-1:0] c2_same_win;
+  logic [NumThreads-1:0] c2_drain_kept;
   logic [NumThreads-1:0] c2_win_busy;
   logic [NumThreads-1:0] c2_sig_hit;
   logic [NumThreads-1:0] c2_keep;
@@ -210,8 +213,11 @@ module ewh_fill
     for (int thread = 0; thread < NumThreads; thread++) begin
       c2_same_win[thread] = win_q[thread].valid && (win_q[thread].entry == c2_entry) &&
           (win_q[thread].line == c2_q.line);
+      c2_drain_kept[thread] = drain_reserve_i[thread].valid &&
+          (drain_reserve_i[thread].line == c2_q.line);
       c2_win_busy[thread] = win_q[thread].valid && !c2_same_win[thread];
-      c2_sig_hit[thread] = sig_query_hit_i[thread] && !c2_same_win[thread];
+      c2_sig_hit[thread] = sig_query_hit_i[thread] && !c2_same_win[thread] &&
+          !c2_drain_kept[thread];
     end
   end
 

@@ -437,6 +437,7 @@ module ewh_l1d
       .mode_i(mode),
       .abort_o(mshr_abort),
       .reserve_o(reserve[ReserveFill]),
+      .drain_reserve_i(reserve[ReserveDrain]),
       .sig_insert_o(sig_insert),
       .sig_insert_line_o(sig_insert_line),
       .sig_query_line_o(sig_fill_line),

@@ -70,6 +70,7 @@ module ewh_mshr
 
     output abort_req_t [NumThreads-1:0] abort_o,
     output reserve_t   [NumThreads-1:0] reserve_o,
+    input  reserve_t   [NumThreads-1:0] drain_reserve_i,
     output logic       [NumThreads-1:0] sig_insert_o,
     output line_addr_t                  sig_insert_line_o,
     output line_addr_t                  sig_query_line_o,
@@ -535,6 +536,7 @@ module ewh_mshr
       .mode_i(mode_i),
       .abort_o(fill_abort),
       .reserve_o(reserve_o),
+      .drain_reserve_i(drain_reserve_i),
       .sig_insert_o(sig_insert_o),
       .sig_insert_line_o(sig_insert_line_o),
       .sig_query_line_o(sig_query_line_o),

@@ -148,6 +148,7 @@ module tb_mshr;
       .mode_i(mode),
       .abort_o(abort_req),
       .reserve_o(),
+      .drain_reserve_i('0),
       .sig_insert_o(sig_insert),
       .sig_insert_line_o(sig_insert_line),
       .sig_query_line_o(sig_query_line),

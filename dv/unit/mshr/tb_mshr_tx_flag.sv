@@ -99,6 +99,7 @@ module tb_mshr_tx_flag;
       .mode_i('0),
       .abort_o(abort_req),
       .reserve_o(),
+      .drain_reserve_i('0),
       .sig_insert_o(),
       .sig_insert_line_o(),
       .sig_query_line_o(),
