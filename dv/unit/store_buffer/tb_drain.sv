@@ -501,6 +501,17 @@ module tb_drain;
                 for (int t = 0; t < T; t++) begin
                   if (tx_abort[t] && write_bit[i][t]) fail("data write in the abort cycle");
                 end
+                // the write carries the head store of the thread that owns the chunk
+                if (!sb_head[bank/2].valid || line_of(sb_head[bank/2].addr) != line_addr[i] ||
+                    sb_head[bank/2].addr[5:4] != 2'(bank)) begin
+                  fail("data write that is not the head store of its thread");
+                end
+                for (int b = 0; b < ChunkBytes; b++) begin
+                  if (sb_head[bank/2].mask[b] &&
+                      access.data[bank][8*b+:8] != sb_head[bank/2].data[8*b+:8]) begin
+                    fail("data write with other bytes than the head store");
+                  end
+                end
               end
               macro_data[macro][access.row] = access.data[bank];
             end else begin
@@ -873,10 +884,10 @@ module tb_drain;
   int c3_thread = 0;
   int c3_line = -1;
 
-  // A drain operation that aborts the other thread keeps the line from it until that
-  // operation has performed, by aborted thread. The release is taken from the drain's
-  // perform strobe, or from the ownership miss taken at the port, because this bench does
-  // not predict when an operation performs.
+  // A drain operation that aborts the other thread keeps the line from it until the store of
+  // its entry is written, by aborted thread. The write is taken from the data macros: each
+  // thread stores only to chunks 2t and 2t+1, so a data write belongs to the head entry of the
+  // thread whose chunk it writes.
   bit kept_valid[T];
   logic [SbIndexWidth-1:0] kept_index[T];
   line_addr_t kept_line[T];
@@ -885,6 +896,20 @@ module tb_drain;
   int seen_kept;
   int seen_kept_wait;
   int seen_kept_replay;
+  int seen_kept_takeover;
+  int seen_kept_written;
+
+  // position of an entry in its store buffer, counted from the head
+  function automatic int sb_position(int thread, logic [SbIndexWidth-1:0] index);
+    return int'(SbIndexWidth'(index - sb_head[thread].index));
+  endfunction
+
+  // thread of the store written to the data macros in this cycle, -1 for none
+  function automatic int store_written();
+    if (!(access.valid && access.write)) return -1;
+    for (int bank = 0; bank < 4; bank++) if (access.banks[bank]) return bank / 2;
+    return -1;
+  endfunction
 
   function automatic bit kept_from(int thread, int i);
     return i >= 0 && kept_valid[thread] && kept_line[thread] == line_addr[i];
@@ -934,10 +959,13 @@ module tb_drain;
         expect_abort[t] = '{1'b1, CauseConflict, line_addr[i], epoch[t], 1'b1};
         seen_spent_tx++;
       end else if (kept_valid[o] &&
-                   !(kept_line[o] == line_addr[i] && kept_index[o] == u_drain.c2_q.index)) begin
-        // a line is already kept from the holder for another operation, no decision
+                   !(kept_line[o] == line_addr[i] && kept_index[o] == u_drain.c2_q.index) &&
+                   sb_position(t, u_drain.c2_q.index) >= sb_position(t, kept_index[o])) begin
+        // a line is already kept from the holder for an older entry, no decision
         seen_kept_wait++;
       end else begin
+        // an entry older than the kept one takes the kept line over
+        if (kept_valid[o] && kept_index[o] != u_drain.c2_q.index) seen_kept_takeover++;
         expect_abort[o] = '{1'b1, CauseConflict, line_addr[i], epoch[o], u_drain.c2_q.tx};
         if (older_wins && holder_older) seen_spent_plain++;
         if (older_wins && !holder_older) seen_requester_older++;
@@ -951,13 +979,9 @@ module tb_drain;
           (kept_valid[h] && reserve_out[h].line != kept_line[h])) begin
         fail($sformatf("kept line of thread %0d: %p", h, reserve_out[h]));
       end
-      if (kept_valid[h] && u_drain.performed && u_drain.c2_q.valid && t == 1 - h &&
-          u_drain.c2_q.index == kept_index[h] && i >= 0 && line_addr[i] == kept_line[h]) begin
+      if (kept_valid[h] && store_written() == 1 - h && sb_head[1-h].index == kept_index[h]) begin
         kept_valid[h] = 0;
-      end
-      if (kept_valid[h] && miss_req.valid && miss_ack && miss_req.thread == thread_t'(1 - h) &&
-          miss_req.id == load_id_t'(kept_index[h]) && line_of(miss_req.addr) == kept_line[h]) begin
-        kept_valid[h] = 0;
+        seen_kept_written++;
       end
       if (kept_valid[h] && kept_tx[h] && (tx_abort[1-h] || epoch[1-h] != kept_epoch[h])) begin
         kept_valid[h] = 0;
@@ -1183,13 +1207,15 @@ module tb_drain;
              seen_refused, seen_spent_plain, seen_spent_tx, seen_requester_older, seen_release);
     $display("covered: release of an accepted ownership miss %0d, release held back %0d",
              seen_miss_release, seen_release_held);
-    $display("covered: kept %0d kept-line replays %0d waits behind a kept line %0d", seen_kept,
-             seen_kept_replay, seen_kept_wait);
+    $display("covered: kept %0d kept-line replays %0d waits behind a kept line %0d",
+             seen_kept, seen_kept_replay, seen_kept_wait);
+    $display("covered: kept lines taken over by an older entry %0d, ended by the write %0d",
+             seen_kept_takeover, seen_kept_written);
     if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
         seen_release == 0 || seen_miss_release == 0 || seen_release_held == 0 ||
-        seen_kept == 0 || seen_kept_replay == 0) begin
+        seen_kept == 0 || seen_kept_replay == 0 || seen_kept_written == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
