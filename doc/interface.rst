@@ -812,10 +812,12 @@ once. A snoop keeps no line, because it is answered and not retried.
        and no way is evictable. A fill that waits after a capacity abort
        keeps the line.
    * - drained store or ownership lookup
-     - An operation of the same store-buffer entry performs on the line (a
-       write, an ownership mark, an ownership request taken by the MSHR, or
-       the WriteClean copy), or the winner's transaction aborts and discards
-       the entry.
+     - The store of the same store-buffer entry is written to the cache and
+       the entry leaves the buffer. An ownership mark, an ownership request
+       or a WriteClean copy of the entry does not release the line. The line
+       is also released when the winner's transaction aborts, or when an
+       older entry of the winner's store buffer aborts the same thread on
+       another line (below).
    * - load
      - A load of the winning thread with the same load ID and line returns
        data or has its miss taken, or, for a transactional winner, its
@@ -826,9 +828,14 @@ The fill path, the store drain and each load port keep at most one line per
 aborted thread. An access of one of them that would abort a thread from
 which it already keeps a line for another access is not decided. The load
 replays and the store or fill is retried until the first line is released.
-The retry of a winning fill or drain operation ignores a signature hit of the
-thread it aborted on the kept line, because that thread has not read the
-line since its abort and the hit is a false positive.
+The store drain makes one exception. Stores are written in order, so an
+entry older than the kept one would never be written while it waited for
+that line. An operation of an older entry therefore aborts the thread and
+keeps its own line, and the younger entry's line is released. The retry of
+a winning fill or drain operation ignores a signature hit of the thread it
+aborted on the kept line, because that thread has not read the line since
+its abort and the hit is a false positive. A fill also ignores a signature
+hit of a thread on a line that the drain keeps from it.
 
 From the abort cycle until its ACK is accepted the thread is in the aborted
 state. Its loads and stores are accepted and discarded and every command

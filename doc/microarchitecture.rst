@@ -684,9 +684,11 @@ thread) and goes to both load pipes and the drain.
      - the C2 of the same entry that installs the line or drops the fill
    * - store drain
      - ``u_drain.win_q[t]``, store-buffer index and line
-     - a C2 of the winner's thread with the same index and line that
-       performs, or the abort pulse or an epoch change of the winner's
-       transaction for a transactional operation
+     - the pop of that entry from the winner's store buffer with its data
+       write (C2 for a full chunk, C3 for a merge), a decision of an older
+       entry of the same buffer that aborts thread t again, or the abort
+       pulse or an epoch change of the winner's transaction for a
+       transactional operation
    * - load port p
      - ``u_lsu.g_port[p].u_load_pipe.win_q[t]``, thread, load ID and line
      - the C3 of a load with the same thread, ID and line on either port
@@ -712,6 +714,22 @@ signature hit on that line, and each of the three units asserts that an
 operation never decides a second abort of the thread it keeps a line from
 (``c2_win`` of the load pipe, ``win`` of the drain, ``c2_keep`` of the
 fill).
+
+The drain keeps its line until the entry's store is written, not until its
+ownership lookup. After an ownership mark or a request to the home node the
+aborted thread could read the line again, and the write or the ReadUnique
+install would then abort it a second time. The store buffer writes its
+entries in order, so the kept entry also waits for every older entry of its
+buffer. An older entry whose operation meets the aborted thread on another
+line is therefore decided. It aborts the thread and loads the register with
+its own line, which releases the younger one. Were it retried instead, it
+would wait for the thread to give up its line while the thread waited for
+the kept line, which only a write behind the older entry releases. The age
+test compares the two store-buffer indices relative to the buffer's head,
+all three registered, so it joins the decision beside the tag compare. A
+fill ignores a signature hit of a thread on a line that the drain keeps from
+that thread, from the same registered compare, so the ReadUnique install of
+the drain's ownership miss does not abort the thread again.
 
 The load-pipe part of the COMMIT condition is registered so that the command
 ready does not wait for the load acceptance of the same cycle, which depends
