@@ -828,10 +828,12 @@ The fill path, the store drain and each load port keep at most one line per
 aborted thread. An access of one of them that would abort a thread from
 which it already keeps a line for another access is not decided. The load
 replays and the store or fill is retried until the first line is released.
-The store drain makes one exception. Stores are written in order, so an
-entry older than the kept one would never be written while it waited for
-that line. An operation of an older entry therefore aborts the thread and
-keeps its own line, and the younger entry's line is released. The retry of
+The store drain makes one exception. Stores are written in order, so the
+kept entry cannot be written before the older entries of its buffer. An
+operation of an older entry that would abort the same thread is therefore
+decided. It aborts the thread and keeps its own line, and the younger
+entry's line is released. Were it retried instead, the older entry could
+wait for the thread while the thread waited for the kept line. The retry of
 a winning fill or drain operation ignores a signature hit of the thread it
 aborted on the kept line, because that thread has not read the line since
 its abort and the hit is a false positive. A fill also ignores a signature
