@@ -384,15 +384,14 @@ hold on the outer BEGIN that follows a conflict abort.
        without setting R, and a transactional lookup, copy or write of it
        is retried without setting W. The fill path, the drain and each load
        port keep one line per aborted thread, and another operation of the
-       same unit that would abort that thread waits without a decision.
-       The retry ignores a signature hit of the aborted thread on the line.
+       same unit that would abort that thread waits without a decision,
+       except an operation of an older entry of the drain's store buffer,
+       which takes the line over. The drain keeps its line until the
+       entry's store is written. The retry ignores a signature hit of the
+       aborted thread on the line, and so does a fill of a line that the
+       drain keeps.
      - dr34_fill_requester_wins, dr34_fill_older_wins,
        dr34_drain_requester_wins, dr34_drain_older_wins; lsu unit testbench
        case kept_lines and the drain unit testbench; assertions in
        ewh_fill, ewh_drain and ewh_load_pipe that one operation aborts a
-       holder at most once. The two drain tests still fail, because the
-       drain lets the line go when its ownership request is taken, and the
-       holder reads it again before the fill or the store write meets it.
-       Keeping the line until the entry is written deadlocked
-       corner_same_core_conflict, where a second store of the winner waited
-       behind the kept line ahead of the entry that would release it.
+       holder at most once.

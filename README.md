@@ -132,6 +132,4 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. A run of the whole table (make mutants, .ci/run) does not run the two waived rows, because they pass whatever their outcome and a survivor costs a run of the whole suite; `dv/mutants/run.sh M22 M36` runs them. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.912 to 1.906, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
 | Abort-cycle entries are not aligned for every source | abort_cycle_entries, abort_cycle_entries_device, abort_cycle_entries_capacity and abort_cycle_ownership present a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill, interrupt, device-load and capacity aborts, and an ownership request falling due in it for the snoop, load-pipe, fill and interrupt aborts. The drain case of abort_cycle_ownership is not reached on this RTL (known failure): since the drain's ownership miss leaves from C3, the drain abort comes 3 to 5 cycles after the cycle that the test predicts, and the test was not recalibrated. The ownership request of the device-load and capacity aborts, and every entry of the Cancel and device-store aborts, have no case. An abort by the thread's own ABORT or eighth BEGIN cannot meet a store or BEGIN in its abort cycle, because the core presents nothing else on the thread while its command awaits a response. |
-| The drain unit testbench takes the end of a kept line from the design | tb_drain ends its model of a kept line at the drain's own perform strobe (or at the ownership miss taken at the port), because the bench does not predict when an operation performs, so a wrong perform strobe there goes unseen by that check. The lsu unit testbench now meets a control-port operation one cycle before, in and after the load's C2 (control_port_meet), and fails with the compare removed. |
-| A drained store that aborts a holder can abort it again (DR-34) | The fill path, the drain and each load port now keep the line of an operation that aborted a holder until that operation performs, and a transactional access of the aborted thread to the line replays (dr34_fill_requester_wins and dr34_fill_older_wins pass). The drain lets its line go when its ownership miss is taken, so a holder that begins again and loads the line before the home node's answer returns is aborted a second time by the store's write or install: dr34_drain_requester_wins and dr34_drain_older_wins fail (known failures). Keeping the line until the entry is written fixed both but deadlocked corner_same_core_conflict (seed 10), where a second store of the winner waited behind the kept line ahead of the entry that would release it, so it was taken back. |
 | reset_mid_traffic fails on the kept-line assertion of the drain | The drain asserts that one retried operation aborts a holder at most once (DR-34). In reset_mid_traffic (seed 31) it fires in cycle 1518, before the test's first reset, so a drain operation whose line is kept from the other thread met that thread on the line again. Some path still lets the aborted thread set R or W on a kept line, or lets a holder's abort be lost; the path was not found. The test passed before the kept lines and their assertions were added, and no other test of the suite fires the assertion. |
