@@ -7,7 +7,8 @@ THREADS ?= 3
 
 RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
 
-.PHONY: all msg msg-requester msg-older pipe pipe-local pipe-remote clean
+.PHONY: all msg msg-requester msg-older pipe pipe-local pipe-remote pipe-kept-local \
+        pipe-kept-remote pipe-kept-older clean
 .SECONDARY:
 
 all: msg pipe
@@ -20,13 +21,22 @@ msg-requester: $(BUILD)/ewh_msg_requester
 msg-older: $(BUILD)/ewh_msg_older
 	@$(call check,ewh_msg_older)
 
-pipe: pipe-local pipe-remote
+pipe: pipe-local pipe-remote pipe-kept-local pipe-kept-remote pipe-kept-older
 
 pipe-local: $(BUILD)/ewh_pipe_local
 	@$(call check,ewh_pipe_local)
 
 pipe-remote: $(BUILD)/ewh_pipe_remote
 	@$(call check,ewh_pipe_remote)
+
+pipe-kept-local: $(BUILD)/ewh_pipe_kept_local
+	@$(call check,ewh_pipe_kept_local)
+
+pipe-kept-remote: $(BUILD)/ewh_pipe_kept_remote
+	@$(call check,ewh_pipe_kept_remote)
+
+pipe-kept-older: $(BUILD)/ewh_pipe_kept_older
+	@$(call check,ewh_pipe_kept_older)
 
 # one policy a run, chosen by the constant Runs of the message model
 $(BUILD)/ewh_msg_requester.m: ewh_msg.m
@@ -37,14 +47,31 @@ $(BUILD)/ewh_msg_older.m: ewh_msg.m
 	@mkdir -p $(BUILD)
 	sed 's/^  Runs: [0-9];$$/  Runs: 1;/' $< > $@
 
-# local conflicts, or snoops beside transactional accesses, chosen by Scope
+# local conflicts, or snoops beside transactional accesses, chosen by Scope,
+# then the policy, the kept lines and the interrupts
+pipe = sed -e 's/^  Scope: [0-9];$$/  Scope: $(1);/' -e 's/^  Older: [0-9];$$/  Older: $(2);/' \
+  -e 's/^  Keep: [0-9];$$/  Keep: $(3);/' -e 's/^  Interrupts: [0-9];$$/  Interrupts: $(4);/' \
+  $< > $@
+
 $(BUILD)/ewh_pipe_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	sed 's/^  Scope: [0-9];$$/  Scope: 0;/' $< > $@
+	$(call pipe,0,1,0,1)
 
 $(BUILD)/ewh_pipe_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	sed 's/^  Scope: [0-9];$$/  Scope: 1;/' $< > $@
+	$(call pipe,1,1,0,1)
+
+$(BUILD)/ewh_pipe_kept_local.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,1,1)
+
+$(BUILD)/ewh_pipe_kept_remote.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,1,0,1,1)
+
+$(BUILD)/ewh_pipe_kept_older.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,1,1,0)
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<
@@ -74,5 +101,6 @@ echo "$(1): passed"
 endef
 
 clean:
-	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe_local ewh_pipe_remote,\
+	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe_local ewh_pipe_remote \
+	  ewh_pipe_kept_local ewh_pipe_kept_remote ewh_pipe_kept_older,\
 	  $(BUILD)/$(model) $(BUILD)/$(model).m $(BUILD)/$(model).c $(BUILD)/$(model).log)

@@ -3,6 +3,9 @@ const
   Pin: 1;
   Nearest: 1;
   Scope: 2;
+  Older: 1;
+  Keep: 1;
+  Interrupts: 1;
 
 type
   Thread: 0..1;
@@ -16,7 +19,9 @@ type
   -- stores of thread 1 and transactional stores of both. Snoops (1) come
   -- beside transactional loads of thread 0 and stores of thread 1, without
   -- interrupts. Scope 2 takes everything and does not finish within the
-  -- limit.
+  -- limit. Older 0 is requester wins, which keeps no tracker and no ages.
+  -- Keep 0 leaves out the lines kept for a winner's retry, and Interrupts 0
+  -- the interrupts of the local run.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -93,6 +98,15 @@ type
     holder: array[Thread] of boolean;
   end;
 
+  -- the winning operation that keeps a line from the thread it aborted
+  Winner: enum {WonByLoad, WonByLookup, WonByStore, WonByFill};
+
+  Kept: record
+    valid: boolean;
+    line: Line;
+    winner: Winner;
+  end;
+
   Event: record
     kind: EventKind;
     port: Port;
@@ -127,6 +141,9 @@ var
 
   tracker: array[EntryIndex] of Entry;
 
+  -- indexed by the aborted thread
+  kept: array[Thread] of Kept;
+
   -- load pipes: C1 tag-copy read and tracker query, C2 compare and decision
   c1: array[Port] of LoadOp;
   c2: array[Port] of LoadOp;
@@ -159,6 +176,40 @@ end;
 function Live(t: Thread; current: boolean; abortNow: array[Thread] of boolean): boolean;
 begin
   return current & !abortNow[t];
+end;
+
+-- kept lines
+
+function KeptFrom(k: array[Thread] of Kept; t: Thread; l: Line): boolean;
+begin
+  return Keep = 1 & k[t].valid & k[t].line = l;
+end;
+
+-- A winner that finds a line already kept from the holder replays or retries
+-- without a decision. A winner that would abort the holder again on the line
+-- it keeps is an error, except in the holder's abort cycle, where the cause is
+-- dropped.
+procedure Win(u: Thread; l: Line; w: Winner; abortNow: array[Thread] of boolean;
+              var cause: array[Thread] of boolean);
+begin
+  if Keep = 0 then
+    cause[u] := true;
+  elsif !kept[u].valid then
+    cause[u] := true;
+    kept[u].valid := true;
+    kept[u].line := l;
+    kept[u].winner := w;
+  elsif kept[u].line = l & kept[u].winner = w & !abortNow[u] then
+    error "one operation aborted a holder twice";
+  end;
+end;
+
+procedure LetGo(u: Thread; l: Line; w: Winner);
+begin
+  if kept[u].valid & kept[u].line = l & kept[u].winner = w then
+    undefine kept[u];
+    kept[u].valid := false;
+  end;
 end;
 
 procedure ClearLoad(var op: LoadOp);
@@ -284,7 +335,11 @@ var
   hit: boolean;
   free: boolean;
 begin
-  if Pin = 1 then
+  -- requester wins keeps no tracker
+  if Older = 0 then
+    allowed := false;
+    pinned := false;
+  elsif Pin = 1 then
     i := Find(q, l);
     if i = Entries then
       i := FreeEntry();
@@ -364,9 +419,11 @@ var
   meets: boolean;
   held: boolean;
   commitPoint: array[Thread] of boolean;
+  keptNow: array[Thread] of Kept;
 begin
   txAccept := tx;
   before := tracker;
+  keptNow := kept;
 
   -- late take of the last snoop's refusal, ahead of this cycle's commits
   if lateTake.valid then
@@ -418,7 +475,7 @@ begin
     if c1[p].valid then
       u := Other(c1[p].thread);
       loadQuery[p] := tx[u] = Active;
-      loadOlder[p] := first = u;
+      loadOlder[p] := Older = 1 & first = u;
     end;
   end;
   ctlQuery := false;
@@ -429,7 +486,7 @@ begin
     if k1.snoop then
       ctlQuery := exists t: Thread do tx[t] = Active end;
       for t: Thread do
-        ctlOlder[t] := !k1.age[t];
+        ctlOlder[t] := Older = 1 & !k1.age[t];
       end;
     else
       u := Other(k1.thread);
@@ -437,7 +494,7 @@ begin
 
       -- a plain store takes the time of its check and is younger than any
       -- transaction
-      ctlOlder[u] := !k1.tx | first = u;
+      ctlOlder[u] := Older = 1 & (!k1.tx | first = u);
     end;
   end;
 
@@ -528,8 +585,10 @@ begin
           Unpin(op.thread, op.line, op.pinned);
         elsif (snoopLine & snoopAt = op.line) | fillNow |
               (k2.valid & !k2.snoop & k2.thread != op.thread & k2.line = op.line) |
-              (k3.valid & !k3.miss & k3.thread != op.thread & k3.line = op.line) then
+              (k3.valid & !k3.miss & k3.thread != op.thread & k3.line = op.line) |
+              KeptFrom(keptNow, op.thread, op.line) then
           -- replay, also for the other thread's store to the line in K2 or K3
+          -- and on a line kept from the thread
           Unpin(op.thread, op.line, op.pinned);
         else
           hit := op.tagHit & way.state != I;
@@ -544,7 +603,7 @@ begin
               if !op.queried then
                 error "conflict with a holder that was not active at the query";
               end;
-              holderOlder := first = u;
+              holderOlder := Older = 1 & first = u;
               if op.older & op.allowed then
                 if !holderOlder then
                   error "refused by a younger holder";
@@ -561,7 +620,7 @@ begin
                 if holderOlder then
                   error "older holder aborted by a younger transaction";
                 end;
-                cause[u] := true;
+                Win(u, op.line, WonByLoad, abortNow, cause);
               end;
               Unpin(op.thread, op.line, op.pinned);
             else
@@ -572,6 +631,7 @@ begin
               newConsumed[op.thread][op.line] := true;
               Unpin(op.thread, op.line, op.pinned);
               release[op.thread][op.line] := true;
+              LetGo(u, op.line, WonByLoad);
             end;
           else
             if !miss[op.line].valid then
@@ -582,6 +642,7 @@ begin
             end;
             Unpin(op.thread, op.line, op.pinned);
             release[op.thread][op.line] := true;
+            LetGo(u, op.line, WonByLoad);
           end;
         end;
       end;
@@ -627,9 +688,11 @@ begin
       if op.tx & !Live(op.thread, op.current, abortNow) then
         -- stale epoch, dropped
         Unpin(op.thread + 2, op.line, op.pinned);
-      elsif fillNow | (writeNow & writeLine = op.line) then
+      elsif fillNow | (writeNow & writeLine = op.line) |
+            (op.tx & KeptFrom(keptNow, op.thread, op.line)) then
         -- replay, also behind a K3 write of the same line, whose data and
-        -- dirty state the check could not see
+        -- dirty state the check could not see, and on a line kept from the
+        -- thread
         Unpin(op.thread + 2, op.line, op.pinned);
       else
         hit := op.tagHit & way.state != I;
@@ -646,7 +709,7 @@ begin
           if !op.queried then
             error "conflict with a holder that was not active at the query";
           end;
-          holderOlder := !op.tx | first = u;
+          holderOlder := Older = 1 & (!op.tx | first = u);
           retry := true;
           if op.older[u] & op.allowed then
             if !holderOlder then
@@ -663,7 +726,7 @@ begin
             if op.tx & holderOlder then
               error "older holder aborted by a younger transaction";
             end;
-            cause[u] := true;
+            Win(u, op.line, op.own ? WonByLookup : WonByStore, abortNow, cause);
           end;
         elsif conflict then
           -- the signature of an idle thread is empty
@@ -679,6 +742,7 @@ begin
             owned[op.thread][op.line] := true;
             cleanCopy := way.state = M & !way.w[op.thread];
             release[op.thread + 2][op.line] := true;
+            LetGo(u, op.line, WonByLookup);
           else
             RegisterMiss(k3Next, op);
           end;
@@ -729,6 +793,7 @@ begin
       dirty := true;
     end;
     way.state := M;
+    LetGo(Other(writeThread), writeLine, WonByStore);
     way.data.spec := writeTx;
     if writeTx then
       way.data.thread := writeThread;
@@ -783,10 +848,10 @@ begin
         u := Other(m.thread);
         meets := tx[u] = Active & !committing[u] &
                  ((Present(ev.line) & way.r[u]) | signature[u][ev.line]);
-        if meets & first = u then
+        if meets & Older = 1 & first = u then
           cause[m.thread] := true;
         elsif meets then
-          cause[u] := true;
+          Win(u, ev.line, WonByFill, abortNow, cause);
           held := true;
         end;
       end;
@@ -826,6 +891,10 @@ begin
            tx[m.thread] = Active & !meets then
           setW[m.thread] := true;
           owned[m.thread][ev.line] := true;
+          LetGo(Other(m.thread), ev.line, WonByLookup);
+        end;
+        for t: Thread do
+          LetGo(t, ev.line, WonByFill);
         end;
         undefine m;
         m.valid := false;
@@ -888,7 +957,9 @@ begin
     tx[ev.thread] := Active;
 
     -- a fresh stamp is younger than every age in flight
-    first := Other(ev.thread);
+    if Older = 1 then
+      first := Other(ev.thread);
+    end;
     if k1.valid & k1.snoop then
       k1.age[ev.thread] := true;
     end;
@@ -938,6 +1009,16 @@ begin
     end;
     tx[ev.thread] := Idle;
   end;
+  end;
+
+  -- A transactional load or ownership lookup is not retried once its
+  -- transaction has ended, so its line is let go.
+  for t: Thread do
+    if kept[t].valid & tx[Other(t)] != Active &
+       (kept[t].winner = WonByLoad | kept[t].winner = WonByLookup) then
+      undefine kept[t];
+      kept[t].valid := false;
+    end;
   end;
 
   -- A thread that the decisions counted as committed reaches its commit
@@ -1067,7 +1148,7 @@ begin
       end;
     end;
   end;
-  if tx[0] != Active & tx[1] != Active then
+  if Older = 0 | (tx[0] != Active & tx[1] != Active) then
     first := 0;
   elsif tx[0] != Active then
     first := 1;
@@ -1129,6 +1210,24 @@ begin
          end;
 end;
 
+-- Without interrupts a transaction that holds W in the way takes no new access
+-- to the other line, which the block would end with a capacity abort.
+function Overflows(t: Thread; l: Line): boolean;
+begin
+  return Interrupts = 0 & way.state != I & way.tag != l & way.w[t];
+end;
+
+-- A transactional fill whose only way holds a W line of its own thread never
+-- installs, and the thread aborts with cause capacity.
+function CapacityAbort(t: Thread): boolean;
+begin
+  return way.state != I & way.w[t] &
+         exists l: Line do
+           miss[l].valid & miss[l].thread = t & miss[l].current &
+           miss[l].target != PlainStore & way.tag != l
+         end;
+end;
+
 startstate "reset"
 begin
   undefine way;
@@ -1158,6 +1257,10 @@ begin
     undefine tracker[i];
     tracker[i].valid := false;
   end;
+  for t: Thread do
+    undefine kept[t];
+    kept[t].valid := false;
+  end;
   for p: Port do
     ClearLoad(c1[p]);
     ClearLoad(c2[p]);
@@ -1170,7 +1273,9 @@ end;
 -- Each cycle takes at most one new event, or a load beside a store of the
 -- other thread. An interrupt of either thread (a = 2 is none) is decided in
 -- an idle cycle or with a fill install, and like every other cause it lands
--- in the next cycle beside any event. The control port takes one new
+-- in the next cycle beside any event. Without interrupts the same input
+-- carries the capacity abort of a fill that cannot install, which the
+-- interrupts otherwise stand for. The control port takes one new
 -- operation a cycle, and only a snoop of the other line may follow a snoop,
 -- because the home node never has two snoops of one line at this cache. The
 -- snoop run takes no interrupts, which the local run covers, to stay within
@@ -1179,7 +1284,9 @@ end;
 ruleset a: AbortIn do
 
   rule "idle cycle"
-    a = 2 | (tx[a] = Active & !abortReg[a] & Scope != 1)
+    a = 2 |
+    (tx[a] = Active & !abortReg[a] &
+     ((Scope != 1 & Interrupts = 1) | (Interrupts = 0 & CapacityAbort(a))))
   ==>
   begin
     Clock(NoEvent(), a);
@@ -1187,7 +1294,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line do
     rule "load"
-      a = 2 & tx[t] = Active & (Scope = 2 | t = 0)
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !Overflows(t, l)
     ==>
     var
       ev: Event;
@@ -1204,7 +1311,8 @@ ruleset a: AbortIn do
   ruleset l: Line; unique: boolean; position: Position do
     rule "snoop"
       a = 2 & (!k1.valid | (k1.snoop & k1.line != l & unique)) & Scope != 0 &
-      position >= Nearest & (exists t: Thread do tx[t] = Active end) &
+      ((Older = 1 & position >= Nearest) | (Older = 0 & position = 0)) &
+      (exists t: Thread do tx[t] = Active end) &
       (Present(l) | miss[l].valid | exists t: Thread do signature[t][l] end)
     ==>
     var
@@ -1221,7 +1329,8 @@ ruleset a: AbortIn do
 
   ruleset l: Line do
     rule "fill"
-      (a = 2 | (tx[a] = Active & !abortReg[a] & Scope != 1)) & miss[l].valid &
+      (a = 2 | (tx[a] = Active & !abortReg[a] & Scope != 1 & Interrupts = 1)) &
+      miss[l].valid &
       (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
     ==>
     var
@@ -1237,7 +1346,7 @@ ruleset a: AbortIn do
   ruleset t: Thread; l: Line do
     rule "ownership lookup"
       a = 2 & tx[t] = Active & !owned[t][l] & !Held(t, l) & !k1.valid &
-      (Scope != 1 | t = 1)
+      (Scope != 1 | t = 1) & !Overflows(t, l)
     ==>
     var
       ev: Event;
@@ -1254,7 +1363,7 @@ ruleset a: AbortIn do
   ruleset t: Thread; l: Line; partial: boolean do
     rule "store drain"
       a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid &
-      (tx[t] = Idle | !partial) &
+      ((tx[t] = Idle & Interrupts = 1) | !partial) &
       (tx[t] != Idle | Scope = 2 | (Scope = 0 & t = 1))
     ==>
     var
@@ -1273,9 +1382,10 @@ ruleset a: AbortIn do
   -- of the same line meets it with C2 in the cycle of K2.
   ruleset t: Thread; l: Line; own: boolean; partial: boolean do
     rule "load and store"
-      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid &
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) &
+      (Interrupts = 1 | !partial) &
       (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
-               !Held(Other(t), l))) &
+               !Held(Other(t), l) & !Overflows(Other(t), l))) &
       (!own -> (tx[Other(t)] = Idle & Scope != 1))
     ==>
     var
@@ -1297,7 +1407,8 @@ ruleset a: AbortIn do
       a = 2 & tx[t] = Idle & !CtlBusy(t) &
       !(exists l: Line do
           owned[t][l] | (miss[l].valid & miss[l].thread = t & miss[l].target = PlainStore)
-        end)
+        end) &
+      !(kept[Other(t)].valid & kept[Other(t)].winner = WonByStore)
     ==>
     var
       ev: Event;
@@ -1386,6 +1497,17 @@ invariant "no R or W bit after the abort cycle"
     (!way.r[t] & !way.w[t] & forall l: Line do !signature[t][l] end)
   end;
 
+-- once its abort has landed, a thread has no R, W or signature bit on a line
+-- kept from it
+invariant "kept line untouched"
+  forall t: Thread do
+    (kept[t].valid & !abortReg[t]) ->
+    (!signature[t][kept[t].line] & !(Present(kept[t].line) & (way.r[t] | way.w[t])))
+  end;
+
+liveness "kept lines end"
+  forall t: Thread do !kept[t].valid end;
+
 invariant "tracker entries held"
   forall i: EntryIndex do
     tracker[i].valid ->
@@ -1395,15 +1517,17 @@ invariant "tracker entries held"
 -- scenarios the run must reach, where a snoop's holds at once in a run of
 -- local conflicts
 cover "snoop refused"
-  Scope = 0 |
+  Scope = 0 | Older = 0 |
   k2.valid & k2.snoop & k2.queried & k2.allowed &
   exists t: Thread do k2.older[t] & tx[t] = Active & signature[t][k2.line] end;
 
 cover "local refusal"
+  Older = 0 |
   c2[0].valid & c2[0].queried & c2[0].older & c2[0].allowed &
   Present(c2[0].line) & way.w[Other(c2[0].thread)] & tx[Other(c2[0].thread)] = Active;
 
 cover "full tracker"
+  Older = 0 |
   (k2.valid & k2.queried & !k2.allowed &
    exists t: Thread do tx[t] = Active & k2.older[t] end) |
   (c2[0].valid & c2[0].queried & !c2[0].allowed & c2[0].older);
@@ -1424,14 +1548,38 @@ cover "fill held for a registered abort"
   end;
 
 cover "commit under a pending refusal"
+  Older = 0 |
   exists i: EntryIndex do
     tracker[i].valid & tracker[i].pins > 0 &
     exists t: Thread do tracker[i].holder[t] & tx[t] != Active end
   end;
 
 cover "ownership miss in K3 beside the abort of its transaction"
-  Scope = 1 |
+  Scope = 1 | Interrupts = 0 |
   k3.valid & k3.miss & k3.tx & abortReg[k3.thread];
 
 cover "ownership miss in K3 meets an MSHR entry of its line"
   k3.valid & k3.miss & miss[k3.line].valid;
+
+cover "load on a line kept from its thread"
+  Keep = 0 |
+  (c2[0].valid & c2[0].current & tx[c2[0].thread] = Active & !abortReg[c2[0].thread] &
+   KeptFrom(kept, c2[0].thread, c2[0].line));
+
+cover "ownership lookup on a line kept from its thread"
+  Keep = 0 |
+  (k2.valid & !k2.snoop & k2.own & k2.current & tx[k2.thread] = Active &
+   !abortReg[k2.thread] & KeptFrom(kept, k2.thread, k2.line));
+
+cover "line kept by a load"
+  Keep = 0 | exists t: Thread do kept[t].valid & kept[t].winner = WonByLoad end;
+
+cover "line kept by an ownership lookup"
+  Keep = 0 | exists t: Thread do kept[t].valid & kept[t].winner = WonByLookup end;
+
+cover "line kept by a plain store"
+  Keep = 0 | Scope = 1 | exists t: Thread do kept[t].valid & kept[t].winner = WonByStore end;
+
+-- as with the held fill, only a snoop leaves the line in S that a fill meets
+cover "line kept by a fill"
+  Keep = 0 | Scope = 0 | exists t: Thread do kept[t].valid & kept[t].winner = WonByFill end;
