@@ -9,7 +9,9 @@ refusal under a bounded budget and Cancel. The pipeline model
 with a load pipe, the control port, fill install, the snoop decision,
 commit, abort, and the age compare and refusal-tracker answer that are
 registered one cycle ahead of the decision. Every abort cause is decided in
-one cycle and applied in the next. The rules that the models settle
+one cycle and applied in the next, and a winning load, drain operation or
+fill keeps its line from the thread it aborted until its retry has
+performed. The rules that the models settle
 are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
 top-level test.
@@ -20,60 +22,78 @@ of 300 seconds. A run fails on an error, a deadlock, a cover that is never
 reached, a failed liveness property, or the time limit. Generated C,
 verifiers and logs are written to ``build/model``.
 
-=================  ==============  ============================================
-Target             Model           Checks
-=================  ==============  ============================================
-``make model``     both            runs ``msg`` and ``pipe``
-``msg-requester``  ``ewh_msg.m``   requester wins: single writer, data value,
-                                   no speculative data outside a cache,
-                                   deadlock
-``msg-older``      ``ewh_msg.m``   older wins: the same, with the refusal
-                                   budget, the immediate refusal, Cancel
-                                   and the commit of the oldest transaction
-``pipe-local``     ``ewh_pipe.m``  local conflicts: read set kept, no aborted
-                                   store in a valid line, write set held by
-                                   one cache, older wins on registered ages
-                                   and tracker answers, registered aborts,
-                                   committed reads current
-``pipe-remote``    ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                   writing thread, with the snoop's tracker
-                                   take one cycle after its decision
-=================  ==============  ============================================
+====================  ==============  ============================================
+Target                Model           Checks
+====================  ==============  ============================================
+``make model``        both            runs ``msg`` and ``pipe``
+``msg-requester``     ``ewh_msg.m``   requester wins: single writer, data value,
+                                      no speculative data outside a cache,
+                                      deadlock
+``msg-older``         ``ewh_msg.m``   older wins: the same, with the refusal
+                                      budget, the immediate refusal, Cancel
+                                      and the commit of the oldest transaction
+``pipe-local``        ``ewh_pipe.m``  local conflicts: read set kept, no aborted
+                                      store in a valid line, write set held by
+                                      one cache, older wins on registered ages
+                                      and tracker answers, registered aborts,
+                                      committed reads current
+``pipe-remote``       ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                      writing thread, with the snoop's tracker
+                                      take one cycle after its decision
+``pipe-kept-local``   ``ewh_pipe.m``  local conflicts under requester wins with
+                                      kept lines: the checks of ``pipe-local``,
+                                      the aborted thread off its kept line, one
+                                      abort of a holder per winning operation,
+                                      and every kept line can end
+``pipe-kept-remote``  ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                      writing thread
+``pipe-kept-older``   ``ewh_pipe.m``  local conflicts under older wins with kept
+                                      lines and without interrupts
+====================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
 verifier threads in ``THREADS`` (3 by default, 0 uses every core). Each model
-is one source with a constant that selects the run (``Runs`` in the message
-model, ``Scope`` in the pipeline model), and the Makefile sets it in a copy
-placed in the build folder.
+is one source with constants that select the run (``Runs`` in the message
+model, and ``Scope``, ``Older``, ``Keep`` and ``Interrupts`` in the pipeline
+model), and the Makefile sets them in a copy placed in the build folder.
 
 Results
 -------
 
 The figures below are from ``make model`` (three verifier threads, limit
-300 seconds), run beside other jobs on the 8-core build machine at a load
-average of 16 to 24. The time is wall-clock time.
+300 seconds), run beside other jobs on the 8-core build machine at a
+one-minute load average of 8 to 20. The time is wall-clock time, and for
+the runs with kept lines it includes the liveness check.
 
-=================  ==============================================  ==========  ===========  ======  ======
-Run                Configuration                                   States      Rules fired  Time    Result
-=================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``  three caches, two lines, 5 steps                234,767     950,581      16 s    passed
-``msg-older``      as above, budget 2, tracker of one entry,       1,001,752   3,591,377    75 s    passed
-                   progress bound 6
-``pipe-local``     one set, one way, two lines, two threads, one   727,853     7,286,511    69 s    passed
-                   load pipe, tracker of one entry, no snoops,
-                   loads of thread 0, plain stores of thread 1,
-                   registered aborts, load beside a store,
-                   ownership miss from K3
-``pipe-remote``    as above with snoops and no interrupts, loads   819,093     7,750,469    112 s   passed
-                   of thread 0 and stores of thread 1, late
-                   tracker take, back-to-back snoops
-=================  ==============================================  ==========  ===========  ======  ======
+====================  ==============================================  ==========  ===========  ======  ======
+Run                   Configuration                                   States      Rules fired  Time    Result
+====================  ==============================================  ==========  ===========  ======  ======
+``msg-requester``     three caches, two lines, 5 steps                234,767     950,581      17 s    passed
+``msg-older``         as above, budget 2, tracker of one entry,       1,001,752   3,591,377    81 s    passed
+                      progress bound 6
+``pipe-local``        one set, one way, two lines, two threads, one   727,853     7,286,511    96 s    passed
+                      load pipe, tracker of one entry, no snoops,
+                      loads of thread 0, plain stores of thread 1,
+                      registered aborts, load beside a store,
+                      ownership miss from K3, no kept lines
+``pipe-remote``       as above with snoops and no interrupts, loads   819,093     7,750,469    111 s   passed
+                      of thread 0 and stores of thread 1, late
+                      tracker take, back-to-back snoops
+``pipe-kept-local``   as ``pipe-local`` under requester wins, with    260,276     2,575,248    58 s    passed
+                      kept lines
+``pipe-kept-remote``  as ``pipe-remote`` under requester wins, with   104,545     764,677      16 s    passed
+                      kept lines
+``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,794     4,781,276    102 s   passed
+                      interrupts other than the capacity abort, no
+                      partial chunks
+====================  ==============================================  ==========  ===========  ======  ======
 
-Every run ends with no error and every cover reached, and ``make model``
-exits with status 0. At a load average near 30 the pipeline runs took up to
-167 s (``pipe-local``) and 163 s (``pipe-remote``). The message model's runs include the rule that a
-request keeps the transactional flag of its allocation.
+Every run ends with no error, every cover reached and the liveness check
+met, and ``make model`` exits with status 0 after 750 seconds. At a load
+average of 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22
+``pipe-kept-older`` took 127 s. The message model's runs include the rule
+that a request keeps the transactional flag of its allocation.
 
 Message model
 -------------
@@ -474,10 +494,13 @@ between them, or younger than both). Misses are one MSHR entry per line,
 holding its target (transactional load, transactional store, plain store)
 and epoch.
 
-The policy is older wins. The model keeps which thread has the older stamp.
+The policy is older wins, except in ``pipe-kept-local`` and
+``pipe-kept-remote``. The model keeps which thread has the older stamp.
 An outer BEGIN makes the thread younger than every age in flight, the
 snoop's requester included. A plain store is younger than every
-transaction.
+transaction. Under requester wins every conflict with an active holder
+aborts the holder, and the model keeps no tracker and no stamp order, and
+every snoop's requester is older than both threads.
 
 The refusal tracker has one entry, keyed by requester and line. The
 requester is the loads of a thread, the stores of a thread, or the remote
@@ -514,18 +537,51 @@ When a snoop meets both threads and either refuses, the snoop is refused and
 neither aborts. A fill cannot be refused, so at a conflict the younger of
 requester and holder aborts, on the live ages.
 
+A load, ownership lookup, plain store or fill that aborts the other thread
+keeps its line from that thread until its retry has performed. The model
+holds one kept line per aborted thread, with the kind of its winner. From
+the cycle after the decision, a load of the aborted thread on the line is
+replayed and a transactional control-port operation of that thread on the
+line is retried, ahead of every conflict check and without setting R or W.
+A winner that meets a thread from which a line is already kept is replayed,
+retried or left in its buffer without a decision, and no abort is
+registered. A decision in the holder's abort cycle keeps the line as the
+block does, although its cause is dropped.
+
+=================  ==========================================================
+Winner             The kept line ends when
+=================  ==========================================================
+load               a load of the winning thread on the line returns data or
+                   its miss is taken, or the winning transaction ends
+ownership lookup   the winning thread's W bit is set on the line, by a lookup
+                   hit or by the install of its ReadUnique fill, or the
+                   winning transaction ends
+plain store        a store of the winning thread is written into the line
+fill               the fill of the line installs
+=================  ==========================================================
+
+The transaction's end stands for the retry of a transactional load or
+lookup, because the model does not issue that retry once the transaction
+has committed or aborted. In the block a COMMIT waits for both. A thread
+whose plain store keeps a line does not begin a transaction until a store
+of the line is written, as it does not while a plain store miss is
+outstanding.
+
 Each cycle takes at most one new event (a load, a snoop, a fill, an
 ownership lookup, a drain write, BEGIN, COMMIT or the end of a committed
 drain). The exception is a load accepted together with the other thread's
 ownership lookup or plain store of the same line, so that the load is in C2
 in the cycle of the store's K2. An interrupt is decided in an idle cycle
-or, in the local run, in the cycle of a fill install. Conflict causes come
+or, in the local runs, in the cycle of a fill install. In
+``pipe-kept-older`` the interrupt input carries only the capacity abort of a
+transaction whose fill finds the way held by its own W line. Conflict causes come
 from the decisions in any cycle, and every abort lands beside any event of
 the next cycle. The control port takes a new operation only when K1
 is free, except that a snoop may follow a snoop, so snoop decisions can come
 in back-to-back cycles. An idle cycle is always possible, so rumur's deadlock check cannot fail on this
 model, and the progress of a refused access rests on the budget, which the
-message model checks.
+message model checks. The runs with kept lines check instead that a state
+without kept lines can be reached from every state.
 
 Left out
 ~~~~~~~~
@@ -570,15 +626,36 @@ Left out
   budget running out, a run was stopped after 1,220,000 states and 362
   seconds, and with one pipe after 2,020,000 states and 450 seconds, each
   with its queue still growing.
-* The line that a winning load, drain operation or fill keeps from the
-  thread it aborted until its retry has performed (Interface, section
-  Aborts). A form of the model with one kept line per aborted thread, the
-  replay of that thread's loads and transactional K2 operations on the
-  line, and an error on a second abort by the same winner reached the
-  300-second limit after about 410,000 states with its queue still growing
-  (two verifier threads beside other jobs), so the rule is not in the model.
-  It is covered by the unit testbenches of the load pipes and the drain and
-  by the assertions of the load pipe, the drain and the fill path.
+* Kept lines in ``pipe-local`` and ``pipe-remote``, and kept lines beside
+  snoops under older wins. The local run under older wins with kept lines
+  and interrupts explored 1,635,856 states in about 260 seconds and needed
+  about 175 seconds more for its liveness check (436 seconds in all, three
+  verifier threads, load average 20 to 27). It found no error but is over
+  the limit, so ``pipe-kept-older`` leaves out the interrupts, and the
+  runs with snoops and with interrupts use requester wins.
+* Interrupts and partial chunks in ``pipe-kept-older``, and there also a
+  transaction's new loads and ownership lookups of the other line while
+  it holds W in the way, which the block would end with a capacity abort.
+  A transactional fill whose only way holds a W line of its own thread
+  aborts that thread with cause capacity through the interrupt input, and
+  a thread has no other capacity abort in that run. Without the capacity
+  abort the run reported a state from which no kept line can end, in which
+  the thread waits for its own fill. With the capacity abort and every
+  access it explored 1,155,291 states in 199 seconds (load average 12 to
+  14), so the partial chunks and the accesses above were taken out to keep
+  the run within the limit under heavier load.
+* One kept line per unit and aborted thread. The model keeps one line per
+  aborted thread, so a winner of another unit that meets a thread with a
+  kept line is replayed, retried or held without a decision, where the
+  block lets it abort the thread and keep a second line.
+* The identity of the winning operation. Any load of the winning thread on
+  the kept line that performs, any store of that thread written into it,
+  and any W bit that thread takes on it counts as the retry. A kept line can
+  therefore end earlier in the model than in the block, and a later meeting
+  of the real retry with the holder is then not checked as a second abort.
+* The release of a drain operation's kept line when its ownership miss is
+  taken in C3. The model keeps the line until the W bit is set or the store
+  is written.
 * Data macros, claims and the C3 and C4 stages. The claims keep a write and
   a load's read off one macro in one cycle, and a load's value is fixed at
   C2.
@@ -589,8 +666,10 @@ Left out
 * More sets and ways, PLRU and way masks.
 * Store-buffer order, coalescing and forwarding. Drain writes are issued in
   any order to lines that their thread owns.
-* Requester wins. Its outcome is the requester-older row, which the model
-  reaches whenever the requester is older.
+* Requester wins in ``pipe-local`` and ``pipe-remote``. Its outcome is the
+  requester-older row, which those runs reach whenever the requester is
+  older. The runs with kept lines under requester wins do not check ages
+  or refusals.
 * The tracker's eight entries and its other requesters. One entry and one
   remote requester per line reach the full tracker and the port race.
 * The release of a performed drain operation other than an ownership miss
@@ -614,7 +693,11 @@ Left out
 * Two loads accepted in one cycle, and a load accepted together with a
   drain write of the other thread's transaction. Such a drain write needs
   W, which the load sees on the live flops.
-* Liveness.
+* Liveness other than the end of kept lines. That check asks that a state
+  without kept lines can be reached from every state. The path may end
+  the winning transaction by its commit or an interrupt, so for a load or
+  lookup winner it does not show that the retry itself performs. A plain
+  store's kept line ends only when a store of the line is written.
 * The drop of a snoop's late take whose entry was freed in the decision
   cycle, and the count of a late allocation starting at 2. The model keeps
   the entry pinned from the query to the take, so it is never freed under a
@@ -686,16 +769,31 @@ older holder kept                 assertion   A transactional requester that is 
 refusal counted                   assertion   Every refusal finds its tracker entry, a
                                               snoop's in the cycle after its decision.
 tracker entries held              invariant   A valid entry is pinned or has a holder.
-scenarios                         cover       Each is reached: a refused snoop, a refused
-                                              load, a decision on a full tracker, a commit
-                                              of a holder while its entry is pinned, a load
-                                              in C2 beside the other thread's store of its
-                                              line in K2, an ownership miss in K3 whose
-                                              line has an MSHR entry, in the local run an
-                                              ownership miss in K3 beside the registered
-                                              abort of its transaction, and in the remote
-                                              run a transactional fill held while the
-                                              holder's abort is registered.
+kept line untouched               invariant   Once its abort has landed, a thread has no R
+                                              or W bit and no signature bit on a line kept
+                                              from it.
+one abort per winner              assertion   A winner never decides the abort of a holder
+                                              from which its kind of winner already keeps
+                                              the same line, except in the holder's abort
+                                              cycle.
+kept lines end                    liveness    From every state a state without kept lines
+                                              can be reached (runs with kept lines).
+scenarios                         cover       Each is reached: a load in C2 beside the
+                                              other thread's store of its line in K2, an
+                                              ownership miss in K3 whose line has an MSHR
+                                              entry, and in the remote runs a
+                                              transactional fill held while the holder's
+                                              abort is registered. Under older wins, a
+                                              refused snoop (remote runs), a refused load,
+                                              a decision on a full tracker and a commit of
+                                              a holder while its entry is pinned. With
+                                              interrupts, an ownership miss in K3 beside
+                                              the registered abort of its transaction.
+                                              With kept lines, a line kept by each kind of
+                                              winner (by a fill only in the remote run, by
+                                              a plain store only in the local runs), and a
+                                              load and an ownership lookup of the aborted
+                                              thread on its kept line.
 ================================  ==========  ==============================================
 
 Planted faults
@@ -731,7 +829,18 @@ and R invariant removed
 the same, with only ownership lookups  committed reads current               204,877
 beside loads and the read set kept
 invariant also removed
+no replay of a load on a line kept     kept line untouched                   40,189
+from its thread
+the same, with that invariant removed  one abort per winner                  63,107
+no retry of a control-port operation   kept line untouched                   46,053
+on a line kept from its thread
+the same, with that invariant removed  one abort per winner                  86,128
+a plain store's kept line is not let   kept lines end                        260,765
+go when the store is written
 =====================================  ====================================  ==========
+
+The last five faults were planted in copies of ``pipe-kept-local``. Their
+traces are Case PIPE-9.
 
 The first trace is 11 rules long. Thread 0 begins, then thread 1, so thread
 0 is older. Thread 0 loads B and thread 1 takes ownership of A, whose fill
@@ -846,6 +955,16 @@ Decisions
     ownership miss in K3, so a thread's line is never looked up twice at
     once. The hold of lines in C1 needs no rule, because K1 takes a new
     operation only when it is free.
+21. A winner keeps its line from the thread it aborted until its retry has
+    performed, and the aborted thread's loads and transactional
+    control-port operations on the line are replayed or retried without
+    touching R or W. Without the replay a holder that begins again and
+    reaches the line before the retry sets R or W on it, and the retry
+    aborts it a second time (Case PIPE-9).
+22. An access replayed on a kept line makes no conflict decision, so it
+    neither refuses the winner nor aborts it. A winner that meets a thread
+    which already has a kept line makes no decision either, which bounds
+    the aborts of a thread to one per kept line.
 
 The drop of writes made in the abort cycle itself also keeps the data
 macros free of aborted bytes, which the model does not follow. Without any
@@ -991,3 +1110,31 @@ the run within the limit.
 * Expected: the load frees only the load entry of thread 0 and A. The
   store's budget runs out, and the store wins or thread 0 aborts with cause
   conflict.
+
+Case PIPE-9, a holder aborted twice by one plain store. This is the failing
+case of DR-34 in the design review. The model reproduces it when the replay
+of decision 21 is removed from the load pipe or from the control port in
+copies of ``pipe-kept-local``.
+
+* Initial state: requester wins, or older wins with the store's budget
+  spent. Line B is in E. Thread 0 is in a transaction and has loaded B
+  (R0). Thread 1 is not in a transaction.
+* Cycle t: thread 1's plain store to B is in K2, meets R0 and wins. Thread
+  0's abort is registered and the store is retried.
+* Cycle t+1: thread 0's abort lands. Thread 0 then begins again and loads B,
+  or takes ownership of B for a store, before the store's retry is in K2.
+* Outcome without the replay: the load sets R0 on B, or the lookup sets W0,
+  and the store's retry meets thread 0 and aborts it a second time. Each
+  retry can meet the same race, so thread 0 can be aborted without bound
+  and the store is never written.
+* Expected: thread 0's load is replayed and its lookup retried while B is
+  kept, and neither touches R or W. The store's retry is written, and thread
+  0's reissued load then hits B, returns the stored data and sets R0. One
+  conflict abort is counted.
+* The same holds when thread 1 is in a transaction and its ownership
+  lookup of B is the winner. The traces found with the replay removed from
+  the control port end with thread 0's lookup setting W0 and thread 1's
+  retried lookup aborting it again.
+* In the traces found, an interrupt of thread 0 decided one cycle earlier
+  lands in cycle t, so the winner's own cause is dropped and the line is
+  still kept.
