@@ -632,7 +632,14 @@ Left out
   about 175 seconds more for its liveness check (436 seconds in all, three
   verifier threads, load average 20 to 27). It found no error but is over
   the limit, so ``pipe-kept-older`` leaves out the interrupts, and the
-  runs with snoops and with interrupts use requester wins.
+  runs with snoops and with interrupts use requester wins. The remote run
+  under older wins with kept lines explored 1,064,880 states and then
+  reported a state from which no kept line can end. There a transaction's
+  ReadUnique fill is kept out of the one way by its own W line, and the
+  remote run has neither interrupts nor a capacity abort, nor a snoop older
+  than the transaction. With the capacity abort of ``pipe-kept-older`` added
+  it explored 1,477,570 states in 194 seconds with no error (load average 5
+  to 10), which would exceed the limit at the usual load.
 * Interrupts and partial chunks in ``pipe-kept-older``, and there also a
   transaction's new loads and ownership lookups of the other line while
   it holds W in the way, which the block would end with a capacity abort.
@@ -655,7 +662,10 @@ Left out
   of the real retry with the holder is then not checked as a second abort.
 * The release of a drain operation's kept line when its ownership miss is
   taken in C3. The model keeps the line until the W bit is set or the store
-  is written.
+  is written. The checks cannot tell the two rules apart. A copy of
+  ``pipe-kept-local`` that lets the line go when the miss is taken passed
+  (232,201 states). A second abort by the store after its fill would there
+  be decided with no line kept, which no check can tell from a first one.
 * Data macros, claims and the C3 and C4 stages. The claims keep a write and
   a load's read off one macro in one cycle, and a load's value is fixed at
   C2.
