@@ -545,8 +545,10 @@ replayed and a transactional control-port operation of that thread on the
 line is retried, ahead of every conflict check and without setting R or W.
 A winner that meets a thread from which a line is already kept is replayed,
 retried or left in its buffer without a decision, and no abort is
-registered. A decision in the holder's abort cycle keeps the line as the
-block does, although its cause is dropped.
+registered. A decision in the holder's abort cycle keeps the line,
+although its cause is dropped. The load pipe and the fill path of the block
+do the same, but its drain makes no decision against a holder in its abort
+cycle and keeps no line there, which the model does not follow.
 
 =================  ==========================================================
 Winner             The kept line ends when
