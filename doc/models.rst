@@ -63,36 +63,37 @@ Results
 
 The figures below are from ``make model`` (three verifier threads, limit
 300 seconds), run beside other jobs on the 8-core build machine at a
-one-minute load average of 8 to 20. The time is wall-clock time, and for
+one-minute load average of 5 to 13. The time is wall-clock time, and for
 the runs with kept lines it includes the liveness check.
 
 ====================  ==============================================  ==========  ===========  ======  ======
 Run                   Configuration                                   States      Rules fired  Time    Result
 ====================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``     three caches, two lines, 5 steps                234,767     950,581      17 s    passed
-``msg-older``         as above, budget 2, tracker of one entry,       1,001,752   3,591,377    81 s    passed
+``msg-requester``     three caches, two lines, 5 steps                234,767     950,581      10 s    passed
+``msg-older``         as above, budget 2, tracker of one entry,       1,001,752   3,591,377    44 s    passed
                       progress bound 6
-``pipe-local``        one set, one way, two lines, two threads, one   727,853     7,286,511    96 s    passed
+``pipe-local``        one set, one way, two lines, two threads, one   725,402     7,270,931    69 s    passed
                       load pipe, tracker of one entry, no snoops,
                       loads of thread 0, plain stores of thread 1,
                       registered aborts, load beside a store,
                       ownership miss from K3, no kept lines
-``pipe-remote``       as above with snoops and no interrupts, loads   819,093     7,750,469    111 s   passed
+``pipe-remote``       as above with snoops and no interrupts, loads   819,093     7,750,469    89 s    passed
                       of thread 0 and stores of thread 1, late
                       tracker take, back-to-back snoops
-``pipe-kept-local``   as ``pipe-local`` under requester wins, with    260,276     2,575,248    58 s    passed
+``pipe-kept-local``   as ``pipe-local`` under requester wins, with    260,276     2,575,248    54 s    passed
                       kept lines
-``pipe-kept-remote``  as ``pipe-remote`` under requester wins, with   104,545     764,677      16 s    passed
+``pipe-kept-remote``  as ``pipe-remote`` under requester wins, with   104,545     764,677      11 s    passed
                       kept lines
-``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,794     4,781,276    102 s   passed
+``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,646     4,780,505    89 s    passed
                       interrupts other than the capacity abort, no
                       partial chunks
 ====================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
-met, and ``make model`` exits with status 0 after 750 seconds. At a load
-average of 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22
-``pipe-kept-older`` took 127 s. The message model's runs include the rule
+met, and ``make model`` exits with status 0 after 606 seconds. Before
+decision 23 the same runs took at most 111 s at a load average of 8 to 20.
+At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
+took 127 s. The message model's runs include the rule
 that a request keeps the transactional flag of its allocation.
 
 Message model
@@ -459,9 +460,11 @@ treats the thread as committed. A W hit is a committed drain (replay,
 retry or SnpRetry without budget), and the thread's R bits and signature
 meet nothing, so the other thread's plain store or ownership lookup can take
 effect in the cycle of the commit point. A COMMIT whose effect cycle is d+1
-meets the abort and has no effect. A decision in d+1 therefore treats the
-thread as active. It may refuse the access or lose to it again, and a second
-loss adds no abort. Loads, drain writes and fills of the losing thread in
+meets the abort and has no effect. A load or fill decision in d+1 therefore
+treats the thread as active. It may refuse the access or lose to it again,
+and a second loss adds no abort. An ownership lookup or drain write in K2
+that meets the thread in d+1 is retried without a decision, a refusal or a
+kept line, because the bits it sees are cleared at the end of that cycle. Loads, drain writes and fills of the losing thread in
 cycle d still set R, W or M, and the flash clear of d+1 removes them. An
 MSHR entry that the thread allocates in d is marked dead in d+1. Loads and
 stores of the thread accepted in d+1 carry the old epoch and are dropped,
@@ -545,10 +548,9 @@ replayed and a transactional control-port operation of that thread on the
 line is retried, ahead of every conflict check and without setting R or W.
 A winner that meets a thread from which a line is already kept is replayed,
 retried or left in its buffer without a decision, and no abort is
-registered. A decision in the holder's abort cycle keeps the line,
-although its cause is dropped. The load pipe and the fill path of the block
-do the same, but its drain makes no decision against a holder in its abort
-cycle and keeps no line there, which the model does not follow.
+registered. A load or fill decision in the holder's abort cycle keeps the
+line, although its cause is dropped, as in the block. The control port
+makes no decision there and keeps no line.
 
 =================  ==========================================================
 Winner             The kept line ends when
@@ -629,8 +631,8 @@ Left out
   seconds, and with one pipe after 2,020,000 states and 450 seconds, each
   with its queue still growing.
 * Kept lines in ``pipe-local`` and ``pipe-remote``, and kept lines beside
-  snoops under older wins. The local run under older wins with kept lines
-  and interrupts explored 1,635,856 states in about 260 seconds and needed
+  snoops under older wins. The runs below were made before decision 23.
+  The local run under older wins with kept lines and interrupts explored 1,635,856 states in about 260 seconds and needed
   about 175 seconds more for its liveness check (436 seconds in all, three
   verifier threads, load average 20 to 27). It found no error but is over
   the limit, so ``pipe-kept-older`` leaves out the interrupts, and the
@@ -649,8 +651,8 @@ Left out
   aborts that thread with cause capacity through the interrupt input, and
   a thread has no other capacity abort in that run. Without the capacity
   abort the run reported a state from which no kept line can end, in which
-  the thread waits for its own fill. With the capacity abort and every
-  access it explored 1,155,291 states in 199 seconds (load average 12 to
+  the thread waits for its own fill. Before decision 23, with the capacity
+  abort and every access, it explored 1,155,291 states in 199 seconds (load average 12 to
   14), so the partial chunks and the accesses above were taken out to keep
   the run within the limit under heavier load.
 * One kept line per unit and aborted thread. The model keeps one line per
@@ -841,12 +843,12 @@ and R invariant removed
 the same, with only ownership lookups  committed reads current               204,877
 beside loads and the read set kept
 invariant also removed
-no replay of a load on a line kept     kept line untouched                   40,189
+no replay of a load on a line kept     kept line untouched                   55,087
 from its thread
-the same, with that invariant removed  one abort per winner                  63,107
-no retry of a control-port operation   kept line untouched                   46,053
+the same, with that invariant removed  one abort per winner                  77,317
+no retry of a control-port operation   kept line untouched                   61,868
 on a line kept from its thread
-the same, with that invariant removed  one abort per winner                  86,128
+the same, with that invariant removed  one abort per winner                  95,945
 a plain store's kept line is not let   kept lines end                        260,765
 go when the store is written
 =====================================  ====================================  ==========
@@ -977,6 +979,10 @@ Decisions
     neither refuses the winner nor aborts it. A winner that meets a thread
     which already has a kept line makes no decision either, which bounds
     the aborts of a thread to one per kept line.
+23. An ownership lookup or drain write that meets a holder in the holder's
+    abort cycle is retried without a decision. The holder's R and W bits
+    are cleared only at the end of that cycle, so a decision there would
+    meet the holder that the operation's own earlier decision is aborting.
 
 The drop of writes made in the abort cycle itself also keeps the data
 macros free of aborted bytes, which the model does not follow. Without any
@@ -1143,10 +1149,9 @@ copies of ``pipe-kept-local``.
   kept, and neither touches R or W. The store's retry is written, and thread
   0's reissued load then hits B, returns the stored data and sets R0. One
   conflict abort is counted.
-* The same holds when thread 1 is in a transaction and its ownership
-  lookup of B is the winner. The traces found with the replay removed from
-  the control port end with thread 0's lookup setting W0 and thread 1's
-  retried lookup aborting it again.
-* In the traces found, an interrupt of thread 0 decided one cycle earlier
-  lands in cycle t, so the winner's own cause is dropped and the line is
-  still kept.
+* With the replay removed from the control port, thread 0's lookup sets W0
+  and thread 1's retried store aborts it again. The same holds when thread
+  1 is in a transaction and its ownership lookup of B is the winner, which
+  a form of the model without decision 23 reported.
+* In the traces found, an interrupt of thread 0 is also decided in cycle t,
+  which adds nothing, because the causes of one cycle give one abort.

@@ -705,6 +705,10 @@ begin
         if conflict & (tx[u] = Committed | committing[u]) then
           -- the committed drain holds the line, no budget used
           retry := true;
+        elsif conflict & abortNow[u] then
+          -- The holder's bits stay until the flash clear at the end of its abort
+          -- cycle, so the operation is retried without a decision or kept line.
+          retry := true;
         elsif conflict & tx[u] = Active then
           if !op.queried then
             error "conflict with a holder that was not active at the query";

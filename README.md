@@ -81,7 +81,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | +84.1 ps, no failing endpoint (+208.6 ps on 8c57c4e, before the kept lines of DR-34) | make synth (e3e15e1) |
 | RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.8% | make coverage |
 | test plan cover points (covergroup bins) | every reachable bin | 110 of 110, 1 bin declared unreachable | make coverage |
-| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 7 of 7 runs pass, the longest 111 s. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins | make model |
+| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 7 of 7 runs pass, the longest 89 s. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins | make model |
 | mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 44 of 44 rows pass: 40 killed, M39 and M47 proved equivalent by eqy, M22 and M36 waived and not run (known issues). No rows were drawn on the lines of the registered drain miss or the kept lines | make mutants (dv/mutants/run.sh), in .ci/run |
 
 ## Documents
