@@ -391,7 +391,8 @@ hold on the outer BEGIN that follows a conflict abort.
        aborted thread on the line, and so does a fill of a line that the
        drain keeps.
      - dr34_fill_requester_wins, dr34_fill_older_wins,
-       dr34_drain_requester_wins, dr34_drain_older_wins; lsu unit testbench
+       dr34_drain_requester_wins, dr34_drain_older_wins,
+       dr34_drain_store_retouch, dr34_abort_cycle_write; lsu unit testbench
        case kept_lines and the drain unit testbench; assertions in
        ewh_fill, ewh_drain and ewh_load_pipe that one operation aborts a
        holder at most once.
