@@ -823,9 +823,14 @@ cycle. A snoop keeps no line, because it is answered and not retried.
        another line (below).
    * - load
      - A load of the winning thread with the same load ID and line returns
-       data or has its miss taken, or, for a transactional winner, its
-       transaction commits or aborts. The core must send a replayed load
-       again, so a non-transactional winner always releases the line.
+       data or has its miss taken, the winning thread aborts or is in the
+       aborted state, or, for a transactional winner, its transaction
+       commits. The core must send a replayed load again, so a
+       non-transactional winner always releases the line. A load replayed
+       while its thread is in the aborted state need not be sent again,
+       because the loads of that state are discarded, so the abort releases
+       the line too. The aborted thread can then meet the same load a second
+       time after the winner's ACK.
 
 The fill path, the store drain and each load port keep at most one line per
 aborted thread. An access of one of them that would abort a thread from

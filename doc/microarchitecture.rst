@@ -700,9 +700,9 @@ thread) and goes to both load pipes and the drain.
    * - load port p
      - ``u_lsu.g_port[p].u_load_pipe.win_q[t]``, thread, load ID and line
      - the C3 of a load with the same thread, ID and line on either port
-       that answers with data or whose miss is acknowledged, or for a
-       transactional winner the abort pulse, an epoch change or the end of
-       its transaction
+       that answers with data or whose miss is acknowledged, the abort
+       pulse or the aborted state of the winning thread, or for a
+       transactional winner an epoch change or the end of its transaction
 
 A load pipe in C2 replays a transactional load whose line matches a kept
 line of its own thread, and the drain retries a transactional lookup, copy

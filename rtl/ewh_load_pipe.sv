@@ -418,7 +418,8 @@ module ewh_load_pipe
     done_o.line = line_of(c3_req_q.addr);
   end
 
-  // reservations of this port, by aborted thread
+  // Reservations of this port, by aborted thread. A plain winner's line is also let go once
+  // its own thread aborts, because the core may drop a load replayed in the aborted state.
   load_win_t [NumThreads-1:0] win_d;
 
   function automatic logic done_matches(load_done_t done, thread_t thread, load_id_t id,
@@ -431,8 +432,8 @@ module ewh_load_pipe
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (done_matches(done_o, win_q[thread].thread, win_q[thread].id, win_q[thread].line) ||
           done_matches(peer_done_i, win_q[thread].thread, win_q[thread].id, win_q[thread].line) ||
-          (win_q[thread].tx && (tx_abort_i[win_q[thread].thread] ||
-                                !tx_state_i[win_q[thread].thread].active ||
+          tx_abort_i[win_q[thread].thread] || tx_state_i[win_q[thread].thread].aborted ||
+          (win_q[thread].tx && (!tx_state_i[win_q[thread].thread].active ||
                                 tx_state_i[win_q[thread].thread].epoch != win_q[thread].epoch))) begin
         win_d[thread] = '0;
       end

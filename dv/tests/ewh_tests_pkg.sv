@@ -71,6 +71,10 @@ package ewh_tests_pkg;
         test_corner_same_core_conflict test = new(env);
         return test;
       end
+      "corner_same_core_conflict_2": begin
+        test_corner_same_core_conflict test = new(env);
+        return test;
+      end
       "corner_signature": begin
         test_corner_signature test = new(env);
         return test;

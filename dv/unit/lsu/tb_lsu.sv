@@ -1404,8 +1404,8 @@ module tb_lsu;
       end
     end
 
-    // kept lines: a winning load ends its reservation once it has performed, a transactional
-    // one also when its transaction ends
+    // kept lines: a winning load ends its reservation once it has performed or its thread
+    // aborts, a transactional one also when its transaction ends
     for (int port = 0; port < LoadPorts; port++) begin
       for (int thread = 0; thread < NumThreads; thread++) begin
         check(reserve_out[port][thread].valid == win_m[port][thread].valid &&
@@ -1435,8 +1435,9 @@ module tb_lsu;
       for (int thread = 0; thread < NumThreads; thread++) begin
         win_m_t win;
         win = win_m[port][thread];
-        if (win.valid && win.tx && (tx_abort[win.thread] || !tx_state[win.thread].active ||
-                                    tx_state[win.thread].epoch != win.epoch)) begin
+        if (win.valid && (tx_abort[win.thread] || tx_state[win.thread].aborted ||
+                          (win.tx && (!tx_state[win.thread].active ||
+                                      tx_state[win.thread].epoch != win.epoch)))) begin
           win_next[port][thread].valid = 1'b0;
         end
       end
