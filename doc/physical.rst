@@ -490,8 +490,10 @@ synthesis time. The c28a3e0 figures are those of the RTL with every abort
 cause registered and the retry predictor. The 8c57c4e figures are those of
 the same RTL with the drain's ownership miss registered, and the e3e15e1
 figures add the kept lines of DR-34 (the RTL of this tree).
-The reduced figures are those of the reduced build of commit 021d6db, whose
-netlist is the one of the gate-level checks below. The ewh_tx_mgr figures
+The reduced figures are those of the reduced builds of commits 021d6db and
+9afa7e3, whose netlists are those of the gate-level checks below. The
+9afa7e3 synthesis ran on a machine shared with layout and test runs, which
+explains its longer time. The ewh_tx_mgr figures
 predate the command register of ewh_tx_mgr.
 
 .. list-table::
@@ -615,6 +617,23 @@ predate the command register of ewh_tx_mgr.
        buffering, reduced, 021d6db
      - 48.7 (no failing endpoint)
      - make synth REDUCED=1
+   * - ewh_l1d cells after synthesis, reduced, 9afa7e3
+     - 301,409
+     - make synth REDUCED=1
+   * - ewh_l1d cell area after synthesis, reduced, 9afa7e3
+     - 62,692.1
+     - make synth REDUCED=1
+   * - ewh_l1d synthesis wall-clock time and peak memory, reduced, 9afa7e3
+     - 1 h 8 min 27 s and 1.35 GB
+     - make synth REDUCED=1
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       reduced, 9afa7e3
+     - -48,036.9 (3,262 failing endpoints)
+     - make synth REDUCED=1
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, reduced, 9afa7e3
+     - 79.0 (no failing endpoint)
+     - make synth REDUCED=1
    * - ewh_tx_mgr cells after synthesis
      - 1,021
      - make pnr PNR_UNITS=ewh_tx_mgr
@@ -635,9 +654,13 @@ The unit layouts below were made with ``make pnr PNR_UNITS=<unit>
 NUM_CORES=4`` (``REDUCED=1`` for ewh_tag_array), each in a work folder of
 its own, and read with ``make layouts LAYOUT_BUILDS="<work folders>"``.
 The RTL column gives the commit laid out. The rows of f900bf8 and 5dc2594
-were laid out with the input delays taken from the ideal clock, the row of
-021d6db with the constraints of this tree. Cells are counted after
-synthesis and the area is the routed design area.
+were laid out with the input delays taken from the ideal clock, the rows of
+021d6db and 9afa7e3 with the constraints of this tree. Cells are counted
+after synthesis and the area is the routed design area. The time is the sum
+of the flow's step logs, as make layouts gives it, on a machine shared with
+test and synthesis runs (load average 15 to 30 on 8 cores). The ewh_tx_mgr
+layout of 9afa7e3 ran with the flow's default of 8 threads, the others with
+``NUM_CORES=4``.
 
 .. list-table::
    :header-rows: 1
@@ -651,22 +674,39 @@ synthesis and the area is the routed design area.
      - Hold WC, BC
      - Unrouted, DRC
      - Result
+   * - ewh_tx_mgr
+     - 9afa7e3
+     - 2,041
+     - 291
+     - 983.9 and 1,438.2
+     - 6.3 and 17.2
+     - 0 and 0
+     - met, 37 min (make layouts)
+   * - ewh_apb_regs
+     - 9afa7e3
+     - 3,518
+     - 597
+     - 738.3 and 1,342.1
+     - 21.0 and 27.0
+     - 0 and 0
+     - met, 29 min (make layouts)
    * - ewh_store_buffer
      - 021d6db
      - 32,454
      - 4,236 after global routing
      - 0.3 at WC after global routing
      - 30.4 at WC after global routing
-     - stopped in detailed routing
-     - stopped by hand (Not run, below)
+     - no overflow in global routing, 9,811 violations at 40 % of the
+       second detailed-routing iteration
+     - missed after two attempts, stopped by hand (Misses, below)
    * - ewh_store_buffer
      - f900bf8
      - 32,447
      - 4,407 after global routing
      - 107.0 at WC after global routing
      - no violation after global routing
-     - in detailed routing
-     - stopped by hand (Not run, below)
+     - 12,615 violations after the first detailed-routing iteration
+     - stopped by hand (Misses, below)
    * - ewh_wb_buffer
      - f900bf8
      - 39,563
@@ -690,7 +730,7 @@ synthesis and the area is the routed design area.
      - none
      - none
      - none
-     - layout running (Not run, below)
+     - no result recorded (Misses, below)
    * - ewh_fabric
      - 5dc2594
      - 8,504
@@ -698,7 +738,7 @@ synthesis and the area is the routed design area.
      - none
      - none
      - none
-     - synthesized only (Not run, below)
+     - synthesized only (Misses, below)
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
@@ -973,28 +1013,42 @@ that was synthesized, with the gate-level targets of this revision.
        fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
        port, all with their valid at 0
    * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_ONE=1 REDUCED=1 GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
+     - the same, core 0 only, built against the RTL and tests of 021d6db
+       with the gate-level targets and testbench of 9afa7e3
+     - not finished: started twice, and both Verilator builds were
+       stopped in verilation, at 3.1 GB and with no error, after 27 and
+       9 minutes, when the available memory of the shared machine fell
+       below 4 GB
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth REDUCED=1, 301,409 cells with the 28 macros,
+       commit 9afa7e3
+     - passed: every output other than the six payloads known 4 cycles
+       after reset, and no payload field X while its valid is high (3 min
+       8 s and 3.4 GB under Icarus)
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_ONE=1 REDUCED=1 GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
      - the same, core 0 only
-     - not run (Not run, below)
+     - not finished, the Verilator build was still in verilation when
+       this was written (Misses, below)
 
-Not run
--------
+Misses
+------
 
-The layout of ewh_store_buffer on commit 021d6db was still in detailed
-routing when this was written, so make layouts, which needs the timing log
-of every layout it reads, was not run. The unit was laid out alone with
-``NUM_CORES=4`` on a machine shared with test and synthesis runs (load
-average about 24 on 8 cores). Global routing had no overflow on any layer
-and used 24 % of the routing resources, 45 % on M2 and 43 % on M3, so
-congestion is not the cause of the slow detailed routing and no flow
-setting was changed. The router's pin access took 21 minutes in global
-routing and 12 minutes again in detailed routing. The first
-router iteration took 27 minutes and ended with 12,239 violations, close to
-the 12,615 of the earlier run, with a peak of 10.4 GB. Most are on M2 at the
-cell pins (5,703 end-of-line keep-out, 1,116 shorts, 1,075 end-of-line
-spacing). The second iteration had
-9,811 violations at 40 % when the run was stopped by hand to free memory
-for the test runs, so whether the router converges is not known and the
-timing log that make layouts reads was not written.
+ewh_store_buffer is recorded as a miss after two attempts and is not laid
+out again. Both attempts were stopped by hand in detailed routing to free
+memory for test runs, so the timing log that make layouts reads was never
+written. The layout of 021d6db ran with ``NUM_CORES=4`` on a machine shared
+with test and synthesis runs (load average about 24 on 8 cores). Global
+routing had no overflow on any layer and used 24 % of the routing
+resources, 45 % on M2 and 43 % on M3, so congestion is not the cause of the
+slow detailed routing and no flow setting was changed. The router's pin
+access took 21 minutes in global routing and 12 minutes again in detailed
+routing. The first router iteration took 27 minutes and ended with 12,239
+violations, with a peak of 10.4 GB. Most are on M2 at the cell pins (5,703
+end-of-line keep-out, 1,116 shorts, 1,075 end-of-line spacing). The second
+iteration had 9,811 violations at 40 % when it was stopped, which is the
+best figure of either attempt. The layout of f900bf8 was stopped after its
+first iteration with 12,615 violations at 10.9 GB. The run before it left
+no log.
 
 The worst setup path after global routing runs from hold_line_i straight to
 lookup_o. It is timed from the reference flop at the input and from the
@@ -1004,22 +1058,39 @@ routed parasitics make it negative, the outputs are to be timed from the
 same reference flop as the inputs, which gives the path the insertion delay
 back.
 
-The earlier ewh_store_buffer layout of f900bf8 was stopped by hand in
-detailed routing after its first pass (12,615 violations, 10.9 GB) to free
-memory for test runs. The run before it left no log.
+The units below were not laid out on commit 9afa7e3.
 
-The ewh_wb_buffer layout was not run with the new input delays, because
-only one layout runs at a time and the ewh_store_buffer layout held the
-machine until this was written. The unit is synthesized in its work folder
-(39,563 cells). Its hold failures had the same cause as the 3,098 hold
-endpoints that ewh_store_buffer showed under the ideal clock, which are
-gone with the reference flop. The reduced ewh_tag_array and ewh_mshr,
-ewh_snoop, ewh_apb_regs and ewh_fabric have not been laid out on this RTL,
-for the same reason. ewh_lsu, ewh_age_fair, ewh_drain, ewh_fill and
-ewh_tx_mgr have not been laid out on this RTL either.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-make gate-smoke was not run on the reduced netlist. Its Verilator build
-needs several gigabytes and must not run beside a detailed routing, and the
-ewh_store_buffer routing lasted until this was written. The reset check of the same
-netlist (make gate) ran while that layout was in global routing. No
-laid-out netlist has been simulated.
+   * - Unit
+     - Reason
+   * - ewh_drain, ewh_fill, ewh_lsu (with ewh_load_pipe), ewh_mshr
+     - Their RTL is being changed, so a layout of this commit would not
+       stand for the design.
+   * - ewh_fabric
+     - Its layout was still running when this was written.
+   * - ewh_age_fair, ewh_signature, ewh_snoop, ewh_wb_buffer
+     - Not started. Layouts run one at a time, smallest first, and the
+       smaller units held the machine until this was written.
+   * - ewh_tag_array and ewh_mshr, reduced
+     - Not laid out on this RTL. The reduced ewh_tag_array layout of
+       5dc2594 left no result.
+   * - ewh_store_buffer
+     - Missed after two attempts (above).
+
+ewh_wb_buffer stopped in clock tree synthesis under the ideal clock, when
+its hold repair needed more buffers than the flow allows. That failure had
+the same cause as the 3,098 hold endpoints that ewh_store_buffer showed
+under the ideal clock, which are gone with the reference flop, but the unit
+has not been laid out with the reference flop.
+
+make gate-smoke has not passed on any netlist, so the requirement that the
+synthesized netlist passes one top-level test is not met yet. The Verilator
+build of the reduced netlist with core 0 only holds about 3.1 GB for more
+than 25 minutes in verilation on a shared machine, and it is stopped when
+the available memory falls below 4 GB so that it cannot starve the layout
+and test runs. None of the builds reached the C++ compile, so whether the
+GATE_ONE option builds without error is not known. No laid-out netlist has
+been simulated.
