@@ -94,7 +94,7 @@ Flow configuration
    * - ``MACRO_PLACE_HALO``
      - 2 µm by 2 µm
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40 %, 0.55
+     - 40 % (30 % for ewh_fabric), 0.55
 
 Synthesis is hierarchical by default because the flat mapping of the whole
 block did not finish. With ``SYNTH_HIERARCHICAL`` set, each unit is mapped
@@ -690,6 +690,15 @@ layout of 9afa7e3 ran with the flow's default of 8 threads, the others with
      - 21.0 and 27.0
      - 0 and 0
      - met, 29 min (make layouts)
+   * - ewh_fabric
+     - 9afa7e3
+     - 8,504
+     - none
+     - none
+     - none
+     - none
+     - missed, stopped in IO placement at 40 % utilization (Misses,
+       below)
    * - ewh_store_buffer
      - 021d6db
      - 32,454
@@ -1070,8 +1079,11 @@ The units below were not laid out on commit 9afa7e3.
      - Their RTL is being changed, so a layout of this commit would not
        stand for the design.
    * - ewh_fabric
+     - Missed in IO placement, then fixed in the flow configuration but
+       not laid out again (below).
+   * - ewh_age_fair
      - Its layout was still running when this was written.
-   * - ewh_age_fair, ewh_signature, ewh_snoop, ewh_wb_buffer
+   * - ewh_signature, ewh_snoop, ewh_wb_buffer
      - Not started. Layouts run one at a time, smallest first, and the
        smaller units held the machine until this was written.
    * - ewh_tag_array and ewh_mshr, reduced
@@ -1079,6 +1091,15 @@ The units below were not laid out on commit 9afa7e3.
        5dc2594 left no result.
    * - ewh_store_buffer
      - Missed after two attempts (above).
+
+The ewh_fabric layout of 9afa7e3 stopped in IO placement. The unit has
+2,500 ports, and at 40 % utilization its die (59.8 µm square) offers 2,428
+pin positions (error PPL-0024). ``syn/config.mk`` now sets
+``CORE_UTILIZATION`` to 30 % for ewh_fabric, which gives a 68.5 µm die, and
+with it the flow passed floorplan and IO placement (the flow's
+``3_2_place_iop.odb`` target). The rest of the layout was not run, because
+only one layout runs at a time and ewh_age_fair held the machine until this
+was written.
 
 ewh_wb_buffer stopped in clock tree synthesis under the ideal clock, when
 its hold repair needed more buffers than the flow allows. That failure had

@@ -36,6 +36,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+# ewh_fabric has 2,500 ports, more than the 2,428 pin positions on the edge of a die at 40 %
+ifeq ($(DESIGN_NAME),ewh_fabric)
+  export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
