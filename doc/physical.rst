@@ -1036,8 +1036,8 @@ that was synthesized, with the gate-level targets of this revision.
        8 s and 3.4 GB under Icarus)
    * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_ONE=1 REDUCED=1 GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
      - the same, core 0 only
-     - not finished, the Verilator build was still in verilation when
-       this was written (Misses, below)
+     - not finished: the Verilator build was still in verilation after
+       40 minutes, at 8.1 GB, when this was written (Misses, below)
 
 Misses
 ------
@@ -1082,7 +1082,8 @@ The units below were not laid out on commit 9afa7e3.
      - Missed in IO placement, then fixed in the flow configuration but
        not laid out again (below).
    * - ewh_age_fair
-     - Its layout was still running when this was written.
+     - Its layout was still in detailed routing when this was written
+       (below).
    * - ewh_signature, ewh_snoop, ewh_wb_buffer
      - Not started. Layouts run one at a time, smallest first, and the
        smaller units held the machine until this was written.
@@ -1101,6 +1102,13 @@ with it the flow passed floorplan and IO placement (the flow's
 only one layout runs at a time and ewh_age_fair held the machine until this
 was written.
 
+The ewh_age_fair layout of 9afa7e3 (11,463 cells) had no overflow in
+global routing, using 22 % of the routing resources (44 % on M2 and 37 % on
+M3), and no setup or hold violation after global routing, with 1,090 ps of
+clock slack at WC. Its first detailed-routing iteration took 11 minutes and
+ended with 4,120 violations at a peak of 4.7 GB. The second iteration had
+2,500 at 60 % when this was written, so its timing log was not yet written.
+
 ewh_wb_buffer stopped in clock tree synthesis under the ideal clock, when
 its hold repair needed more buffers than the flow allows. That failure had
 the same cause as the 3,098 hold endpoints that ewh_store_buffer showed
@@ -1109,9 +1117,9 @@ has not been laid out with the reference flop.
 
 make gate-smoke has not passed on any netlist, so the requirement that the
 synthesized netlist passes one top-level test is not met yet. The Verilator
-build of the reduced netlist with core 0 only holds about 3.1 GB for more
-than 25 minutes in verilation on a shared machine, and it is stopped when
-the available memory falls below 4 GB so that it cannot starve the layout
-and test runs. None of the builds reached the C++ compile, so whether the
-GATE_ONE option builds without error is not known. No laid-out netlist has
-been simulated.
+build of the reduced netlist with core 0 only holds about 3.1 GB for the
+first 30 minutes of verilation on a shared machine and then grows (8.1 GB
+after 40 minutes on the 9afa7e3 netlist). It is stopped when the available
+memory falls below 4 GB, so that it cannot starve the layout and test runs.
+None of the builds reached the C++ compile, so whether the GATE_ONE option
+builds without error is not known. No laid-out netlist has been simulated.
