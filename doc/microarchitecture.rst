@@ -716,8 +716,9 @@ abort of that thread for another operation. The fill's C2 defers without a
 conflict request, the drain's operation is retried without one, and the
 load replays. The fill install picker is round-robin and the store buffer
 offers its oldest lookup again, so the first operation returns and releases
-its line. A load port relies on the core sending its replayed load again, or on the abort of the winning thread.
-The retry of the operation that keeps a line ignores the other thread's
+its line. A load port relies on the core sending its replayed load again,
+or on the abort of the winning thread. The retry of the operation that
+keeps a line ignores the other thread's
 signature hit on that line, and each of the three units asserts that an
 operation never decides a second abort of the thread it keeps a line from
 (``c2_win`` of the load pipe, ``win`` of the drain, ``c2_keep`` of the
