@@ -408,6 +408,14 @@ package ewh_tests_pkg;
         test_dr34_abort_cycle_write test = new(env, 1);
         return test;
       end
+      "dr34_load_requester_wins": begin
+        test_dr34_load test = new(env, 0);
+        return test;
+      end
+      "dr34_load_older_wins": begin
+        test_dr34_load test = new(env, 1);
+        return test;
+      end
       "tx_random_predictor", "tx_random_predictor_2": begin
         test_tx_random test = new(env, 0);
         return test;

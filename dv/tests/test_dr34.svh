@@ -469,3 +469,274 @@ class test_dr34_abort_cycle_write extends ewh_abort_test;
     report_failures();
   endfunction
 endclass
+
+// Thread 1 holds W on a line in a transaction. Thread 0's load of the line
+// wins, aborts thread 1 and replays, and thread 1 begins again and loads or
+// stores the line as early as the core allows. Thread 0 has filled the MSHR
+// entries it may take with parked misses, so its reissued load keeps
+// replaying until they are released. Thread 1 holds one parked miss of its
+// own, which leaves it the reserved entries and lets its access to the line
+// take a miss while the winner cannot.
+class test_dr34_load extends ewh_abort_test;
+  localparam int FlagBase = 380000;
+  localparam int Rounds = 8;
+  localparam int Extras = DefaultCfg.MshrEntries - DefaultCfg.MshrReserved;
+
+  bit     older;
+  int     rounds = Rounds;
+  longint go_cycle[int];
+  longint done_cycle[int];
+
+  function new(ewh_env env, bit older);
+    super.new(env);
+    this.older = older;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    // a holder that keeps meeting the winner gives up after this many aborts
+    cfg.max_retries = 30;
+  endfunction
+
+  function int flag(int round, int step);
+    return FlagBase + 40 * round + step;
+  endfunction
+
+  // even rounds touch the line again with a load, odd rounds with a store
+  function bit store_retouch(int round);
+    return round % 2;
+  endfunction
+
+  function paddr_t round_line(int round);
+    return line_address((37 + 13 * round) % 128, 7800 + 20 * round + 10 * older);
+  endfunction
+
+  function paddr_t holder_line(int round);
+    return line_address((101 + 13 * round) % 128, 8200 + 20 * round + 10 * older);
+  endfunction
+
+  // thread 0's misses that take the entries it may allocate
+  function paddr_t extra_line(int round, int index);
+    return line_address((40 + 13 * round + 3 * index) % 128, 8400 + 20 * round + index + 10 * older);
+  endfunction
+
+  function void build(int round, ewh_script winner, ewh_script holder);
+    paddr_t line = round_line(round);
+
+    // the holder owns the line and keeps one plain miss parked
+    holder.wait_for(flag(round, 0));
+    holder.store_random(line);
+    holder.fence();
+    holder.load(holder_line(round));
+    holder.signal(flag(round, 7));
+
+    // winner: parked misses, then its transaction when older
+    winner.wait_for(flag(round, 10));
+    for (int i = 0; i < Extras; i++) winner.load(extra_line(round, i));
+    if (older) winner.tx_begin();
+    winner.signal(flag(round, 11));
+
+    // the holder's transaction: its first access after BEGIN is the line
+    holder.wait_for(flag(round, 8));
+    holder.tx_begin();
+    if (!store_retouch(round)) holder.load(line + 8);
+    holder.store_random(line + 32);
+    holder.signal(flag(round, 1));
+    holder.wait_for(flag(round, 9));
+    holder.tx_commit(1, 1);
+    holder.fence();
+    holder.signal(flag(round, 3));
+
+    // the winning load
+    winner.wait_for(flag(round, 2));
+    winner.load(line + 16);
+    if (older) winner.tx_commit(1, 1);
+    winner.fence();
+    winner.signal(flag(round, 4));
+  endfunction
+
+  virtual task body();
+    ewh_script winner = script(0);
+    ewh_script holder = script(1);
+
+    start(older);
+    for (int round = 0; round < rounds; round++) build(round, winner, holder);
+    submit(winner);
+    submit(holder);
+
+    for (int round = 0; round < rounds && !env.stopped; round++) run_round(round);
+    run_programs(100000);
+    finish();
+    if (env.stopped) return;
+    check();
+  endtask
+
+  function int extras_parked(int round);
+    int seen = 0;
+    for (int i = 0; i < Extras; i++) seen += env.home.parked_count(line_of(extra_line(round, i)));
+    return seen;
+  endfunction
+
+  // a drain operation of thread 1 on the line from a cycle on
+  function ewh_drain_op holder_op(line_addr_t line, longint first);
+    foreach (watch.drain_ops[i])
+    if (watch.drain_ops[i].core == 0 && watch.drain_ops[i].thread == 1 &&
+        watch.drain_ops[i].on(line) && watch.drain_ops[i].granted >= first)
+      return watch.drain_ops[i];
+    return null;
+  endfunction
+
+  task run_round(int round);
+    line_addr_t line = line_of(round_line(round));
+    longint since;
+
+    env.home.hold_fills(line_of(holder_line(round)));
+    for (int i = 0; i < Extras; i++) env.home.hold_fills(line_of(extra_line(round, i)));
+    env.flags[flag(round, 0)] = 1;
+    wait_flag(flag(round, 7));
+    for (int i = 0; i < 2000 && !env.stopped; i++) begin
+      if (env.home.parked_count(line_of(holder_line(round))) > 0) break;
+      env.wait_cycles(1);
+    end
+
+    env.flags[flag(round, 10)] = 1;
+    wait_flag(flag(round, 11));
+    for (int i = 0; i < 2000 && !env.stopped && extras_parked(round) < Extras; i++)
+      env.wait_cycles(1);
+
+    // the holder's store is looked up, which puts the line in its write set
+    since = env.cycle;
+    env.flags[flag(round, 8)] = 1;
+    wait_flag(flag(round, 1));
+    for (int i = 0; i < 500 && !env.stopped && holder_op(line, since) == null; i++)
+      env.wait_cycles(1);
+    env.wait_cycles(8);
+    go_cycle[round] = env.cycle;
+    env.flags[flag(round, 2)] = 1;
+
+    // the winner's misses wait long enough for the holder to begin again
+    env.wait_cycles(40 + 3 * round);
+    for (int i = 0; i < Extras; i++) env.home.release_fills(line_of(extra_line(round, i)), env.cycle);
+    for (int i = 0; i < 3000 && !env.stopped && performed(round) == Never; i++) env.wait_cycles(1);
+    env.home.release_fills(line_of(holder_line(round)), env.cycle);
+    env.wait_cycles(60);
+    env.flags[flag(round, 9)] = 1;
+    wait_flag(flag(round, 3));
+    wait_flag(flag(round, 4));
+    done_cycle[round] = env.cycle;
+  endtask
+
+  // the winner's first load of the line, accepted at the port
+  function ewh_load_seen winner_load(int round);
+    return watch.load_of(0, 0, line_of(round_line(round)), go_cycle[round]);
+  endfunction
+
+  // C2 of the winner's load with the same ID that returned data or had its
+  // miss taken, which is the first one not answered with a replay
+  function longint performed(int round);
+    line_addr_t line = line_of(round_line(round));
+    ewh_load_seen first = winner_load(round);
+    if (first == null) return Never;
+    foreach (watch.loads[i]) begin
+      ewh_load_seen load = watch.loads[i];
+      if (load.core == 0 && load.thread == 0 && load.id == first.id && line_of(load.addr) == line &&
+          load.accepted >= first.accepted && load.answered != Never && load.status == LoadOk)
+        return load.accepted + 2;
+    end
+    return Never;
+  endfunction
+
+  // conflict aborts of the holder on the line from a load pipe
+  function int load_aborts(line_addr_t line, longint first, longint last);
+    int total = 0;
+    foreach (watch.requests[i]) begin
+      ewh_source_request request = watch.requests[i];
+      if (request.core == 0 && request.thread == 1 && request.source == SourceLoad &&
+          request.request.cause == CauseConflict && request.request.line == line &&
+          request.cycle >= first && request.cycle <= last)
+        total++;
+    end
+    return total;
+  endfunction
+
+  function void check();
+    int reached = 0;
+    for (int round = 0; round < rounds; round++) begin
+      line_addr_t line = line_of(round_line(round));
+      longint go = go_cycle.exists(round) ? go_cycle[round] : Never;
+      longint done = done_cycle.exists(round) ? done_cycle[round] : Never;
+      ewh_load_seen first_load;
+      ewh_source_request request = null;
+      longint decision = Never;
+      longint perform;
+      longint last;
+      ewh_command_seen again = null;
+      ewh_load_seen touch_load = null;
+      ewh_drain_op touch_op = null;
+      longint touched = Never;
+      ewh_port_event committed = null;
+      int from_loads;
+      int conflicts;
+      string where;
+
+      if (done == Never) begin
+        fail("not finished", $sformatf("round %0d (line %h) never finished", round, line));
+        continue;
+      end
+      first_load = winner_load(round);
+      perform = performed(round);
+      last = perform == Never ? done : perform + 4;
+      foreach (watch.requests[i])
+      if (request == null && watch.requests[i].core == 0 && watch.requests[i].thread == 1 &&
+          watch.requests[i].source == SourceLoad && watch.requests[i].request.line == line &&
+          watch.requests[i].cycle >= go && watch.requests[i].cycle <= done)
+        request = watch.requests[i];
+      if (request != null) decision = request.cycle - 1;
+      if (decision != Never) again = watch.command_of(0, 1, TxBegin, decision + 1, done);
+      if (again != null && !store_retouch(round)) begin
+        touch_load = watch.load_of(0, 1, line, again.cycle + 1);
+        if (touch_load != null) touched = touch_load.accepted + 2;
+      end
+      if (again != null && store_retouch(round)) begin
+        touch_op = holder_op(line, again.cycle + 1);
+        if (touch_op != null) touched = touch_op.decided;
+      end
+      if (again != null) committed = watch.commit_of(0, 1, again.cycle, done);
+      from_loads = decision == Never ? 0 : load_aborts(line, decision + 1, done);
+      conflicts = watch.aborts_in(0, 1, go, last);
+      where = $sformatf(
+          "round %0d (line %h, %s again): winner's load accepted in cycle %0d, decided against the holder in cycle %0d, holder BEGIN again in cycle %0d, its %s decided in cycle %0d, winner performed in cycle %0d, %0d load-pipe conflict aborts of the holder, %0d reported",
+          round,
+          line,
+          store_retouch(round) ? "store" : "load",
+          first_load == null ? -1 : first_load.accepted,
+          decision == Never ? -1 : decision,
+          again == null ? -1 : again.cycle,
+          store_retouch(round) ? "lookup" : "load C2",
+          touched == Never ? -1 : touched,
+          perform == Never ? -1 : perform,
+          from_loads,
+          conflicts
+      );
+      env.note(where);
+      if (decision == Never) begin
+        fail("no abort", {where, ": the winning load never aborted the holder"});
+        continue;
+      end
+      if (perform == Never) fail("not performed", {where, ": the winner's load never returned data"});
+      if (committed == null) fail("no commit", {where, ": the holder's transaction never committed"});
+
+      // the case: the holder touches the line again before the winner has performed
+      if (touched == Never || touched >= perform) continue;
+      reached++;
+      if (from_loads != 1 || conflicts != 1)
+        fail("aborted again", {where, ": expected exactly one conflict abort of the holder"});
+      if (touch_load != null && touch_load.status != LoadReplay)
+        fail("not kept", {where, ": the holder's load of the kept line was not replayed"});
+    end
+    env.note($sformatf("rounds with the holder's access ahead of the winning load: %0d", reached));
+    if (reached == 0)
+      env.error("test", "case not reached: no holder access came before the winning load performed");
+    report_failures();
+  endfunction
+endclass
