@@ -392,6 +392,7 @@ hold on the outer BEGIN that follows a conflict abort.
        drain keeps.
      - dr34_fill_requester_wins, dr34_fill_older_wins,
        dr34_drain_requester_wins, dr34_drain_older_wins,
+       dr34_load_requester_wins, dr34_load_older_wins,
        dr34_drain_store_retouch, dr34_abort_cycle_write; lsu unit testbench
        case kept_lines and the drain unit testbench; assertions in
        ewh_fill, ewh_drain and ewh_load_pipe that one operation aborts a
