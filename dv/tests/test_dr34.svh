@@ -675,6 +675,9 @@ class test_dr34_load extends ewh_abort_test;
       ewh_drain_op touch_op = null;
       longint touched = Never;
       ewh_port_event committed = null;
+      ewh_miss_seen ownership = null;
+      string kind = "load";
+      string step = "load C2";
       int from_loads;
       int conflicts;
       string where;
@@ -698,8 +701,11 @@ class test_dr34_load extends ewh_abort_test;
         if (touch_load != null) touched = touch_load.accepted + 2;
       end
       if (again != null && store_retouch(round)) begin
+        kind = "store";
+        step = "lookup";
         touch_op = holder_op(line, again.cycle + 1);
         if (touch_op != null) touched = touch_op.decided;
+        ownership = watch.miss_of(0, 1, line, again.cycle + 1);
       end
       if (again != null) committed = watch.commit_of(0, 1, again.cycle, done);
       from_loads = decision == Never ? 0 : load_aborts(line, decision + 1, done);
@@ -708,11 +714,11 @@ class test_dr34_load extends ewh_abort_test;
           "round %0d (line %h, %s again): winner's load accepted in cycle %0d, decided against the holder in cycle %0d, holder BEGIN again in cycle %0d, its %s decided in cycle %0d, winner performed in cycle %0d, %0d load-pipe conflict aborts of the holder, %0d reported",
           round,
           line,
-          store_retouch(round) ? "store" : "load",
+          kind,
           first_load == null ? -1 : first_load.accepted,
           decision == Never ? -1 : decision,
           again == null ? -1 : again.cycle,
-          store_retouch(round) ? "lookup" : "load C2",
+          step,
           touched == Never ? -1 : touched,
           perform == Never ? -1 : perform,
           from_loads,
@@ -733,6 +739,10 @@ class test_dr34_load extends ewh_abort_test;
         fail("aborted again", {where, ": expected exactly one conflict abort of the holder"});
       if (touch_load != null && touch_load.status != LoadReplay)
         fail("not kept", {where, ": the holder's load of the kept line was not replayed"});
+      if (ownership != null && ownership.cycle < perform)
+        fail("not kept", {where, $sformatf(
+             ": the holder's store asked for ownership of the kept line in cycle %0d",
+             ownership.cycle)});
     end
     env.note($sformatf("rounds with the holder's access ahead of the winning load: %0d", reached));
     if (reached == 0)
