@@ -214,17 +214,15 @@ Results
 -------
 
 The figures below were measured with ``make coverage`` on the test list of
-113 tests. The 10 known failures among them (the seed-61 every-counter
-fairness runs with the retry predictor off and on, their requester-wins
-contrast, one one-counter predictor run, the two drain DR-34 tests,
-abort_cycle_ownership and reset_mid_traffic) are run as well and are not
-counted as failures.
+116 tests. The 5 known failures among them (the seed-61 every-counter
+fairness runs with the retry predictor off and on, and their requester-wins
+contrast) are run as well and are not counted as failures.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
 Line              572      582    98.3     pass
-Branch            741      750    98.8     pass
+Branch            739      748    98.8     pass
 Cover-point bins  110      110    100.0    pass, 1 unreachable
 ================  =======  =====  =======  ==================
 

@@ -600,6 +600,23 @@ predate the command register of ewh_tx_mgr.
        buffering, e3e15e1
      - +84.1 (no failing endpoint)
      - make synth
+   * - ewh_l1d cells after synthesis, 14bc6f1
+     - 382,304
+     - make synth
+   * - ewh_l1d cell area after synthesis, 14bc6f1
+     - 72,321.5
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 14bc6f1
+     - 1 h 18 min 44 s and 1.64 GB, beside a CI run and two layouts
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       14bc6f1
+     - -20,004.6 (8,494 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 14bc6f1
+     - -28.2 (1 failing endpoint)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -917,9 +934,18 @@ pre-placement buffering (make synth). The worst path, +208.6, runs from the
 drain's registered refusal release to the load-request ready output, and
 the next ones, +240.3, end at the MSHR target offsets. The kept lines of
 DR-34 (Design review) came later. With them, on commit e3e15e1, whose RTL is
-that of this tree, no endpoint fails either. The worst path, +84.1, runs
-from the drain's C2 thread register through the kept-line compare to the
-drain's C1 register.
+that of an earlier tree, no endpoint fails either. The worst path, +84.1,
+runs from the drain's C2 thread register through the kept-line compare to
+the drain's C1 register.
+
+On commit 14bc6f1, the RTL of this tree, the drain keeps its line until the
+store is written, an older entry can take a kept line over, and a drain
+operation makes no decision in a holder's abort cycle. One endpoint fails
+after pre-placement buffering, load_req_ready_o[0] at -28.2. The path starts
+at the drain's C2 thread register, passes through the store buffer of that
+thread and back into the drain's write decision, and ends in the macro
+scheduler's ready for load port 0, an output with 625 of output delay. It is
+not fixed in this tree.
 
 Gate-level check
 ----------------
