@@ -1102,13 +1102,13 @@ The units below were not laid out on commit 9afa7e3.
    * - Unit
      - Reason
    * - ewh_drain, ewh_fill, ewh_lsu (with ewh_load_pipe), ewh_mshr
-     - Their RTL is being changed, so a layout of this commit would not
-       stand for the design.
+     - Their RTL changed after this commit (the kept lines of DR-34), so a
+       layout of this commit would not stand for the design.
    * - ewh_fabric
-     - Missed in IO placement, then fixed in the flow configuration but
-       not laid out again (below).
+     - Missed in IO placement, then fixed in the flow configuration and
+       laid out again, still in detailed routing (below).
    * - ewh_age_fair
-     - Its layout was still in detailed routing when this was written
+     - Its second run was still in detailed routing when this was written
        (below).
    * - ewh_signature, ewh_snoop, ewh_wb_buffer
      - Not started. Layouts run one at a time, smallest first, and the
@@ -1124,16 +1124,20 @@ The ewh_fabric layout of 9afa7e3 stopped in IO placement. The unit has
 pin positions (error PPL-0024). ``syn/config.mk`` now sets
 ``CORE_UTILIZATION`` to 30 % for ewh_fabric, which gives a 68.5 µm die, and
 with it the flow passed floorplan and IO placement (the flow's
-``3_2_place_iop.odb`` target). The rest of the layout was not run, because
-only one layout runs at a time and ewh_age_fair held the machine until this
-was written.
+``3_2_place_iop.odb`` target). A second layout at 30 % (the RTL of ewh_fabric
+is unchanged since 9afa7e3) found no setup or hold violation after global
+routing and ended its first detailed-routing iteration with 2,432
+violations. It was still routing when this was written.
 
 The ewh_age_fair layout of 9afa7e3 (11,463 cells) had no overflow in
 global routing, using 22 % of the routing resources (44 % on M2 and 37 % on
 M3), and no setup or hold violation after global routing, with 1,090 ps of
 clock slack at WC. Its first detailed-routing iteration took 11 minutes and
-ended with 4,120 violations at a peak of 4.7 GB. The second iteration had
-2,500 at 60 % when this was written, so its timing log was not yet written.
+ended with 4,120 violations at a peak of 4.7 GB. That run was stopped in its
+second iteration, and a second run resumed from global routing. Its
+detailed-routing iterations ended with 4,120, 824, 525, 26, 5 and 5
+violations, and it was still in its later iterations with 5 violations when
+this was written, so its timing log was not yet written.
 
 ewh_wb_buffer stopped in clock tree synthesis under the ideal clock, when
 its hold repair needed more buffers than the flow allows. That failure had

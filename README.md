@@ -127,7 +127,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The retry predictor does not meet the fairness target on the every-counter workload | On this tree, with the predictor on at its reset values (K 5, HOLD_CAP 4,096), no transaction takes more than 13 conflict aborts and the one-counter runs meet the target on every seed (0.852 at worst), but over seeds 61 to 65 the every-counter runs give lowest over highest commit counts of 0.450 to 0.717 (budget 16) and 0.446 to 0.629 (budget 1,024), and the lowest thread commits only 58 to 81 and 38 to 46 transactions in the 200,000-cycle window (make test and make fairness). The cause is the capture effect of exponential back-off. It was found from runs of the RTL before the registered drain miss and the kept lines of DR-34, and the figures of the analysis below are from that RTL. A thread that commits begins its next transaction within 20 cycles, while each thread that lost a conflict sits out a hold that grows with its run, and a held thread holds no line, so the thread that just committed runs unopposed. At budget 16 and seed 61, all seven other threads were between a conflict abort and their next BEGIN at 600 of the 739 commits in the window, the mean time from a conflict abort to the next BEGIN was 851 to 1,081 cycles per thread against a mean committed length of 171 to 246 cycles, and 53% to 69% of each thread's commits followed its own previous commit directly (91 of the 131 of core 0 thread 0). The thread that has lost most often carries the oldest timestamp and would win at once, but it also draws the longest hold. The unit adds to the effect, because a thread that commits unopposed measures short transactions and then draws short holds (core 0 thread 0 averaged 171 cycles from BEGIN to commit, the others 187 to 246). Equal timestamps play no part (no BEGIN in the windows of seed 61 took the timestamp of another thread's transaction), and the workload is the same for every thread (the leading thread changes with the seed and the budget, and core 0 thread 0 leads only at budget 16, seed 61). A lower HOLD_CAP, written by the test (`+hold_cap`), trades commits for fairness. At seed 61 a cap of 1,024 gives ratios of 0.694 (budget 16) and 0.783 (budget 1,024), and a cap of 512 gives 0.833 and 0.889 with at most 13 conflict aborts, but the lowest thread then commits 50 and 32 transactions in the 200,000-cycle window against 76 and 47 at the reset cap. At that rate the 200-commit floor needs a window of about 800,000 cycles at budget 16 and 1,250,000 at budget 1,024. With a cap of 512, budget 16, seed 61 and an 800,000-cycle window (`+hold_cap=512 +window=800000 +max_cycles=2000000`), the run meets all three targets: ratio 0.901, lowest 219 and highest 243 commits, at most 13 conflict aborts of one transaction. That run takes about 20 minutes of CPU time, beyond what CI allows, and budget 1,024 and the other seeds were not run with a lower cap. No change of the RTL or of the reset values was made. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. In the CI run of 14bc6f1 it reached the 900 s wall-clock limit of one test before the end of its window, on a machine that also ran a synthesis and two layouts, so that run gave no figure. |
 | Timing at 320 MHz misses by 28.2 ps at one output, and is shown before placement only | make synth on 14bc6f1, the RTL of this tree, leaves one failing endpoint after pre-placement buffering: load_req_ready_o[0] at -28.2 ps. The path starts at the thread of the drain's C2 operation, runs through the store buffer of that thread and back into the drain's write decision, and ends in the macro scheduler's load-port ready, which is an output of the block with 625 ps of output delay. e3e15e1, before the drain kept its line until the store is written and before a holder's abort cycle stopped its decisions, had no failing endpoint (+84.1 ps), and c28a3e0 failed by 63.8 ps over 307 endpoints. The path was not fixed in this tree. The whole block is not placed or routed, so wire delay after placement is not measured (doc/physical.rst). |
-| Layout is unit by unit and partial | On 9afa7e3 ewh_tx_mgr and ewh_apb_regs meet every target (make pnr, doc/physical.rst), and ewh_signature did on 5dc2594. Input delays are taken from the clock at a flop of the design (syn/constraints.sdc), because the flops that drive a unit's inputs in the block sit on the same clock tree. ewh_store_buffer is a miss after two attempts and is not laid out again. Its layout of 021d6db routed globally without overflow and was stopped by hand at 40% of the second detailed-routing iteration with 9,811 router violations (10.4 GB, about 27 minutes an iteration), so no timing log was written. ewh_drain, ewh_fill, ewh_lsu and ewh_mshr were not laid out, because their RTL changed with the kept lines. ewh_fabric stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk now gives it 30%, with which IO placement passes, but the layout was not run again. ewh_signature, ewh_snoop and ewh_wb_buffer were not started, because layouts run one at a time. The ewh_age_fair layout was still in detailed routing when this was written (4,120 router violations after the first iteration, none of setup or hold after global routing). The reduced ewh_tag_array and ewh_mshr were not laid out on this RTL. |
+| Layout is unit by unit and partial | On 9afa7e3 ewh_tx_mgr and ewh_apb_regs meet every target (make pnr, doc/physical.rst), and ewh_signature did on 5dc2594. Input delays are taken from the clock at a flop of the design (syn/constraints.sdc), because the flops that drive a unit's inputs in the block sit on the same clock tree. ewh_store_buffer is a miss after two attempts and is not laid out again. Its layout of 021d6db routed globally without overflow and was stopped by hand at 40% of the second detailed-routing iteration with 9,811 router violations (10.4 GB, about 27 minutes an iteration), so no timing log was written. ewh_drain, ewh_fill, ewh_lsu and ewh_mshr were not laid out, because their RTL changed with the kept lines. ewh_fabric stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk now gives it 30%, and its second layout passed global routing without a setup or hold violation and was still in detailed routing (2,432 router violations after the first iteration) when this was written. ewh_signature, ewh_snoop and ewh_wb_buffer were not started, because layouts run one at a time. The second ewh_age_fair layout was still in detailed routing when this was written, with 5 router violations after its sixth iteration (4,120 after the first) and no setup or hold violation after global routing. The reduced ewh_tag_array and ewh_mshr were not laid out on this RTL. |
 | The top-level test on the netlist has not passed | make -C syn gate on the netlist of make synth REDUCED=1 of 9afa7e3 (301,409 cells, ASAP7 cell models and the macro models of syn/) leaves reset with every output known except the payloads that doc/interface.rst leaves undefined while their valid is low, and none of those is X under a high valid, as did the netlist of 021d6db. make -C syn gate-smoke with GATE_ONE=1 and REDUCED=1 (core 0 on the netlist) did not finish. Its Verilator build stays in verilation at about 3.1 GB for its first 30 minutes on the shared machine and was stopped twice on the 021d6db netlist when the available memory fell below 4 GB. The build on the 9afa7e3 netlist was still in verilation after 40 minutes, at 8.1 GB, when this was written. None of them reached the C++ compile, so whether that option builds is not known. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
