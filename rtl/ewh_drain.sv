@@ -15,12 +15,12 @@ module ewh_drain
     input core_id_t   core_id_i,
     input timestamp_t time_i,
 
-    input  sb_entry_t [NumThreads-1:0] sb_head_i,
-    output logic      [NumThreads-1:0] sb_pop_o,
-    input  sb_entry_t [NumThreads-1:0] sb_lookup_i,
-    output sb_mark_t  [NumThreads-1:0] sb_mark_o,
+    input  sb_entry_t  [NumThreads-1:0]                sb_head_i,
+    output logic       [NumThreads-1:0]                sb_pop_o,
+    input  sb_entry_t  [NumThreads-1:0]                sb_lookup_i,
+    output sb_mark_t   [NumThreads-1:0]                sb_mark_o,
     output logic       [NumThreads-1:0][HoldLines-1:0] sb_hold_valid_o,
-    output line_addr_t [  HoldLines-1:0]               sb_hold_line_o,
+    output line_addr_t [ HoldLines-1:0]                sb_hold_line_o,
 
     output ctrl_req_t                                   ctrl_req_o,
     input  logic                                        ctrl_gnt_i,
@@ -31,6 +31,7 @@ module ewh_drain
     output state_update_t                               ctrl_update_o,
     output line_access_t                                access_o,
     input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t    [Macros-1:0]                 macro_rmeta_i,
 
     output logic     wb_push_valid_o,
     input  logic     wb_push_ready_i,
@@ -70,19 +71,17 @@ module ewh_drain
     input  logic                          device_dat_ready_i,
     output fab_dat_out_t                  device_dat_o,
     input  logic                          device_ack_valid_i,
-    input  logic         [TxnIdWidth-1:0] device_ack_txn_i
+    input  logic         [TxnIdWidth-1:0] device_ack_txn_i,
+
+    output ecc_report_t ecc_report_o
 );
 
   localparam int unsigned ChunkOffset = $clog2(ChunkBytes);
   localparam int unsigned ChunkAddrWidth = PaddrWidth - ChunkOffset;
-  localparam int unsigned Candidates = 2 * NumThreads;
-  localparam int unsigned CandidateWidth = $clog2(Candidates);
-  // one pending copy for every write-back entry the drain may fill
   localparam int unsigned CopySlots = Cfg.WbEntries - 1;
   localparam int unsigned SlotWidth = $clog2(CopySlots);
 
   typedef logic [ChunkAddrWidth-1:0] chunk_addr_t;
-  typedef logic [CandidateWidth-1:0] candidate_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [CopySlots-1:0] slot_mask_t;
 
@@ -103,15 +102,6 @@ module ewh_drain
     epoch_t                  epoch;
     slot_t                   slot;
   } op_t;
-
-  // operation that aborted a holder and is retried, by aborted thread
-  typedef struct packed {
-    logic                    valid;
-    logic [SbIndexWidth-1:0] index;
-    line_addr_t              line;
-    logic                    tx;
-    epoch_t                  epoch;
-  } win_t;
 
   typedef struct packed {
     op_t  op;
@@ -138,24 +128,13 @@ module ewh_drain
   function automatic logic [ChunksPerLine-1:0] op_bank(op_t op);
     return ChunksPerLine'(1) << op.chunk[OffsetWidth-ChunkOffset-1:0];
   endfunction
-
-  function automatic line_addr_t chunk_line(chunk_addr_t chunk);
-    return chunk[ChunkAddrWidth-1:OffsetWidth-ChunkOffset];
-  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   op_t c1_q;
   op_t c2_q;
   late_t c3_q;
-  candidate_t pointer_q;
-
-  // pending WriteClean copies of lines dirty before BEGIN
-  slot_mask_t copy_valid_q;
-  slot_mask_t copy_busy_q;
-  thread_t [CopySlots-1:0] copy_thread_q;
-  logic [CopySlots-1:0][SbIndexWidth-1:0] copy_index_q;
-  chunk_addr_t [CopySlots-1:0] copy_chunk_q;
-  epoch_t [CopySlots-1:0] copy_epoch_q;
+  op_t request_op;
+  thread_t thread2;
 
   // per-thread work in flight
   logic [NumThreads-1:0] write_busy;
@@ -190,100 +169,106 @@ module ewh_drain
     end
   end
 
-  // request candidates: head writes first, then ownership lookups
-  op_t  [Candidates-1:0] candidate;
-  logic [Candidates-1:0] eligible;
-  logic [Candidates-1:0] committed;
-  logic [Candidates-1:0] pool;
+  // pending WriteClean copies of lines dirty before BEGIN
+  epoch_t [NumThreads-1:0] thread_epoch;
+  logic copy_in_c1;
+  logic copy_request;
+  thread_t copy_thread;
+  logic [SbIndexWidth-1:0] copy_index;
+  chunk_addr_t copy_chunk;
+  epoch_t copy_epoch;
+  slot_t copy_slot;
+  op_t copy_op;
+  slot_mask_t slot_match;
+  slot_mask_t slot_free;
+  slot_mask_t slot_allocate;
+  slot_mask_t slot_done;
+  slot_mask_t slot_retry;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      candidate[thread].valid = 1'b1;
-      candidate[thread].kind = OpWrite;
-      candidate[thread].thread = thread_t'(thread);
-      candidate[thread].index = sb_head_i[thread].index;
-      candidate[thread].chunk = sb_head_i[thread].addr[PaddrWidth-1:ChunkOffset];
-      candidate[thread].tx = sb_head_i[thread].tx;
-      candidate[thread].full = &sb_head_i[thread].mask;
-      candidate[thread].epoch = tx_state_i[thread].epoch;
-      candidate[thread].slot = '0;
-      eligible[thread] = sb_head_i[thread].valid && sb_head_i[thread].owned &&
-          !sb_head_i[thread].device && !write_busy[thread] && !read_merge_in_c1;
-      committed[thread] = sb_head_i[thread].committed;
-
-      candidate[NumThreads+thread].valid = 1'b1;
-      candidate[NumThreads+thread].kind = OpLookup;
-      candidate[NumThreads+thread].thread = thread_t'(thread);
-      candidate[NumThreads+thread].index = sb_lookup_i[thread].index;
-      candidate[NumThreads+thread].chunk = sb_lookup_i[thread].addr[PaddrWidth-1:ChunkOffset];
-      candidate[NumThreads+thread].tx = sb_lookup_i[thread].tx;
-      candidate[NumThreads+thread].full = 1'b0;
-      candidate[NumThreads+thread].epoch = tx_state_i[thread].epoch;
-      candidate[NumThreads+thread].slot = '0;
-      eligible[NumThreads+thread] = sb_lookup_i[thread].valid;
-      committed[NumThreads+thread] = 1'b0;
+      thread_epoch[thread] = tx_state_i[thread].epoch;
     end
   end
 
-  // committed writes go ahead of the other candidates
-  assign pool = |(eligible & committed) ? (eligible & committed) : eligible;
+  assign copy_in_c1 = c1_q.valid && c1_q.kind == OpCopy;
 
-  logic pick_valid;
-  candidate_t pick;
-
-  always_comb begin
-    pick_valid = 1'b0;
-    pick = pointer_q;
-    for (int offset = Candidates - 1; offset >= 0; offset--) begin
-      if (pool[pointer_q+candidate_t'(offset)]) begin
-        pick_valid = 1'b1;
-        pick = pointer_q + candidate_t'(offset);
-      end
-    end
-  end
-
-  // copy requests, ahead of everything else and round-robin over the slots, so that
-  // neither thread's copies wait behind a stream of the other's in lower slots
-  slot_mask_t copy_waiting;
-  slot_mask_t copy_pick;
-  slot_t copy_slot;
-  logic copy_in_c1;
-  logic copy_request;
-  op_t copy_op;
-  op_t request_op;
-
-  always_comb begin
-    for (int slot = 0; slot < CopySlots; slot++) begin
-      copy_waiting[slot] = copy_valid_q[slot] && !copy_busy_q[slot] &&
-          copy_epoch_q[slot] == tx_state_i[copy_thread_q[slot]].epoch;
-    end
-  end
-
-  assign copy_in_c1   = c1_q.valid && c1_q.kind == OpCopy;
-  assign copy_request = (copy_waiting != '0) && wb_push_room_i && !copy_in_c1 && !read_merge_in_c1;
-
-  ewh_rr_arb #(
-      .Cfg(Cfg),
-      .N  (CopySlots)
-  ) u_copy_arb (
+  ewh_drain_copy #(
+      .Cfg(Cfg)
+  ) u_copy (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(copy_waiting),
-      .accept_i(ctrl_gnt_i && copy_request),
-      .gnt_o(copy_pick),
-      .gnt_index_o(copy_slot)
+      .epoch_i(thread_epoch),
+      .tx_abort_i(tx_abort_i),
+      .allow_i(wb_push_room_i && !copy_in_c1 && !read_merge_in_c1),
+      .ctrl_gnt_i(ctrl_gnt_i),
+      .request_o(copy_request),
+      .request_thread_o(copy_thread),
+      .request_index_o(copy_index),
+      .request_chunk_o(copy_chunk),
+      .request_epoch_o(copy_epoch),
+      .request_slot_o(copy_slot),
+      .c2_thread_i(thread2),
+      .c2_index_i(c2_q.index),
+      .c2_chunk_i(c2_q.chunk),
+      .c2_epoch_i(c2_q.epoch),
+      .slot_match_o(slot_match),
+      .slot_free_o(slot_free),
+      .slot_allocate_i(slot_allocate),
+      .slot_done_i(slot_done),
+      .slot_retry_i(slot_retry)
   );
 
   always_comb begin
     copy_op.valid = 1'b1;
     copy_op.kind = OpCopy;
-    copy_op.thread = copy_thread_q[copy_slot];
-    copy_op.index = copy_index_q[copy_slot];
-    copy_op.chunk = copy_chunk_q[copy_slot];
+    copy_op.thread = copy_thread;
+    copy_op.index = copy_index;
+    copy_op.chunk = copy_chunk;
     copy_op.tx = 1'b1;
     copy_op.full = 1'b0;
-    copy_op.epoch = copy_epoch_q[copy_slot];
+    copy_op.epoch = copy_epoch;
     copy_op.slot = copy_slot;
+  end
+
+  // head write or ownership lookup
+  logic pick_valid;
+  logic pick_write;
+  thread_t pick_thread;
+  logic [SbIndexWidth-1:0] pick_index;
+  chunk_addr_t pick_chunk;
+  logic pick_tx;
+  logic pick_full;
+  op_t pick_op;
+
+  ewh_drain_pick u_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .sb_head_i(sb_head_i),
+      .sb_lookup_i(sb_lookup_i),
+      .write_busy_i(write_busy),
+      .read_merge_i(read_merge_in_c1),
+      .ctrl_gnt_i(ctrl_gnt_i),
+      .advance_i(request_op.valid && !copy_request),
+      .valid_o(pick_valid),
+      .write_o(pick_write),
+      .thread_o(pick_thread),
+      .index_o(pick_index),
+      .chunk_o(pick_chunk),
+      .tx_o(pick_tx),
+      .full_o(pick_full)
+  );
+
+  always_comb begin
+    pick_op.valid = 1'b1;
+    pick_op.kind = pick_write ? OpWrite : OpLookup;
+    pick_op.thread = pick_thread;
+    pick_op.index = pick_index;
+    pick_op.chunk = pick_chunk;
+    pick_op.tx = pick_tx;
+    pick_op.full = pick_full;
+    pick_op.epoch = thread_epoch[pick_thread];
+    pick_op.slot = '0;
   end
 
   always_comb begin
@@ -291,7 +276,7 @@ module ewh_drain
     if (copy_request) begin
       request_op = copy_op;
     end else if (pick_valid) begin
-      request_op = candidate[pick];
+      request_op = pick_op;
     end
   end
 
@@ -344,7 +329,6 @@ module ewh_drain
   end
 
   // stage C2: decision on the live state
-  thread_t thread2;
   thread_t other2;
   line_addr_t line2;
   logic epoch_ok2;
@@ -363,10 +347,8 @@ module ewh_drain
   logic performed;
   logic reserved;
   logic same_win;
-  logic ahead_of_kept;
   logic win_busy;
   logic win;
-  win_t [NumThreads-1:0] win_q;
 
   assign thread2 = c2_q.thread;
   assign other2 = ~c2_q.thread;
@@ -377,11 +359,7 @@ module ewh_drain
   assign owned_state = ctrl_result_i.hit &&
       (ctrl_result_i.state == MesiE || ctrl_result_i.state == MesiM);
   assign own_write = ctrl_result_i.write[thread2];
-  // The retry of an operation that aborted the other thread ignores that thread's signature
-  // on the kept line. The thread has not read the line since its abort, so a hit there is a
-  // false positive.
-  assign same_win = win_q[other2].valid && (win_q[other2].index == c2_q.index) &&
-      (win_q[other2].line == line2);
+  // a retry ignores the aborted holder's signature on its kept line
   assign other_holds = (ctrl_result_i.hit &&
                         (ctrl_result_i.read[other2] || ctrl_result_i.write[other2])) ||
       (sig_query_hit_i[other2] && !same_win);
@@ -410,13 +388,6 @@ module ewh_drain
   assign refuse_take_o = conflict && !other_settled && refuse;
   assign refuse_tx_o = refuse_take_o && c2_q.tx;
 
-  // One kept line per aborted thread. Another operation that would abort the same thread is
-  // retried without a decision until the kept entry is written, unless its entry is older than
-  // the kept one. Stores are written in order, so the kept entry waits for that older entry,
-  // and the older operation decides the abort and takes the register over.
-  assign ahead_of_kept = (c2_q.index - sb_head_i[thread2].index) <
-      (win_q[other2].index - sb_head_i[thread2].index);
-  assign win_busy = win_q[other2].valid && !same_win && !ahead_of_kept;
   assign win = conflict && !other_settled && holder_abort && !win_busy;
 
   assign ctrl_tag_o = c2_q.valid ? tag_of(line2) : '0;
@@ -456,79 +427,38 @@ module ewh_drain
 
   assign abort_o = abort_q;
 
-  // Kept lines. A line stays kept until its entry is popped with the data write, because an
-  // ownership mark or request ahead of the write would let the holder read the line again and
-  // meet the write or the install. It also ends when the winner's transaction aborts and
-  // discards the entry.
-  win_t [NumThreads-1:0] win_d;
-  thread_t thread3;
-  line_addr_t line3;
-  logic miss_taken;
-
-  always_comb begin
-    win_d = win_q;
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      if ((sb_pop_o[~thread_t'(thread)] &&
-           (sb_head_i[~thread_t'(thread)].index == win_q[thread].index)) ||
-          (win_q[thread].tx && (tx_abort_i[~thread_t'(thread)] ||
-                                tx_state_i[~thread_t'(thread)].epoch != win_q[thread].epoch))) begin
-        win_d[thread] = '0;
-      end
-    end
-    if (win) begin
-      win_d[other2].valid = 1'b1;
-      win_d[other2].index = c2_q.index;
-      win_d[other2].line = line2;
-      win_d[other2].tx = c2_q.tx;
-      win_d[other2].epoch = c2_q.epoch;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_q <= '0;
-    end else begin
-      win_q <= win_d;
-    end
-  end
+  // kept lines
+  logic [NumThreads-1:0][SbIndexWidth-1:0] head_index;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      reserve_o[thread].valid = win_q[thread].valid;
-      reserve_o[thread].line  = win_q[thread].line;
+      head_index[thread] = sb_head_i[thread].index;
     end
   end
 
-  // copy slot of the line
-  slot_mask_t slot_match;
-  slot_mask_t slot_free;
-
-  always_comb begin
-    for (int slot = 0; slot < CopySlots; slot++) begin
-      slot_match[slot] = copy_valid_q[slot] && copy_thread_q[slot] == thread2 &&
-          chunk_line(copy_chunk_q[slot]) == line2;
-    end
-  end
-
-  ewh_find_first #(
-      .Cfg  (Cfg),
-      .Width(CopySlots)
-  ) u_slot_free (
-      .bits_i (~copy_valid_q),
-      .first_o(slot_free),
-      // verilator lint_off PINCONNECTEMPTY
-      // the free slot is used as a mask
-      .index_o()
-      // verilator lint_on PINCONNECTEMPTY
+  ewh_drain_keep u_keep (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .thread_i(thread2),
+      .index_i(c2_q.index),
+      .line_i(line2),
+      .tx_i(c2_q.tx),
+      .epoch_i(c2_q.epoch),
+      .take_i(win),
+      .same_o(same_win),
+      .busy_o(win_busy),
+      .head_index_i(head_index),
+      .pop_i(sb_pop_o),
+      .tx_epoch_i(thread_epoch),
+      .tx_abort_i(tx_abort_i),
+      .reserve_o(reserve_o)
   );
 
   state_update_t update;
   line_access_t early_access;
+  chunk_meta_t write_meta;
   late_t late_next;
   logic early_pop;
-  slot_mask_t slot_allocate;
-  slot_mask_t slot_done;
-  slot_mask_t slot_retry;
 
   always_comb begin
     update = '0;
@@ -635,6 +565,7 @@ module ewh_drain
     for (int bank = 0; bank < ChunksPerLine; bank++) begin
       if (early_access.write && early_access.banks[bank]) begin
         early_access.data[bank] = sb_head_i[thread2].data;
+        early_access.meta[bank] = write_meta;
       end
     end
 
@@ -653,137 +584,91 @@ module ewh_drain
 
   assign ctrl_update_o = update;
 
-  // copy slots
-  slot_mask_t slot_drop;
-  slot_mask_t slot_grant;
+  // a full chunk is written unpoisoned
+  for (genvar word = 0; word < WordsPerChunk; word++) begin : g_write_code
+    logic [DataPayloadWidth-1:0] payload;
+    logic [  DataCheckWidth-1:0] check;
 
-  always_comb begin
-    for (int slot = 0; slot < CopySlots; slot++) begin
-      slot_drop[slot] = tx_abort_i[copy_thread_q[slot]] ||
-          copy_epoch_q[slot] != tx_state_i[copy_thread_q[slot]].epoch;
-    end
-  end
+    assign payload = {1'b0, sb_head_i[thread2].data[WordWidth*word+:WordWidth]};
 
-  assign slot_grant = (ctrl_gnt_i && copy_request) ? copy_pick : '0;
+    ewh_secded_enc #(
+        .PayloadWidth(DataPayloadWidth),
+        .CheckWidth  (DataCheckWidth),
+        .Columns     (DataCodeColumns)
+    ) u_encode (
+        .payload_i(payload),
+        .check_o  (check)
+    );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_valid_q <= '0;
-      copy_busy_q  <= '0;
-    end else begin
-      copy_valid_q <= (copy_valid_q & ~slot_done & ~slot_drop) | slot_allocate;
-      copy_busy_q  <= (copy_busy_q & ~slot_retry & ~slot_done & ~slot_allocate) | slot_grant;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < CopySlots; slot++) begin
-      if (slot_allocate[slot]) begin
-        copy_thread_q[slot] <= thread2;
-        copy_index_q[slot] <= c2_q.index;
-        copy_chunk_q[slot] <= c2_q.chunk;
-        copy_epoch_q[slot] <= c2_q.epoch;
-      end
-    end
+    assign write_meta[word].poison = 1'b0;
+    assign write_meta[word].check  = check;
   end
 
   // stage C3: merge write of a partial store, marks, WriteClean push
-  logic epoch_ok3;
-  logic write_ok3;
-  logic [3:0] macro3;
-  logic [ChunkWidth-1:0] merged;
+  logic [NumThreads-1:0][ChunkBytes-1:0] sb_mask;
+  logic [NumThreads-1:0][ChunkWidth-1:0] sb_data;
+  thread_t thread3;
+  line_addr_t line3;
   line_access_t late_access;
   logic late_pop;
+  logic miss_taken;
+  logic release_held;
 
   assign thread3 = c3_q.op.thread;
-  assign line3 = op_line(c3_q.op);
-  assign epoch_ok3 = !c3_q.op.tx || c3_q.op.epoch == tx_state_i[thread3].epoch;
-  assign write_ok3 = epoch_ok3 && !(c3_q.op.tx && tx_abort_i[thread3]);
-  assign macro3 = op_macro(c3_q.op);
-
-  // ownership miss, registered after the C2 lookup
+  assign line3   = op_line(c3_q.op);
 
   always_comb begin
-    miss_req_o = '0;
-    if (c3_q.op.valid && c3_q.miss && write_ok3) begin
-      miss_req_o.valid = 1'b1;
-      miss_req_o.kind = MissOwn;
-      miss_req_o.thread = thread3;
-      miss_req_o.tx = c3_q.op.tx;
-      miss_req_o.epoch = c3_q.op.epoch;
-      miss_req_o.id = load_id_t'(c3_q.op.index);
-      miss_req_o.addr = {c3_q.op.chunk, ChunkOffset'(0)};
-      miss_req_o.size = SizeByte;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      sb_mask[thread] = sb_head_i[thread].mask;
+      sb_data[thread] = sb_head_i[thread].data;
     end
   end
-
-  assign miss_taken = miss_req_o.valid && miss_ack_i;
 
   // Releases leave in C3, one operation a cycle. A release is held back while C2 holds a
   // checked operation of the same thread and line, because a refusal taken there in the same
   // cycle would lose its entry. That operation releases the entry once it is performed.
-  logic release_held;
+  assign miss_taken   = miss_req_o.valid && miss_ack_i;
 
   assign release_held = checked && thread2 == thread3 && line2 == line3;
 
-  always_comb begin
-    refuse_release_o = '0;
-    refuse_release_o.valid = older_wins && c3_q.op.valid && !release_held &&
-        (c3_q.release_due || miss_taken);
-    refuse_release_o.requester.core = core_id_i;
-    refuse_release_o.requester.thread = thread3;
-    refuse_release_o.line = line3;
-    refuse_release_o.holder = ~thread3;
-  end
-
-  always_comb begin
-    for (int byte_index = 0; byte_index < ChunkBytes; byte_index++) begin
-      merged[8*byte_index+:8] = sb_head_i[thread3].mask[byte_index] ?
-          sb_head_i[thread3].data[8*byte_index+:8] : macro_rdata_i[macro3][8*byte_index+:8];
-    end
-  end
-
-  always_comb begin
-    late_access = '0;
-    late_pop = 1'b0;
-    if (c3_q.op.valid && c3_q.merge && write_ok3) begin
-      late_access.valid = 1'b1;
-      late_access.write = 1'b1;
-      late_access.set_low = macro3[1:0];
-      late_access.banks = op_bank(c3_q.op);
-      late_access.row = row_of(set_of(line3), c3_q.way);
-      for (int bank = 0; bank < ChunksPerLine; bank++) begin
-        late_access.data[bank] = late_access.banks[bank] ? merged : '0;
-      end
-      late_pop = 1'b1;
-    end
-  end
+  ewh_drain_late u_late (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .core_id_i(core_id_i),
+      .valid_i(c3_q.op.valid),
+      .thread_i(thread3),
+      .index_i(c3_q.op.index),
+      .chunk_i(c3_q.op.chunk),
+      .tx_i(c3_q.op.tx),
+      .epoch_i(c3_q.op.epoch),
+      .way_i(c3_q.way),
+      .merge_i(c3_q.merge),
+      .mark_i(c3_q.mark),
+      .owned_i(c3_q.owned),
+      .requested_i(c3_q.requested),
+      .push_i(c3_q.push),
+      .miss_i(c3_q.miss),
+      .release_due_i(c3_q.release_due),
+      .tx_epoch_i(thread_epoch),
+      .tx_abort_i(tx_abort_i),
+      .older_wins_i(older_wins),
+      .release_held_i(release_held),
+      .sb_mask_i(sb_mask),
+      .sb_data_i(sb_data),
+      .macro_rdata_i(macro_rdata_i),
+      .macro_rmeta_i(macro_rmeta_i),
+      .miss_req_o(miss_req_o),
+      .miss_taken_i(miss_taken),
+      .refuse_release_o(refuse_release_o),
+      .access_o(late_access),
+      .pop_o(late_pop),
+      .wb_push_valid_o(wb_push_valid_o),
+      .wb_push_o(wb_push_o),
+      .sb_mark_o(sb_mark_o),
+      .ecc_report_o(ecc_report_o)
+  );
 
   assign access_o = late_access.valid ? late_access : early_access;
-
-  // the push was promised room in C2 and goes out even in an abort cycle, because the
-  // line may already have been invalidated with the W bit
-  always_comb begin
-    wb_push_valid_o = c3_q.op.valid && c3_q.push;
-    wb_push_o = '0;
-    if (wb_push_valid_o) begin
-      wb_push_o.write_clean = 1'b1;
-      wb_push_o.line = line3;
-      for (int bank = 0; bank < ChunksPerLine; bank++) begin
-        wb_push_o.data[ChunkWidth*bank+:ChunkWidth] = macro_rdata_i[{bank[1:0], line3[1:0]}];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      sb_mark_o[thread].valid = c3_q.op.valid && (c3_q.mark || miss_taken) && epoch_ok3 &&
-          thread3 == thread_t'(thread);
-      sb_mark_o[thread].index = c3_q.op.index;
-      sb_mark_o[thread].owned = c3_q.owned;
-      sb_mark_o[thread].requested = c3_q.requested || c3_q.miss;
-    end
-  end
 
   // device stores
   logic [NumThreads-1:0] device_pop;
@@ -822,23 +707,15 @@ module ewh_drain
       c1_q <= '0;
       c2_q <= '0;
       c3_q <= '0;
-      pointer_q <= '0;
     end else begin
       c1_q <= ctrl_gnt_i ? request_op : '0;
       c2_q <= c1_q;
       c3_q <= late_next;
-      if (request_op.valid && !copy_request) begin
-        pointer_q <= ctrl_gnt_i ? pick + candidate_t'(1) : pick;
-      end
     end
   end
 
   if (NumThreads != 2) begin : g_thread_check
     $error("the drain pairs each thread with exactly one other");
-  end
-
-  if (CopySlots < 2) begin : g_slot_check
-    $error("the write-back buffer needs an entry for the drain besides the fill path's");
   end
 
 `ifndef SYNTHESIS
@@ -848,8 +725,6 @@ module ewh_drain
   // no data write of a stale epoch or in the abort cycle of its thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(early_access.valid && early_access.write && !write_ok2));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(late_access.valid && late_access.write && !write_ok3));
 
   // outputs merged by OR at the top are zero while not valid
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_update_o.valid || ctrl_update_o == '0);
@@ -862,8 +737,9 @@ module ewh_drain
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_update_o.valid |-> c2_q.valid);
 
   // a WriteClean push follows a C2 that found room and changed the line, and is taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wb_push_valid_o |-> $past(wb_push_room_i && update.valid && c2_q.kind == OpCopy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> $past(
+      wb_push_room_i && update.valid && c2_q.kind == OpCopy
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> wb_push_ready_i);
 
   // refusals only under older wins and never beside an abort
@@ -874,44 +750,24 @@ module ewh_drain
                    !older_wins |-> !refuse_query_o.valid && !refuse_take_o &&
                                    !refuse_release_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {abort_d[0].valid, abort_d[1].valid}));
+      {abort_d[0].valid, abort_d[1].valid}
+  ));
 
   // a decided abort leaves the conflicting operation for a retry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (abort_d != '0) |-> !performed && !update.valid && !late_next.miss);
 
-  // an ownership miss leaves from C3 only, never in the abort cycle of its transaction
+  // an ownership miss leaves from C3 only
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   miss_req_o.valid |-> c3_q.op.kind == OpLookup && $past(c2_q.valid));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   miss_req_o.valid && miss_req_o.tx |-> !tx_abort_i[miss_req_o.thread]);
+                   miss_req_o.valid |-> c3_q.op.kind == OpLookup && $past(
+      c2_q.valid
+  ));
 
-  // one retried operation aborts a holder at most once, and the holder sets no W on a kept line
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win |-> !same_win);
+  // the holder sets no W on a kept line
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    update.valid && update.write_set[thread2] |-> !line_reserved(
       reserve_i, thread2, line2
   ));
-
-  // one pending copy per thread and line
-  logic copy_twice;
-
-  always_comb begin
-    copy_twice = 1'b0;
-    for (int first = 0; first < CopySlots; first++) begin
-      for (int second = first + 1; second < CopySlots; second++) begin
-        if (copy_valid_q[first] && copy_valid_q[second] &&
-            copy_thread_q[first] == copy_thread_q[second] &&
-            chunk_line(copy_chunk_q[first]) == chunk_line(copy_chunk_q[second])) begin
-          copy_twice = 1'b1;
-        end
-      end
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !copy_twice);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_allocate));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_allocate & copy_valid_q) == '0);
 
   // pops only of the head, at most one source each
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_pop_check
