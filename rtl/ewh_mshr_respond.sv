@@ -13,13 +13,15 @@ module ewh_mshr_respond
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [Slots-1:0]                 slot_request_i,
-    input logic [Slots-1:0][EntryWidth-1:0] slot_entry_i,
-    input logic [Slots-1:0][ LineWidth-1:0] slot_data_i,
+    input logic [Slots-1:0]                   slot_request_i,
+    input logic [Slots-1:0][  EntryWidth-1:0] slot_entry_i,
+    input logic [Slots-1:0][   LineWidth-1:0] slot_data_i,
+    input logic [Slots-1:0][WordsPerLine-1:0] slot_poison_i,
 
     input logic         [Entries-1:0]                               entry_tx_i,
     input logic         [Entries-1:0]                               entry_current_i,
     input epoch_t       [Entries-1:0]                               entry_epoch_i,
+    input line_addr_t   [Entries-1:0]                               entry_line_i,
     input logic         [Entries-1:0][Targets-1:0]                  target_valid_i,
     input thread_t      [Entries-1:0][Targets-1:0]                  target_thread_i,
     input load_id_t     [Entries-1:0][Targets-1:0]                  target_id_i,
@@ -34,10 +36,11 @@ module ewh_mshr_respond
     input tx_state_t [NumThreads-1:0] tx_state_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic      [ LoadPorts-1:0] fill_rsp_valid_o,
-    output load_rsp_t [ LoadPorts-1:0] fill_rsp_o,
-    input  logic      [ LoadPorts-1:0] fill_rsp_ready_i,
-    output logic      [NumThreads-1:0] tx_pending_o
+    output logic       [ LoadPorts-1:0] fill_rsp_valid_o,
+    output load_rsp_t  [ LoadPorts-1:0] fill_rsp_o,
+    input  logic       [ LoadPorts-1:0] fill_rsp_ready_i,
+    output logic       [NumThreads-1:0] tx_pending_o,
+    output abort_req_t [NumThreads-1:0] abort_o
 );
 
   localparam int unsigned TargetWidth = (Targets > 1) ? $clog2(Targets) : 1;
@@ -75,6 +78,8 @@ module ewh_mshr_respond
   logic [TargetWidth-1:0] second_index;
   target_mask_t clear;
   logic [LineWidth-1:0] line_data;
+  logic [WordsPerLine-1:0] line_poison;
+  logic [LoadPorts-1:0] rsp_poisoned;
   thread_t [Targets-1:0] list_thread;
   load_id_t [Targets-1:0] list_id;
   logic [Targets-1:0][OffsetWidth-1:0] list_offset;
@@ -135,6 +140,7 @@ module ewh_mshr_respond
 
   // one read of the chosen entry's targets and line, shared by both ports
   assign line_data = slot_data_i[slot];
+  assign line_poison = slot_poison_i[slot];
   assign list_thread = target_thread_i[entry];
   assign list_id = target_id_i[entry];
   assign list_offset = target_offset_i[entry];
@@ -175,17 +181,45 @@ module ewh_mshr_respond
     end
     take = clear != '0;
 
+    // A load of a poisoned word gets no data. A plain load is answered with an error, and a
+    // transactional one is replayed while its thread aborts.
     for (int port = 0; port < LoadPorts; port++) begin
+      rsp_poisoned[port] = line_poison[list_offset[rsp_target[port]][OffsetWidth-1:3]];
       rsp_next[port] = '0;
       rsp_next[port].thread = list_thread[rsp_target[port]];
       rsp_next[port].id = list_id[rsp_target[port]];
       rsp_next[port].data =
           extract(line_data, list_offset[rsp_target[port]], list_size[rsp_target[port]]);
       rsp_next[port].status = LoadOk;
+      if (rsp_poisoned[port]) begin
+        rsp_next[port].data   = '0;
+        rsp_next[port].status = entry_tx_i[entry] ? LoadReplay : LoadError;
+      end
     end
   end
 
-  assign clear_entry_o   = entry;
+  // error aborts of transactional loads of poisoned words
+  abort_req_t [NumThreads-1:0] abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= '0;
+      for (int port = 0; port < LoadPorts; port++) begin
+        if (rsp_load[port] && rsp_poisoned[port] && entry_tx_i[entry]) begin
+          abort_q[rsp_next[port].thread].valid <= 1'b1;
+          abort_q[rsp_next[port].thread].cause <= CauseError;
+          abort_q[rsp_next[port].thread].line  <= entry_line_i[entry];
+          abort_q[rsp_next[port].thread].epoch <= entry_epoch_i[entry];
+        end
+      end
+    end
+  end
+
+  assign abort_o = abort_q;
+
+  assign clear_entry_o = entry;
   assign clear_targets_o = clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
