@@ -31,8 +31,15 @@ module ewh_apb_regs
     input logic         [NumThreads-1:0]                      held_cycle_i,
     input logic         [NumThreads-1:0]                      held_begin_i,
 
-    output mode_cfg_t mode_o,
-    output logic      mode_write_o
+    input ecc_report_t [EccReporters-1:0] ecc_report_i,
+    input logic                           data_inject_done_i,
+    input logic                           tag_inject_done_i,
+
+    output mode_cfg_t   mode_o,
+    output logic        mode_write_o,
+    output ecc_inject_t data_inject_o,
+    output ecc_inject_t tag_inject_o,
+    output logic        err_irq_o
 );
 
   typedef logic [11:0] apb_addr_t;
@@ -47,9 +54,18 @@ module ewh_apb_regs
   localparam apb_addr_t AddrAbortRun = 12'h018;
   localparam apb_addr_t AddrPredictor = 12'h01C;
   localparam apb_addr_t AddrHoldCap = 12'h020;
+  localparam apb_addr_t AddrErrStatus = 12'h080;
+  localparam apb_addr_t AddrErrIrqEnable = 12'h084;
+  localparam apb_addr_t AddrErrLog = 12'h088;
+  localparam apb_addr_t AddrErrLogLine = 12'h08C;
+  localparam apb_addr_t AddrErrLogLineHi = 12'h090;
+  localparam apb_addr_t AddrErrTagCorrected = 12'h094;
+  localparam apb_addr_t AddrErrTagUncorrected = 12'h098;
+  localparam apb_addr_t AddrErrDataCorrected = 12'h09C;
+  localparam apb_addr_t AddrErrDataUncorrected = 12'h0A0;
+  localparam apb_addr_t AddrErrInject = 12'h0A4;
 
-  // held counters of thread t at 0x024 + 0x8*t, BEGINs then cycles; the blocks at 0x040 have one
-  // free slot per thread only
+  // held counters of thread t at 0x024 + 0x8*t, BEGINs then cycles
   localparam apb_addr_t HeldBase = 12'h024;
   localparam apb_addr_t HeldStride = 12'h008;
 
@@ -60,9 +76,9 @@ module ewh_apb_regs
   localparam apb_addr_t CounterBase = 12'h040;
   localparam apb_data_t IdValue = 32'h4557_4801;
 
-  // release 1.0
+  // release 1.1
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [7:0] VersionMinor = 8'd1;
   localparam apb_data_t VersionValue = {16'h0000, VersionMajor, VersionMinor};
 
   localparam int unsigned StatusStride = 16;
@@ -71,16 +87,49 @@ module ewh_apb_regs
   localparam logic [BudgetWidth-1:0] BudgetMax = BudgetWidth'(Cfg.BudgetMax);
 
   // retry predictor settings
-  localparam logic [BackoffLimitWidth-1:0] BackoffLimitReset = BackoffLimitWidth'(5);
-  localparam logic [BackoffLimitWidth-1:0] BackoffLimitMin = BackoffLimitWidth'(2);
+  localparam logic [BackoffLimitWidth-1:0] BackoffLimitReset = BackoffLimitWidth'(4);
+  localparam logic [BackoffLimitWidth-1:0] BackoffLimitMin = BackoffLimitWidth'(1);
   localparam logic [BackoffLimitWidth-1:0] BackoffLimitMax = BackoffLimitWidth'(6);
   localparam logic [RunWidth-1:0] FallbackRunReset = RunWidth'(16);
-  localparam logic [HoldWidth-1:0] HoldCapReset = HoldWidth'(4096);
+  localparam logic [HoldWidth-1:0] HoldCapReset = HoldWidth'(512);
   localparam int unsigned FallbackRunLsb = 8;
   localparam int unsigned PredictorBit = 3;
   localparam int unsigned RunLsb = 8;
 
+  // error status bits, also the interrupt enables
+  localparam int unsigned ErrStatusWidth = 5;
+  localparam int unsigned ErrCorrected = 0;
+  localparam int unsigned ErrUncorrected = 1;
+  localparam int unsigned ErrFatal = 2;
+  localparam int unsigned ErrLogOverflow = 3;
+  localparam int unsigned ErrRetireFull = 4;
+
+  // error log fields
+  localparam int unsigned LogCopyLsb = 1;
+  localparam int unsigned LogUncorrectableBit = 3;
+  localparam int unsigned LogLineKnownBit = 4;
+  localparam int unsigned LogSetLsb = 5;
+  localparam int unsigned LogWayLsb = 12;
+  localparam int unsigned LogWordLsb = 15;
+  localparam int unsigned LogSyndromeLsb = 18;
+  localparam int unsigned LogValidBit = 31;
+  localparam int unsigned LineHiWidth = LineAddrWidth - 32;
+
+  // injection fields
+  localparam int unsigned InjectArmedBit = 0;
+  localparam int unsigned InjectTagBit = 1;
+  localparam int unsigned InjectTwoBit = 2;
+  localparam int unsigned InjectFirstLsb = 8;
+  localparam int unsigned InjectSecondLsb = 16;
+
+  // error counters: tag corrected, tag uncorrected, data corrected, data uncorrected
+  localparam int unsigned ErrCounters = 4;
+  localparam int unsigned ReportCountWidth = $clog2(EccReporters + 1);
+  localparam int unsigned ErrSumWidth =
+      ((CounterWidth > ReportCountWidth) ? CounterWidth : ReportCountWidth) + 1;
+
   typedef logic [CounterWidth-1:0] counter_t;
+  typedef logic [ReportCountWidth-1:0] report_count_t;
 
   if (NumThreads != 2) begin : g_thread_check
     $error("the register map is laid out for two threads");
@@ -142,6 +191,11 @@ module ewh_apb_regs
     $error("ReserveWait must lie between 1 and 255");
   end
 
+  if ((LineAddrWidth <= 32) || (LineAddrWidth > 64) || (SetWidth > 7) ||
+      (WayWidth > 3)) begin : g_log_check
+    $error("the error log fields do not hold the line, set or way");
+  end
+
   logic ready_q;
   conflict_policy_e policy_q;
   capacity_mode_e capacity_q;
@@ -168,6 +222,13 @@ module ewh_apb_regs
   logic sel_abort_run;
   logic sel_predictor;
   logic sel_hold_cap;
+  logic sel_err_status;
+  logic sel_err_irq_enable;
+  logic sel_err_log;
+  logic sel_err_log_line;
+  logic sel_err_log_line_hi;
+  logic [ErrCounters-1:0] sel_err_counter;
+  logic sel_err_inject;
   logic [NumThreads-1:0] sel_held_begins;
   logic [NumThreads-1:0] sel_held_cycles;
   logic sel_counter;
@@ -187,6 +248,16 @@ module ewh_apb_regs
   assign sel_abort_run = paddr_i == AddrAbortRun;
   assign sel_predictor = paddr_i == AddrPredictor;
   assign sel_hold_cap = paddr_i == AddrHoldCap;
+  assign sel_err_status = paddr_i == AddrErrStatus;
+  assign sel_err_irq_enable = paddr_i == AddrErrIrqEnable;
+  assign sel_err_log = paddr_i == AddrErrLog;
+  assign sel_err_log_line = paddr_i == AddrErrLogLine;
+  assign sel_err_log_line_hi = paddr_i == AddrErrLogLineHi;
+  assign sel_err_counter[0] = paddr_i == AddrErrTagCorrected;
+  assign sel_err_counter[1] = paddr_i == AddrErrTagUncorrected;
+  assign sel_err_counter[2] = paddr_i == AddrErrDataCorrected;
+  assign sel_err_counter[3] = paddr_i == AddrErrDataUncorrected;
+  assign sel_err_inject = paddr_i == AddrErrInject;
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_held_select
     assign sel_held_begins[thread] = paddr_i == HeldBase + apb_addr_t'(thread) * HeldStride;
@@ -210,6 +281,11 @@ module ewh_apb_regs
   logic predictor_ok;
   logic [BackoffLimitWidth-1:0] backoff_limit_wdata;
   logic [RunWidth-1:0] fallback_run_wdata;
+  logic err_writable;
+  logic inject_ok;
+  logic [CodeBitWidth-1:0] inject_first_wdata;
+  logic [CodeBitWidth-1:0] inject_second_wdata;
+  logic [CodeBitWidth:0] inject_code_width;
   logic error;
   logic write_ok;
   logic [BudgetWidth-1:0] budget_wdata;
@@ -230,6 +306,14 @@ module ewh_apb_regs
   assign predictor_ok = (backoff_limit_wdata >= BackoffLimitMin) &&
       (backoff_limit_wdata <= BackoffLimitMax) && (fallback_run_wdata != '0);
 
+  // a bit index must lie inside the codeword of the chosen array
+  assign inject_first_wdata = pwdata_i[InjectFirstLsb+:CodeBitWidth];
+  assign inject_second_wdata = pwdata_i[InjectSecondLsb+:CodeBitWidth];
+  assign inject_code_width = pwdata_i[InjectTagBit] ? (CodeBitWidth + 1)'(TagCodeWidth) :
+      (CodeBitWidth + 1)'(DataCodeWidth);
+  assign inject_ok = ({1'b0, inject_first_wdata} < inject_code_width) &&
+      (!pwdata_i[InjectTwoBit] || ({1'b0, inject_second_wdata} < inject_code_width));
+
   always_comb begin
     way_mask_ok = 1'b1;
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -239,16 +323,21 @@ module ewh_apb_regs
     end
   end
 
+  // the mode registers take writes only outside transactions, the error registers at any time
   assign writable = sel_control || sel_budget || sel_way_mask || sel_predictor || sel_hold_cap;
-  assign mapped = sel_id || sel_version || writable || sel_status || sel_abort_run || sel_counter ||
-      (sel_held_begins != '0) || (sel_held_cycles != '0);
+  assign err_writable = sel_err_status || sel_err_irq_enable || sel_err_log || sel_err_inject;
+  assign mapped = sel_id || sel_version || writable || err_writable || sel_status ||
+      sel_abort_run || sel_counter || sel_err_log_line || sel_err_log_line_hi ||
+      (sel_err_counter != '0) || (sel_held_begins != '0) || (sel_held_cycles != '0);
 
   always_comb begin
     error = 1'b0;
     if (!mapped) begin
       error = 1'b1;
     end else if (pwrite_i) begin
-      if (!writable || any_active) begin
+      if (err_writable) begin
+        error = sel_err_inject && !inject_ok;
+      end else if (!writable || any_active) begin
         error = 1'b1;
       end else if (sel_budget && !budget_ok) begin
         error = 1'b1;
@@ -334,6 +423,166 @@ module ewh_apb_regs
     end
   end
 
+  // error reports, registered on entry
+  ecc_report_t [EccReporters-1:0] report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q <= ecc_report_i;
+    end
+  end
+
+  // reports of the cycle by kind, and the lowest reporter
+  report_count_t [ErrCounters-1:0] report_count;
+  logic any_report;
+  logic extra_report;
+  ecc_report_t first_report;
+
+  always_comb begin
+    report_count = '0;
+    any_report   = 1'b0;
+    extra_report = 1'b0;
+    first_report = '0;
+    for (int index = 0; index < EccReporters; index++) begin
+      if (report_q[index].valid) begin
+        report_count[{!report_q[index].tag, report_q[index].uncorrectable}] += report_count_t'(1);
+        extra_report = extra_report || any_report;
+        if (!any_report) begin
+          first_report = report_q[index];
+        end
+        any_report = 1'b1;
+      end
+    end
+  end
+
+  // saturating error counters
+  counter_t [ErrCounters-1:0] err_counter_q;
+  logic [ErrCounters-1:0][ErrSumWidth-1:0] err_counter_sum;
+
+  for (genvar kind = 0; kind < ErrCounters; kind++) begin : g_err_counter
+    assign err_counter_sum[kind] = ErrSumWidth'(err_counter_q[kind]) +
+        ErrSumWidth'(report_count[kind]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_counter_q[kind] <= '0;
+      end else if (err_counter_sum[kind][ErrSumWidth-1:CounterWidth] != '0) begin
+        err_counter_q[kind] <= '1;
+      end else begin
+        err_counter_q[kind] <= err_counter_sum[kind][CounterWidth-1:0];
+      end
+    end
+  end
+
+  // error log: a clear and a new error in one cycle log the new error; fields that the kind of
+  // error leaves open are logged as zero
+  ecc_report_t log_q;
+  logic log_clear;
+  logic log_armed;
+  logic log_take;
+
+  assign log_clear = write_ok && sel_err_log && pwdata_i[LogValidBit];
+  assign log_armed = !log_q.valid || log_clear;
+  assign log_take  = any_report && log_armed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_q <= '0;
+    end else begin
+      if (log_take) begin
+        log_q <= first_report;
+        if (first_report.tag) begin
+          log_q.syndrome <= MaxCheckWidth'(first_report.syndrome[TagCheckWidth-1:0]);
+          log_q.word <= '0;
+        end else begin
+          log_q.copy <= CopyLoad0;
+        end
+        if (!first_report.line_known) begin
+          log_q.line <= '0;
+        end
+      end else if (log_clear) begin
+        log_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // error status, a new event winning over a clear in the same cycle; fatal and retire-full
+  // have no source yet
+  logic [ErrStatusWidth-1:0] err_status_q;
+  logic [ErrStatusWidth-1:0] err_status_set;
+  logic [ErrStatusWidth-1:0] err_status_clear;
+  logic [ErrStatusWidth-1:0] err_irq_enable_q;
+  logic err_irq_q;
+
+  always_comb begin
+    err_status_set = '0;
+    err_status_set[ErrCorrected] = (report_count[0] != '0) || (report_count[2] != '0);
+    err_status_set[ErrUncorrected] = (report_count[1] != '0) || (report_count[3] != '0);
+    err_status_set[ErrLogOverflow] = extra_report || (any_report && !log_armed);
+  end
+
+  assign err_status_clear = (write_ok && sel_err_status) ? pwdata_i[ErrStatusWidth-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_status_q <= '0;
+      err_irq_enable_q <= '0;
+      err_irq_q <= 1'b0;
+    end else begin
+      err_status_q <= (err_status_q & ~err_status_clear) | err_status_set;
+      if (write_ok && sel_err_irq_enable) begin
+        err_irq_enable_q <= pwdata_i[ErrStatusWidth-1:0];
+      end
+      err_irq_q <= (err_status_q & err_irq_enable_q) != '0;
+    end
+  end
+
+  assign err_irq_o = err_irq_q;
+
+  // injection request, cleared when the chosen array reports it applied
+  logic inject_armed_q;
+  logic inject_tag_q;
+  logic inject_two_q;
+  logic [CodeBitWidth-1:0] inject_first_q;
+  logic [CodeBitWidth-1:0] inject_second_q;
+  logic inject_done;
+
+  assign inject_done = inject_tag_q ? tag_inject_done_i : data_inject_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_armed_q <= 1'b0;
+      inject_tag_q <= 1'b0;
+      inject_two_q <= 1'b0;
+      inject_first_q <= '0;
+      inject_second_q <= '0;
+    end else begin
+      if (write_ok && sel_err_inject) begin
+        inject_armed_q <= pwdata_i[InjectArmedBit];
+        inject_tag_q <= pwdata_i[InjectTagBit];
+        inject_two_q <= pwdata_i[InjectTwoBit];
+        inject_first_q <= inject_first_wdata;
+        inject_second_q <= inject_second_wdata;
+      end else if (inject_armed_q && inject_done) begin
+        inject_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    data_inject_o = '0;
+    data_inject_o.valid = inject_armed_q && !inject_tag_q;
+    data_inject_o.tag = 1'b0;
+    data_inject_o.two = inject_two_q;
+    data_inject_o.first = inject_first_q;
+    data_inject_o.second = inject_second_q;
+    tag_inject_o = data_inject_o;
+    tag_inject_o.valid = inject_armed_q && inject_tag_q;
+    tag_inject_o.tag = 1'b1;
+  end
+
   // read data
   apb_data_t status;
   apb_data_t abort_run;
@@ -368,8 +617,35 @@ module ewh_apb_regs
         read_data[FallbackRunLsb+:RunWidth] = fallback_run_q;
       end
       sel_hold_cap: read_data = 32'(hold_cap_q);
+      sel_err_status: read_data = 32'(err_status_q);
+      sel_err_irq_enable: read_data = 32'(err_irq_enable_q);
+      sel_err_log: begin
+        read_data[LogValidBit] = log_q.valid;
+        read_data[0] = log_q.tag;
+        read_data[LogCopyLsb+:2] = log_q.copy;
+        read_data[LogUncorrectableBit] = log_q.uncorrectable;
+        read_data[LogLineKnownBit] = log_q.line_known;
+        read_data[LogSetLsb+:SetWidth] = log_q.set;
+        read_data[LogWayLsb+:WayWidth] = log_q.way;
+        read_data[LogWordLsb+:WordIndexWidth] = log_q.word;
+        read_data[LogSyndromeLsb+:MaxCheckWidth] = log_q.syndrome;
+      end
+      sel_err_log_line: read_data = log_q.line[31:0];
+      sel_err_log_line_hi: read_data = 32'(log_q.line[32+:LineHiWidth]);
+      sel_err_inject: begin
+        read_data[InjectArmedBit] = inject_armed_q;
+        read_data[InjectTagBit] = inject_tag_q;
+        read_data[InjectTwoBit] = inject_two_q;
+        read_data[InjectFirstLsb+:CodeBitWidth] = inject_first_q;
+        read_data[InjectSecondLsb+:CodeBitWidth] = inject_second_q;
+      end
       default: read_data = '0;
     endcase
+    for (int kind = 0; kind < ErrCounters; kind++) begin
+      if (sel_err_counter[kind]) begin
+        read_data = 32'(err_counter_q[kind]);
+      end
+    end
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (sel_held_begins[thread]) begin
         read_data = 32'(held_begins_q[thread]);
@@ -399,7 +675,7 @@ module ewh_apb_regs
   end
 
 `ifndef SYNTHESIS
-  logic [13:0] selects;
+  logic [23:0] selects;
   logic [$bits(mode_o)-1:0] mode_q;
 
   assign selects = {
@@ -412,6 +688,13 @@ module ewh_apb_regs
     sel_abort_run,
     sel_predictor,
     sel_hold_cap,
+    sel_err_status,
+    sel_err_irq_enable,
+    sel_err_log,
+    sel_err_log_line,
+    sel_err_log_line_hi,
+    sel_err_counter,
+    sel_err_inject,
     sel_held_begins,
     sel_held_cycles,
     sel_counter
@@ -430,6 +713,16 @@ module ewh_apb_regs
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |=> $stable(mode_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !access |=> $stable(mode_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(data_inject_o.valid && tag_inject_o.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inject_armed_q |-> (32'(inject_first_q) < (inject_tag_q ? TagCodeWidth : DataCodeWidth)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (inject_armed_q && inject_two_q) |->
+      (32'(inject_second_q) < (inject_tag_q ? TagCodeWidth : DataCodeWidth)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (err_status_q[ErrFatal] == 1'b0) && (err_status_q[ErrRetireFull] == 1'b0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_take |=> log_q.valid);
 `endif
 
 endmodule

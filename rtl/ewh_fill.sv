@@ -20,30 +20,32 @@ module ewh_fill
     input  logic                        install_tx_i,
     input  mesi_e                       install_grant_i,
 
-    input logic [Entries-1:0]                 entry_live_i,
-    input logic [Entries-1:0]                 entry_load_i,
-    input logic [Entries-1:0][NumThreads-1:0] entry_own_i,
-    input logic [  Slots-1:0][ LineWidth-1:0] slot_data_i,
+    input logic [Entries-1:0]                   entry_live_i,
+    input logic [Entries-1:0]                   entry_load_i,
+    input logic [Entries-1:0][  NumThreads-1:0] entry_own_i,
+    input logic [  Slots-1:0][   LineWidth-1:0] slot_data_i,
+    input logic [  Slots-1:0][WordsPerLine-1:0] slot_poison_i,
 
     output logic                  done_valid_o,
     output logic [EntryWidth-1:0] done_entry_o,
     output logic                  done_retry_o,
 
-    output ctrl_req_t                                     ctrl_req_o,
-    input  logic                                          ctrl_gnt_i,
-    output logic                                          ctrl_lookup_o,
-    output set_t                                          ctrl_set_o,
-    output tag_t                                          ctrl_tag_o,
+    output ctrl_req_t                                   ctrl_req_o,
+    input  logic                                        ctrl_gnt_i,
+    output logic                                        ctrl_lookup_o,
+    output set_t                                        ctrl_set_o,
+    output tag_t                                        ctrl_tag_o,
     // verilator lint_off UNUSEDSIGNAL
     // the state of a hit way is replaced by the grant
-    input  lookup_result_t                                ctrl_result_i,
+    input  lookup_result_t                              ctrl_result_i,
     // verilator lint_on UNUSEDSIGNAL
-    output thread_t                                       victim_thread_o,
-    output logic           [Ways-1:0]                 victim_mask_o,
-    input  victim_t                                       victim_i,
-    output state_update_t                                 ctrl_update_o,
-    output line_access_t                                  access_o,
-    input  logic           [  Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    output thread_t                                     victim_thread_o,
+    output logic           [  Ways-1:0]                 victim_mask_o,
+    input  victim_t                                     victim_i,
+    output state_update_t                               ctrl_update_o,
+    output line_access_t                                access_o,
+    input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t    [Macros-1:0]                 macro_rmeta_i,
 
     output logic                         wb_push_valid_o,
     input  logic                         wb_push_ready_i,
@@ -69,7 +71,9 @@ module ewh_fill
     output line_addr_t                  sig_insert_line_o,
     output line_addr_t                  sig_query_line_o,
     input  logic       [NumThreads-1:0] sig_query_hit_i,
-    input  logic       [NumThreads-1:0] candidate_write_i
+    input  logic       [NumThreads-1:0] candidate_write_i,
+
+    output ecc_report_t report_o
 );
 
   localparam int unsigned WbEntries = Cfg.WbEntries;
@@ -321,8 +325,28 @@ module ewh_fill
 
   // victim read in C2, fill write in C3
   set_t c3_set;
+  chunk_meta_t [ChunksPerLine-1:0] install_meta;
 
   assign c3_set = set_of(c3_q.line);
+
+  for (genvar word = 0; word < WordsPerLine; word++) begin : g_install_encode
+    logic poison;
+    logic [DataCheckWidth-1:0] check;
+
+    assign poison = slot_poison_i[c3_q.slot][word];
+
+    ewh_secded_enc #(
+        .PayloadWidth(DataPayloadWidth),
+        .CheckWidth  (DataCheckWidth),
+        .Columns     (DataCodeColumns)
+    ) u_encode (
+        .payload_i({poison, slot_data_i[c3_q.slot][word*WordWidth+:WordWidth]}),
+        .check_o  (check)
+    );
+
+    assign install_meta[word/WordsPerChunk][word%WordsPerChunk].poison = poison;
+    assign install_meta[word/WordsPerChunk][word%WordsPerChunk].check  = check;
+  end
 
   always_comb begin
     access_o = '0;
@@ -340,21 +364,69 @@ module ewh_fill
       for (int bank = 0; bank < ChunksPerLine; bank++) begin
         access_o.data[bank] = slot_data_i[c3_q.slot][bank*ChunkWidth+:ChunkWidth];
       end
+      access_o.meta = install_meta;
     end
   end
 
-  // C3 eviction push
+  // C3 eviction push, every word corrected
+  logic [LineWidth-1:0] victim_raw;
+  chunk_meta_t [ChunksPerLine-1:0] victim_meta;
+  logic [LineWidth-1:0] victim_data;
+  logic [WordsPerLine-1:0] victim_poison;
+  logic victim_error;
+  logic victim_uncorrectable;
+  logic [WordIndexWidth-1:0] victim_word;
+  logic [MaxCheckWidth-1:0] victim_syndrome;
+
+  always_comb begin
+    for (int bank = 0; bank < ChunksPerLine; bank++) begin
+      victim_raw[bank*ChunkWidth+:ChunkWidth] = macro_rdata_i[{bank[1:0], c3_q.victim_line[1:0]}];
+      victim_meta[bank] = macro_rmeta_i[{bank[1:0], c3_q.victim_line[1:0]}];
+    end
+  end
+
+  ewh_line_check u_victim_check (
+      .data_i(victim_raw),
+      .meta_i(victim_meta),
+      .data_o(victim_data),
+      .poison_o(victim_poison),
+      .error_o(victim_error),
+      .uncorrectable_o(victim_uncorrectable),
+      .word_o(victim_word),
+      .syndrome_o(victim_syndrome)
+  );
+
   always_comb begin
     wb_push_valid_o = c3_q.valid && c3_q.dirty;
     wb_push_o = '0;
     wb_push_o.write_clean = 1'b0;
     wb_push_o.line = c3_q.victim_line;
-    for (int bank = 0; bank < ChunksPerLine; bank++) begin
-      wb_push_o.data[bank*ChunkWidth+:ChunkWidth] = macro_rdata_i[{
-        bank[1:0], c3_q.victim_line[1:0]
-      }];
+    wb_push_o.data = victim_data;
+    wb_push_o.poison = victim_poison;
+  end
+
+  // the report leaves from a flop a cycle after the push
+  ecc_report_t report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q <= '0;
+      if (wb_push_valid_o && victim_error) begin
+        report_q.valid <= 1'b1;
+        report_q.uncorrectable <= victim_uncorrectable;
+        report_q.set <= c3_set;
+        report_q.way <= c3_q.way;
+        report_q.word <= victim_word;
+        report_q.syndrome <= victim_syndrome;
+        report_q.line_known <= 1'b1;
+        report_q.line <= c3_q.victim_line;
+      end
     end
   end
+
+  assign report_o = report_q;
 
   assign own_grant_o = c3_q.valid ? c3_q.own_grant : '0;
   assign own_grant_line_o = (c3_q.valid && (c3_q.own_grant != '0)) ? c3_q.line : '0;

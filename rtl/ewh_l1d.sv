@@ -39,6 +39,7 @@ module ewh_l1d
     output logic    [NumThreads-1:0] tx_rsp_valid_o,
     output tx_rsp_t [NumThreads-1:0] tx_rsp_o,
     input  logic    [NumThreads-1:0] interrupt_i,
+    output logic                     err_irq_o,
 
     input  logic        apb_psel_i,
     input  logic        apb_penable_i,
@@ -147,6 +148,17 @@ module ewh_l1d
   macro_row_t [Macros-1:0] macro_row;
   logic [Macros-1:0][ChunkWidth-1:0] macro_wdata;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
+  chunk_meta_t [Macros-1:0] macro_wmeta;
+  chunk_meta_t [Macros-1:0] macro_rmeta;
+
+  // error reports, one index per reporter, and injection
+  ecc_report_t [EccReporters-1:0] ecc_reports;
+  ecc_report_t [LoadPorts-1:0] ecc_report_load;
+  ecc_report_t ecc_report_drain;
+  ecc_inject_t data_inject;
+  ecc_inject_t tag_inject;
+  logic data_inject_done;
+  logic tag_inject_done;
 
   // misses
   miss_req_t [LoadPorts-1:0] load_miss;
@@ -189,6 +201,7 @@ module ewh_l1d
   line_addr_t wb_snoop_line;
   logic wb_snoop_hit;
   logic [LineWidth-1:0] wb_snoop_data;
+  logic [WordsPerLine-1:0] wb_snoop_poison;
 
   // signatures
   line_addr_t sig_snoop_line;
@@ -314,7 +327,9 @@ module ewh_l1d
       .macro_write_o(macro_write),
       .macro_row_o(macro_row),
       .macro_wdata_o(macro_wdata),
+      .macro_wmeta_o(macro_wmeta),
       .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
       .forward_addr_o(forward_addr),
       .forward_i(forward),
       .miss_req_o(load_miss),
@@ -336,7 +351,8 @@ module ewh_l1d
       .refuse_allowed_i(refuse_allowed[TrackerLoad1:TrackerLoad0]),
       .refuse_take_o(refuse_take[TrackerLoad1:TrackerLoad0]),
       .refuse_tx_o(refuse_tx[TrackerLoad1:TrackerLoad0]),
-      .refuse_release_o(refuse_release[TrackerLoad1:TrackerLoad0])
+      .refuse_release_o(refuse_release[TrackerLoad1:TrackerLoad0]),
+      .ecc_report_o(ecc_report_load)
   );
 
   // tag and state arrays
@@ -363,7 +379,10 @@ module ewh_l1d
       .ctrl_update_i(ctrl_update),
       .commit_i(tx_commit),
       .abort_i(tx_abort),
-      .release_i(tx_release)
+      .release_i(tx_release),
+      .inject_i(tag_inject),
+      .inject_done_o(tag_inject_done),
+      .report_o(ecc_reports[ReportTagControl:ReportTag0])
   );
 
   // data arrays
@@ -376,8 +395,17 @@ module ewh_l1d
       .macro_write_i(macro_write),
       .macro_row_i(macro_row),
       .macro_wdata_i(macro_wdata),
-      .macro_rdata_o(macro_rdata)
+      .macro_wmeta_i(macro_wmeta),
+      .macro_rdata_o(macro_rdata),
+      .macro_rmeta_o(macro_rmeta),
+      .inject_i(data_inject),
+      .inject_done_o(data_inject_done)
   );
+
+  // load pipe and drain reports
+  assign ecc_reports[ReportLoad0] = ecc_report_load[0];
+  assign ecc_reports[ReportLoad1] = ecc_report_load[1];
+  assign ecc_reports[ReportDrain] = ecc_report_drain;
 
   // MSHR file and fill path
   ewh_mshr #(
@@ -419,6 +447,7 @@ module ewh_l1d
       .ctrl_update_o(agent_update[AgentFill]),
       .access_o(agent_access[AgentFill]),
       .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
       .wb_push_valid_o(wb_push_valid[0]),
       .wb_push_ready_i(wb_push_ready[0]),
       .wb_push_o(wb_push[0]),
@@ -444,7 +473,8 @@ module ewh_l1d
       .sig_query_hit_i(sig_fill_hit),
       .tx_loads_pending_o(tx_loads_pending),
       .probe_line_i(snoop_probe_line),
-      .probe_o(mshr_probe)
+      .probe_o(mshr_probe),
+      .report_o(ecc_reports[ReportFill])
   );
 
   // write-back buffer
@@ -473,6 +503,7 @@ module ewh_l1d
       .snoop_line_i(wb_snoop_line),
       .snoop_hit_o(wb_snoop_hit),
       .snoop_data_o(wb_snoop_data),
+      .snoop_poison_o(wb_snoop_poison),
       .busy_o(wb_busy),
       .line_o(wb_line)
   );
@@ -630,6 +661,7 @@ module ewh_l1d
       .ctrl_update_o(agent_update[AgentDrain]),
       .access_o(agent_access[AgentDrain]),
       .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
       .wb_push_valid_o(wb_push_valid[1]),
       .wb_push_ready_i(wb_push_ready[1]),
       .wb_push_room_i(wb_push_room),
@@ -659,7 +691,8 @@ module ewh_l1d
       .device_dat_ready_i(device_dat_ready),
       .device_dat_o(device_dat),
       .device_ack_valid_i(device_ack_valid),
-      .device_ack_txn_i(device_ack_txn)
+      .device_ack_txn_i(device_ack_txn),
+      .ecc_report_o(ecc_report_drain)
   );
 
   // snoop unit
@@ -690,11 +723,13 @@ module ewh_l1d
       .ctrl_update_o(agent_update[AgentSnoop]),
       .access_o(agent_access[AgentSnoop]),
       .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
       .wb_lookup_o(wb_snoop_lookup),
       .wb_cached_o(wb_snoop_cached),
       .wb_line_o(wb_snoop_line),
       .wb_hit_i(wb_snoop_hit),
       .wb_data_i(wb_snoop_data),
+      .wb_poison_i(wb_snoop_poison),
       .probe_line_o(snoop_probe_line),
       .probe_i(mshr_probe),
       .sig_query_line_o(sig_snoop_line),
@@ -708,7 +743,8 @@ module ewh_l1d
       .refuse_allowed_i(refuse_allowed[TrackerSnoop]),
       .refuse_take_o(refuse_take[TrackerSnoop]),
       .refused_by_o(snoop_refused_by),
-      .refuse_release_o(refuse_release[TrackerSnoop])
+      .refuse_release_o(refuse_release[TrackerSnoop]),
+      .report_o(ecc_reports[ReportSnoop])
   );
 
   // snoop requesters are remote, and their entries outlive any abort
@@ -829,8 +865,14 @@ module ewh_l1d
       .retry_run_i(abort_run),
       .held_cycle_i(held_cycle),
       .held_begin_i(held_begin),
+      .ecc_report_i(ecc_reports),
+      .data_inject_done_i(data_inject_done),
+      .tag_inject_done_i(tag_inject_done),
       .mode_o(mode),
-      .mode_write_o(mode_write)
+      .mode_write_o(mode_write),
+      .data_inject_o(data_inject),
+      .tag_inject_o(tag_inject),
+      .err_irq_o(err_irq_o)
   );
 
 `ifndef SYNTHESIS

@@ -58,6 +58,7 @@ module ewh_load_pipe
     output macro_mask_t                              macro_select_o,
     output macro_row_t                               macro_row_o,
     input  logic        [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t [Macros-1:0]                 macro_rmeta_i,
 
     output miss_req_t miss_req_o,
     input  logic      miss_ack_i,
@@ -77,7 +78,9 @@ module ewh_load_pipe
     output refuse_query_t refuse_release_o,
 
     output logic      rsp_valid_o,
-    output load_rsp_t rsp_o
+    output load_rsp_t rsp_o,
+
+    output ecc_report_t ecc_report_o
 );
 
   localparam int unsigned LoadBytes = LoadDataWidth / 8;
@@ -156,6 +159,8 @@ module ewh_load_pipe
   epoch_t c3_epoch_q;
   load_data_t c3_forward_data_q;
   load_mask_t c3_forward_mask_q;
+  logic c3_forward_all_q;
+  way_t c3_way_q;
 
   // c4
   logic rsp_valid_q;
@@ -163,6 +168,7 @@ module ewh_load_pipe
   logic [NumThreads-1:0] c4_busy_q;
   abort_req_t [NumThreads-1:0] abort_q;
   load_win_t [NumThreads-1:0] win_q;
+  ecc_report_t report_q;
 
   logic [WaitWidth-1:0] fill_wait_q;
   logic [WaitWidth-1:0] fill_wait_d;
@@ -370,23 +376,71 @@ module ewh_load_pipe
     refuse_release_o.holder = c2_other;
   end
 
-  // c3: macro output, alignment, forwarding merge, miss request
+  // c3: macro output, correction, alignment, forwarding merge, miss request
   logic c3_live;
   logic c3_due;
   logic c3_respond;
-  logic [ChunkWidth-1:0] c3_chunk;
   load_data_t c3_cache_data;
   load_data_t c3_data;
   load_mask_t c3_size_mask;
+  logic c3_poisoned;
+  logic [MaxCheckWidth-1:0] c3_syndrome;
+  logic c3_uncorrectable;
+  logic c3_word_used;
+  logic c3_error;
+  logic c3_error_abort;
   logic fill_take;
   load_rsp_t rsp_d;
+  abort_req_t [NumThreads-1:0] abort_d;
+  ecc_report_t report_d;
 
   assign c3_live = !c3_dead_q && !killed(
       c3_tx_q, tx_abort_i[c3_req_q.thread], c3_epoch_q, tx_state_i[c3_req_q.thread].epoch
   );
-  assign c3_chunk = macro_rdata_i[macro_of(c3_req_q.addr)];
-  assign c3_cache_data = chunk_bytes(c3_chunk, offset_of(c3_req_q.addr));
   assign c3_size_mask = size_mask(c3_req_q.size);
+
+  // Only the word of the load is decoded, which keeps the correction off the other word's bytes
+  // and adds one decoder to the path into the response flops.
+  ewh_load_check u_check (
+      .chunk_i   (macro_rdata_i[macro_of(c3_req_q.addr)]),
+      .meta_i    (macro_rmeta_i[macro_of(c3_req_q.addr)]),
+      .addr_i    (c3_req_q.addr),
+      .data_o    (c3_cache_data),
+      .poisoned_o(c3_poisoned),
+      .syndrome_o(c3_syndrome),
+      .uncorrectable_o(c3_uncorrectable)
+  );
+
+  // a word wholly covered by forwarding is not used
+  assign c3_word_used = c3_valid_q && c3_live && (c3_action_q == ActionData) && !c3_forward_all_q;
+  assign c3_error = c3_word_used && c3_poisoned;
+  assign c3_error_abort = c3_error && c3_tx_q;
+
+  always_comb begin
+    abort_d = c2_abort;
+    if (c3_error_abort) begin
+      abort_d[c3_req_q.thread] = '0;
+      abort_d[c3_req_q.thread].valid = 1'b1;
+      abort_d[c3_req_q.thread].cause = CauseError;
+      abort_d[c3_req_q.thread].line = line_of(c3_req_q.addr);
+      abort_d[c3_req_q.thread].epoch = c3_epoch_q;
+    end
+  end
+
+  always_comb begin
+    report_d = '0;
+    report_d.valid = c3_word_used && (c3_syndrome != '0);
+    report_d.uncorrectable = c3_uncorrectable;
+    report_d.set = set_of(line_of(c3_req_q.addr));
+    report_d.way = c3_way_q;
+    report_d.word = WordIndexWidth'(c3_req_q.addr[OffsetWidth-1:OffsetWidth-WordIndexWidth]);
+    report_d.syndrome = c3_syndrome;
+    report_d.line_known = 1'b1;
+    report_d.line = line_of(c3_req_q.addr);
+    if (!report_d.valid) begin
+      report_d = '0;
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < LoadBytes; lane++) begin
@@ -465,7 +519,9 @@ module ewh_load_pipe
       rsp_d = '0;
       rsp_d.thread = c3_req_q.thread;
       rsp_d.id = c3_req_q.id;
-      if (c3_action_q == ActionData) begin
+      if (c3_action_q == ActionData && c3_error) begin
+        rsp_d.status = c3_tx_q ? LoadReplay : LoadError;
+      end else if (c3_action_q == ActionData) begin
         rsp_d.data   = c3_data;
         rsp_d.status = LoadOk;
       end else begin
@@ -502,6 +558,7 @@ module ewh_load_pipe
       c4_busy_q <= '0;
       abort_q <= '0;
       win_q <= '0;
+      report_q <= '0;
       fill_wait_q <= '0;
     end else begin
       running_q <= 1'b1;
@@ -518,8 +575,9 @@ module ewh_load_pipe
       rsp_valid_q <= c3_respond || fill_take;
       c4_busy_q <= '0;
       if (c3_valid_q && c3_tx_q) c4_busy_q[c3_req_q.thread] <= 1'b1;
-      abort_q <= c2_abort;
+      abort_q <= abort_d;
       win_q <= win_d;
+      report_q <= report_d;
       fill_wait_q <= fill_wait_d;
     end
   end
@@ -539,12 +597,15 @@ module ewh_load_pipe
     c3_epoch_q <= c2_epoch_q;
     c3_forward_data_q <= c2_forward_data_q;
     c3_forward_mask_q <= c2_forward_mask_q;
+    c3_forward_all_q <= c2_forward_all_q;
+    c3_way_q <= tag_result_i.way;
     rsp_q <= rsp_d;
   end
 
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
   assign abort_o = abort_q;
+  assign ecc_report_o = report_q;
 
   always_comb begin
     tx_busy_o = c4_busy_q;
@@ -562,23 +623,39 @@ module ewh_load_pipe
   logic [2:0] accepted_q;
   load_id_t [3:0] accepted_id_q;
   logic hit_done_q;
+  logic error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accepted_q <= '0;
       accepted_id_q <= '0;
       hit_done_q <= 1'b0;
+      error_q <= 1'b0;
     end else begin
       accepted_q <= {accepted_q[1:0], accept_i};
       accepted_id_q <= {accepted_id_q[2:0], req_i.id};
       hit_done_q <= c2_hit_done;
+      error_q <= c3_error;
     end
   end
 
-  // a hit accepted in cycle t answers in t+4
+  // a hit accepted in cycle t answers in t+4, corrected or not
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accepted_q[2] && hit_done_q && c3_valid_q && c3_live
-      |=> rsp_valid_o && rsp_o.status == LoadOk && rsp_o.id == accepted_id_q[3]);
+      |=> rsp_valid_o && (rsp_o.status == LoadOk || error_q) && rsp_o.id == accepted_id_q[3]);
+
+  // a poisoned word gives no data, and a transactional load replays and aborts its thread
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o && rsp_o.status == LoadError |-> rsp_o.data == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c3_error |-> c3_respond);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c3_error_abort |-> abort_d[c3_req_q.thread].valid &&
+                         abort_d[c3_req_q.thread].cause == CauseError);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c3_error_abort |=> rsp_o.status == LoadReplay && abort_o[rsp_o.thread].cause == CauseError);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c3_error && !c3_tx_q |=> rsp_o.status == LoadError);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_d.valid |-> c3_respond);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c3_respond && fill_take));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tag_read_set_o |-> c2_epoch_q == tx_state_i[tag_thread_o].epoch

@@ -42,11 +42,13 @@ module ewh_lsu
     input  tag_t                           ctrl_tag_i,
     input  line_access_t  [CtrlAgents-1:0] agent_access_i,
 
-    output logic       [Macros-1:0]                 macro_req_o,
-    output logic       [Macros-1:0]                 macro_write_o,
-    output macro_row_t [Macros-1:0]                 macro_row_o,
-    output logic       [Macros-1:0][ChunkWidth-1:0] macro_wdata_o,
-    input  logic       [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    output logic        [Macros-1:0]                 macro_req_o,
+    output logic        [Macros-1:0]                 macro_write_o,
+    output macro_row_t  [Macros-1:0]                 macro_row_o,
+    output logic        [Macros-1:0][ChunkWidth-1:0] macro_wdata_o,
+    output chunk_meta_t [Macros-1:0]                 macro_wmeta_o,
+    input  logic        [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t [Macros-1:0]                 macro_rmeta_i,
 
     output paddr_t   [ LoadPorts-1:0]                forward_addr_o,
     input  forward_t [NumThreads-1:0][LoadPorts-1:0] forward_i,
@@ -78,7 +80,9 @@ module ewh_lsu
     input  logic          [LoadPorts-1:0] refuse_allowed_i,
     output logic          [LoadPorts-1:0] refuse_take_o,
     output logic          [LoadPorts-1:0] refuse_tx_o,
-    output refuse_query_t [LoadPorts-1:0] refuse_release_o
+    output refuse_query_t [LoadPorts-1:0] refuse_release_o,
+
+    output ecc_report_t [LoadPorts-1:0] ecc_report_o
 );
 
   logic [LoadPorts-1:0] load_accept;
@@ -128,7 +132,8 @@ module ewh_lsu
       .macro_req_o(macro_req_o),
       .macro_write_o(macro_write_o),
       .macro_row_o(macro_row_o),
-      .macro_wdata_o(macro_wdata_o)
+      .macro_wdata_o(macro_wdata_o),
+      .macro_wmeta_o(macro_wmeta_o)
   );
 
   // control-port line in its decision stage, from the agents' registered addresses
@@ -191,6 +196,7 @@ module ewh_lsu
         .macro_select_o(load_select[port]),
         .macro_row_o(load_row[port]),
         .macro_rdata_i(macro_rdata_i),
+        .macro_rmeta_i(macro_rmeta_i),
         .miss_req_o(miss_req_o[port]),
         .miss_ack_i(miss_ack_i[port]),
         .fill_rsp_valid_i(fill_rsp_valid_i[port]),
@@ -205,7 +211,8 @@ module ewh_lsu
         .refuse_tx_o(refuse_tx_o[port]),
         .refuse_release_o(refuse_release_o[port]),
         .rsp_valid_o(load_rsp_valid_o[port]),
-        .rsp_o(load_rsp_o[port])
+        .rsp_o(load_rsp_o[port]),
+        .ecc_report_o(ecc_report_o[port])
     );
   end
 
@@ -219,13 +226,18 @@ module ewh_lsu
     end
   end
 
-  // abort requests of both ports, the lower cause code wins
+  // abort requests of both ports, the error cause first, then the lower cause code
+  function automatic logic ranks_ahead(abort_cause_e first, abort_cause_e second);
+    if (first == CauseError) return 1'b1;
+    return second != CauseError && first <= second;
+  endfunction
+
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       abort_o[thread] = port_abort[1][thread];
-      if (port_abort[0][thread].valid
-          && (!port_abort[1][thread].valid
-              || port_abort[0][thread].cause <= port_abort[1][thread].cause)) begin
+      if (port_abort[0][thread].valid && (!port_abort[1][thread].valid || ranks_ahead(
+              port_abort[0][thread].cause, port_abort[1][thread].cause
+          ))) begin
         abort_o[thread] = port_abort[0][thread];
       end
       tx_loads_busy_o[thread] = 1'b0;

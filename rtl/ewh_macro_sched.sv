@@ -30,7 +30,8 @@ module ewh_macro_sched
     output logic [Macros-1:0] macro_req_o,
     output logic [Macros-1:0] macro_write_o,
     output macro_row_t [Macros-1:0] macro_row_o,
-    output logic [Macros-1:0][ChunkWidth-1:0] macro_wdata_o
+    output logic [Macros-1:0][ChunkWidth-1:0] macro_wdata_o,
+    output chunk_meta_t [Macros-1:0] macro_wmeta_o
 );
 
   typedef logic [$clog2(Macros)-1:0] macro_index_t;
@@ -50,11 +51,14 @@ module ewh_macro_sched
   logic clash;
   macro_mask_t load_claim;
 
-  logic [CtrlAgents-1:0] waited;
   logic [CtrlAgents-1:0] fits;
+  logic [CtrlAgents-1:0] requesting;
   logic reserve_valid;
   logic [CtrlAgents-1:0] reserve_agent;
-  macro_mask_t reserved;
+  logic [CtrlAgents-1:0] reserve_agent_q;
+  logic [CtrlAgents-1:0] reserve_agent_d;
+  macro_mask_t reserved_q;
+  macro_mask_t reserved_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,28 +66,41 @@ module ewh_macro_sched
       precedence_q <= 1'b0;
       claimed_q <= '0;
       wait_q <= '0;
+      reserve_agent_q <= '0;
+      reserved_q <= '0;
     end else begin
       running_q <= 1'b1;
       precedence_q <= !precedence_q;
       claimed_q <= claimed_d;
       wait_q <= wait_d;
+      reserve_agent_q <= reserve_agent_d;
+      reserved_q <= reserved_d;
     end
   end
 
-  // reservation by the highest-priority agent that has waited long enough
+  // The reservation is registered with the macros the agent asked for in the cycle before, so
+  // that load ready never waits for an agent's request. An agent whose macros change in that
+  // cycle may miss its grant once and reserves the new ones for the next cycle.
   always_comb begin
-    reserve_valid = 1'b0;
-    reserve_agent = '0;
-    reserved = '0;
+    reserve_agent_d = '0;
+    reserved_d = '0;
     for (int agent = 0; agent < CtrlAgents; agent++) begin
-      waited[agent] = ctrl_req_i[agent].valid && (wait_q[agent] >= WaitWidth'(Cfg.ReserveWait));
-      if (waited[agent] && !reserve_valid) begin
-        reserve_valid = 1'b1;
-        reserve_agent[agent] = 1'b1;
-        reserved = ctrl_req_i[agent].macros_first;
+      if (wait_d[agent] >= WaitWidth'(Cfg.ReserveWait) && reserve_agent_d == '0) begin
+        reserve_agent_d[agent] = 1'b1;
+        reserved_d = ctrl_req_i[agent].macros_first;
       end
     end
   end
+
+  // the reserving agent still asks
+  always_comb begin
+    for (int agent = 0; agent < CtrlAgents; agent++) begin
+      requesting[agent] = ctrl_req_i[agent].valid;
+    end
+  end
+
+  assign reserve_agent = reserve_agent_q & requesting;
+  assign reserve_valid = reserve_agent != '0;
 
   // load acceptance
   always_comb begin
@@ -91,7 +108,7 @@ module ewh_macro_sched
       load_macro[port] = macro_of(load_addr_i[port]);
       load_want[port] = macro_mask_t'(1) << load_macro[port];
       load_free[port] = running_q && !load_hold_i[port]
-          && !(|(load_want[port] & (reserved | claimed_q)));
+          && !(|(load_want[port] & (reserved_q | claimed_q)));
     end
   end
 
@@ -155,6 +172,7 @@ module ewh_macro_sched
       macro_write_o[macro] = 1'b0;
       macro_row_o[macro]   = '0;
       macro_wdata_o[macro] = '0;
+      macro_wmeta_o[macro] = '0;
 
       for (int agent = 0; agent < CtrlAgents; agent++) begin
         if (agent_access_i[agent].valid
@@ -164,6 +182,7 @@ module ewh_macro_sched
           macro_write_o[macro] = macro_write_o[macro] | agent_access_i[agent].write;
           macro_row_o[macro]   = macro_row_o[macro] | agent_access_i[agent].row;
           macro_wdata_o[macro] = macro_wdata_o[macro] | agent_access_i[agent].data[macro[3:2]];
+          macro_wmeta_o[macro] = macro_wmeta_o[macro] | agent_access_i[agent].meta[macro[3:2]];
         end
       end
 
@@ -183,6 +202,15 @@ module ewh_macro_sched
   macro_mask_t [CtrlAgents-1:0][1:0] granted_first_q;
   macro_mask_t [CtrlAgents-1:0][2:0] granted_second_q;
   logic [CtrlAgents-1:0] tag_port;
+
+  macro_mask_t reserved_macros;
+
+  always_comb begin
+    reserved_macros = '0;
+    for (int agent = 0; agent < CtrlAgents; agent++) begin
+      if (reserve_agent[agent]) reserved_macros = ctrl_req_i[agent].macros_first;
+    end
+  end
 
   always_comb begin
     for (int macro = 0; macro < Macros; macro++) begin
@@ -234,14 +262,16 @@ module ewh_macro_sched
 
   for (genvar port = 0; port < LoadPorts; port++) begin : g_port_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        load_accept[port] |-> !(|(load_want[port] & (reserved | claimed_q))));
+        load_accept[port] |-> !(|(load_want[port] & (reserved_q | claimed_q))));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ctrl_gnt_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ctrl_gnt_o & tag_port));
   assert property (@(posedge clk_i) disable iff (!rst_ni) &load_accept |-> !clash);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reserve_valid && !(|(reserved & claimed_q)) |-> (ctrl_gnt_o & reserve_agent) != '0);
+      reserve_valid && !(|(reserved_macros & ~reserved_q)) && !(|(reserved_macros & claimed_q))
+      |-> (ctrl_gnt_o & reserve_agent) != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(reserve_agent_q));
   // from the second reset cycle, because a reset that is low from time zero
   // reaches these flops only at the first clock edge in simulation
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> load_ready_o == '0);

@@ -45,6 +45,25 @@ package ewh_pkg;
   localparam int unsigned BackoffLimitWidth = 3;
   localparam int unsigned HoldWidth = 16;
 
+  // error protection: SECDED per 64-bit word with its poison bit, and per tag; each unit uses
+  // the constants of its own code
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned WordWidth = 64;
+  localparam int unsigned WordsPerChunk = ChunkWidth / WordWidth;
+  localparam int unsigned WordsPerBeat = BeatWidth / WordWidth;
+  localparam int unsigned WordsPerLine = LineWidth / WordWidth;
+  localparam int unsigned WordIndexWidth = 3;
+  localparam int unsigned DataCheckWidth = 8;
+  localparam int unsigned DataPayloadWidth = WordWidth + 1;
+  localparam int unsigned DataCodeWidth = DataPayloadWidth + DataCheckWidth;
+  localparam int unsigned TagCheckWidth = 7;
+  localparam int unsigned TagCodeWidth = TagWidth + TagCheckWidth;
+  localparam int unsigned CheckMacroWidth = 32;
+  localparam int unsigned TagCheckRowWidth = Ways * TagCheckWidth;
+  localparam int unsigned CodeBitWidth = 7;
+  localparam int unsigned MaxCheckWidth = 8;
+  /* verilator lint_on UNUSEDPARAM */
+
   // configuration, limits checked in ewh_apb_regs
   typedef struct packed {
     int unsigned MshrEntries;
@@ -141,9 +160,10 @@ package ewh_pkg;
     logic         device;
   } load_req_t;
 
-  typedef enum logic {
-    LoadOk     = 1'b0,
-    LoadReplay = 1'b1
+  typedef enum logic [1:0] {
+    LoadOk     = 2'd0,
+    LoadReplay = 2'd1,
+    LoadError  = 2'd2
   } load_status_e;
 
   typedef struct packed {
@@ -192,7 +212,8 @@ package ewh_pkg;
     TxError   = 2'd2
   } tx_result_e;
 
-  // listed in rank order: the lower code wins among causes raised in one cycle
+  // Listed in rank order, the lower code winning among causes raised in one cycle, except that
+  // CauseError ranks first.
   typedef enum logic [2:0] {
     CauseNone       = 3'd0,
     CauseConflict   = 3'd1,
@@ -200,10 +221,11 @@ package ewh_pkg;
     CauseExplicit   = 3'd3,
     CauseInterrupt  = 3'd4,
     CauseNesting    = 3'd5,
-    CauseDisallowed = 3'd6
+    CauseDisallowed = 3'd6,
+    CauseError      = 3'd7
   } abort_cause_e;
 
-  localparam int unsigned AbortCauses = 6;
+  localparam int unsigned AbortCauses = 7;
 
   typedef enum logic {
     HintRetry    = 1'b0,
@@ -292,13 +314,15 @@ package ewh_pkg;
     logic                    beat;
     logic [BeatWidth-1:0]    data;
     logic [BeatBytes-1:0]    mask;
+    logic [WordsPerBeat-1:0] poison;
   } fab_dat_out_t;
 
   typedef struct packed {
     logic [TxnIdWidth-1:0] txn;
     logic                  beat;
-    mesi_e                 grant;
-    logic [BeatWidth-1:0]  data;
+    mesi_e                   grant;
+    logic [BeatWidth-1:0]    data;
+    logic [WordsPerBeat-1:0] poison;
   } fab_dat_in_t;
 
   // run-time modes from the register block
@@ -348,13 +372,15 @@ package ewh_pkg;
     logic         winner_tx;
   } abort_req_t;
 
-  // tag array: lookup result of one port
+  // Tag array: lookup result of one port. With tag_error set a counted way of the set has a
+  // tag error in this copy, and the rest of the result must not be used.
   typedef struct packed {
     logic                hit;
     way_t                way;
     mesi_e               state;
     logic [Threads-1:0]  read;
     logic [Threads-1:0]  write;
+    logic                tag_error;
   } lookup_result_t;
 
   // tag array: victim for a fill
@@ -458,14 +484,31 @@ package ewh_pkg;
     macro_mask_t macros_second;
   } ctrl_req_t;
 
-  // data macro access in the cycle it is driven; chunk b goes to macro {b, set_low}
+  // check bits and poison of one word, kept in the companion check macro
   typedef struct packed {
-    logic                                    valid;
-    logic                                    write;
-    logic [1:0]                              set_low;
-    logic [ChunksPerLine-1:0]                banks;
-    macro_row_t                              row;
+    logic                      poison;
+    logic [DataCheckWidth-1:0] check;
+  } word_meta_t;
+
+  typedef word_meta_t [WordsPerChunk-1:0] chunk_meta_t;
+
+  // outcome of one decoded codeword
+  typedef struct packed {
+    logic                      corrected;
+    logic                      uncorrectable;
+    logic [MaxCheckWidth-1:0]  syndrome;
+  } ecc_status_t;
+
+  // data macro access in the cycle it is driven; chunk b goes to macro {b, set_low}, and the
+  // writer encodes the meta of every chunk it writes
+  typedef struct packed {
+    logic                                     valid;
+    logic                                     write;
+    logic [1:0]                               set_low;
+    logic [ChunksPerLine-1:0]                 banks;
+    macro_row_t                               row;
     logic [ChunksPerLine-1:0][ChunkWidth-1:0] data;
+    chunk_meta_t [ChunksPerLine-1:0]          meta;
   } line_access_t;
 
   // miss or ownership request into the MSHR file
@@ -506,9 +549,10 @@ package ewh_pkg;
 
   // write-back buffer entry request
   typedef struct packed {
-    logic                 write_clean;
-    line_addr_t           line;
-    logic [LineWidth-1:0] data;
+    logic                    write_clean;
+    line_addr_t              line;
+    logic [LineWidth-1:0]    data;
+    logic [WordsPerLine-1:0] poison;
   } wb_push_t;
 
   // refusal tracker query, presented the cycle before the decision that may refuse
@@ -534,6 +578,117 @@ package ewh_pkg;
     logic    tx;
     thread_t thread;
   } mshr_probe_t;
+
+  // tag copy of a lookup port
+  typedef enum logic [1:0] {
+    CopyLoad0   = 2'd0,
+    CopyLoad1   = 2'd1,
+    CopyControl = 2'd2
+  } tag_copy_e;
+
+  // One error found by one operation. An operation that finds several reports the lowest way or
+  // word; the syndrome of a tag error uses its low TagCheckWidth bits.
+  typedef struct packed {
+    logic                      valid;
+    logic                      tag;
+    tag_copy_e                 copy;
+    logic                      uncorrectable;
+    set_t                      set;
+    way_t                      way;
+    logic [WordIndexWidth-1:0] word;
+    logic [MaxCheckWidth-1:0]  syndrome;
+    logic                      line_known;
+    line_addr_t                line;
+  } ecc_report_t;
+
+  // scrub queue and retired-way table
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned ScrubEntries = 4;
+  localparam int unsigned ScrubHistory = 4;
+  localparam int unsigned RetiredWays = 8;
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef enum logic [1:0] {
+    ScrubData   = 2'd0,
+    ScrubTag    = 2'd1,
+    ScrubRetire = 2'd2
+  } scrub_kind_e;
+
+  // One queued operation. A data scrub names the row by its chunk of the line; line is the
+  // address of the access that found the error, used when all three tag copies are lost.
+  typedef struct packed {
+    logic        valid;
+    scrub_kind_e kind;
+    set_t        set;
+    way_t        way;
+    logic [1:0]  chunk;
+    logic        line_known;
+    line_addr_t  line;
+  } scrub_op_t;
+
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned EccReporters = 8;
+  localparam int unsigned ReportLoad0 = 0;
+  localparam int unsigned ReportLoad1 = 1;
+  localparam int unsigned ReportTag0 = 2;
+  localparam int unsigned ReportTag1 = 3;
+  localparam int unsigned ReportTagControl = 4;
+  localparam int unsigned ReportDrain = 5;
+  localparam int unsigned ReportFill = 6;
+  localparam int unsigned ReportSnoop = 7;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Flips one or two codeword bits of the next write of the data array (word 0 of the lowest
+  // macro written) or of the tag arrays (the written way, in all three copies).
+  typedef struct packed {
+    logic                    valid;
+    logic                    tag;
+    logic                    two;
+    logic [CodeBitWidth-1:0] first;
+    logic [CodeBitWidth-1:0] second;
+  } ecc_inject_t;
+
+  // Hsiao columns: every odd weight from 3 up, each weight in increasing value
+  function automatic logic [MaxCheckWidth-1:0] hsiao_column(int unsigned index,
+                                                             int unsigned check_width);
+    int unsigned seen;
+    seen = 0;
+    for (int unsigned weight = 3; weight <= check_width; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << check_width); value++) begin
+        if ($countones(value) == weight) begin
+          if (seen == index) return MaxCheckWidth'(value);
+          seen++;
+        end
+      end
+    end
+    return '0;
+  endfunction
+
+  typedef logic [DataPayloadWidth-1:0][DataCheckWidth-1:0] data_columns_t;
+  typedef logic [TagWidth-1:0][TagCheckWidth-1:0] tag_columns_t;
+
+  function automatic data_columns_t data_code_columns();
+    data_columns_t columns;
+    for (int unsigned index = 0; index < DataPayloadWidth; index++) begin
+      columns[index] = hsiao_column(index, DataCheckWidth);
+    end
+    return columns;
+  endfunction
+
+  function automatic tag_columns_t tag_code_columns();
+    tag_columns_t columns;
+    for (int unsigned index = 0; index < TagWidth; index++) begin
+      columns[index] = TagCheckWidth'(hsiao_column(index, TagCheckWidth));
+    end
+    return columns;
+  endfunction
+
+  // parity-check matrices, one column per payload bit; payload bit WordWidth of a data word is
+  // its poison bit
+  /* verilator lint_off UNUSEDPARAM */
+  localparam data_columns_t DataCodeColumns = data_code_columns();
+  localparam tag_columns_t TagCodeColumns = tag_code_columns();
+  /* verilator lint_on UNUSEDPARAM */
 
   // address helpers
   // each helper takes a whole address and uses only its own field

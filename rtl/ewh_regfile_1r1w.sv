@@ -44,11 +44,49 @@ module ewh_regfile_1r1w
   end else begin : g_model
     logic [Width-1:0] mem_q[Rows];
     logic [Width-1:0] rdata_q;
+    logic [Width-1:0] write_mask;
+
+`ifndef SYNTHESIS
+    // testbench backdoor, where a stuck bit keeps its value through every write
+    typedef logic [AddrWidth-1:0] row_t;
+    typedef logic [$clog2(Width)-1:0] bit_t;
+
+    logic [Width-1:0] stuck_mask[Rows];
+
+    initial begin
+      for (int row = 0; row < Rows; row++) begin
+        stuck_mask[row] = '0;
+      end
+    end
+
+    function automatic void backdoor_flip(row_t row, bit_t bit_index);
+      if (!stuck_mask[row][bit_index]) begin
+        mem_q[row][bit_index] = !mem_q[row][bit_index];
+      end
+    endfunction
+
+    function automatic void backdoor_stick(row_t row, bit_t bit_index, logic value);
+      stuck_mask[row][bit_index] = 1'b1;
+      mem_q[row][bit_index] = value;
+    endfunction
+
+    function automatic void backdoor_release(row_t row, bit_t bit_index);
+      stuck_mask[row][bit_index] = 1'b0;
+    endfunction
+
+    function automatic logic backdoor_read(row_t row, bit_t bit_index);
+      return mem_q[row][bit_index];
+    endfunction
+
+    assign write_mask = wmask_i & ~stuck_mask[waddr_i];
+`else
+    assign write_mask = wmask_i;
+`endif
 
     // a read of the row being written returns the old contents
     always_ff @(posedge clk_i) begin
       if (write_i) begin
-        mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
+        mem_q[waddr_i] <= (mem_q[waddr_i] & ~write_mask) | (wdata_i & write_mask);
       end
       if (read_i) begin
         rdata_q <= mem_q[raddr_i];

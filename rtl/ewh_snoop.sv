@@ -36,12 +36,14 @@ module ewh_snoop
     output state_update_t                               ctrl_update_o,
     output line_access_t                                access_o,
     input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t    [Macros-1:0]                 macro_rmeta_i,
 
-    output logic                       wb_lookup_o,
-    output logic                       wb_cached_o,
-    output line_addr_t                 wb_line_o,
-    input  logic                       wb_hit_i,
-    input  logic       [LineWidth-1:0] wb_data_i,
+    output logic                          wb_lookup_o,
+    output logic                          wb_cached_o,
+    output line_addr_t                    wb_line_o,
+    input  logic                          wb_hit_i,
+    input  logic       [   LineWidth-1:0] wb_data_i,
+    input  logic       [WordsPerLine-1:0] wb_poison_i,
 
     output line_addr_t  probe_line_o,
     // verilator lint_off UNUSEDSIGNAL
@@ -66,7 +68,9 @@ module ewh_snoop
     input  logic                           refuse_allowed_i,
     output logic                           refuse_take_o,
     output logic          [NumThreads-1:0] refused_by_o,
-    output refuse_query_t                  refuse_release_o
+    output refuse_query_t                  refuse_release_o,
+
+    output ecc_report_t report_o
 );
 
   // a snoop holds its entry from acceptance until its answer and data have left
@@ -76,6 +80,7 @@ module ewh_snoop
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [SnoopIdWidth-1:0] snoop_id_t;
   typedef logic [LineWidth-1:0] line_data_t;
+  typedef logic [WordsPerLine-1:0] line_poison_t;
 
   if (Entries != 2 ** EntryWidth) begin : g_entries_check
     $error("the snoop entry count must be a power of two");
@@ -106,6 +111,7 @@ module ewh_snoop
   logic [Entries-1:0] tx_q;
   fab_rsp_out_op_e [Entries-1:0] answer_q;
   line_data_t [Entries-1:0] data_q;
+  line_poison_t [Entries-1:0] poison_q;
 
   entry_t alloc_ptr_q;
   entry_t issue_ptr_q;
@@ -352,34 +358,82 @@ module ewh_snoop
   assign sig_query_line_o = c1_valid_q ? line_q[c1_entry_q] : '0;
   assign probe_line_o = c1_valid_q ? line_q[c1_entry_q] : '0;
 
+  way_t c3_way_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c3_from_cache_q <= 1'b0;
+      c3_way_q <= '0;
     end else begin
       c3_from_cache_q <= c2_valid_q && from_cache;
+      c3_way_q <= ctrl_result_i.way;
     end
   end
 
-  // C3 line data from the macros
+  // C3 line data from the macros, every word corrected. Only a dirty line is sent, so a clean
+  // line's words are never checked and its answer carries no data, as for an invalid line.
+  line_data_t cache_raw;
+  chunk_meta_t [ChunksPerLine-1:0] cache_meta;
   line_data_t cache_line;
+  line_poison_t cache_poison;
+  logic cache_error;
+  logic cache_uncorrectable;
+  logic [WordIndexWidth-1:0] cache_word;
+  logic [MaxCheckWidth-1:0] cache_syndrome;
   logic [1:0] c3_set_low;
 
   assign c3_set_low = line_q[c3_entry_q][1:0];
 
   always_comb begin
     for (int bank = 0; bank < ChunksPerLine; bank++) begin
-      cache_line[bank*ChunkWidth+:ChunkWidth] = macro_rdata_i[{bank[1:0], c3_set_low}];
+      cache_raw[bank*ChunkWidth+:ChunkWidth] = macro_rdata_i[{bank[1:0], c3_set_low}];
+      cache_meta[bank] = macro_rmeta_i[{bank[1:0], c3_set_low}];
     end
   end
+
+  ewh_line_check u_line_check (
+      .data_i(cache_raw),
+      .meta_i(cache_meta),
+      .data_o(cache_line),
+      .poison_o(cache_poison),
+      .error_o(cache_error),
+      .uncorrectable_o(cache_uncorrectable),
+      .word_o(cache_word),
+      .syndrome_o(cache_syndrome)
+  );
+
+  ecc_report_t report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q <= '0;
+      if (c3_from_cache_q && cache_error) begin
+        report_q.valid <= 1'b1;
+        report_q.uncorrectable <= cache_uncorrectable;
+        report_q.set <= set_of(line_q[c3_entry_q]);
+        report_q.way <= c3_way_q;
+        report_q.word <= cache_word;
+        report_q.syndrome <= cache_syndrome;
+        report_q.line_known <= 1'b1;
+        report_q.line <= line_q[c3_entry_q];
+      end
+    end
+  end
+
+  assign report_o = report_q;
 
   // The write-back data is taken for every snoop and overwritten by cache data in C3, so
   // the late decision drives no enable of the wide registers.
   always_ff @(posedge clk_i) begin
     if (c2_valid_q) begin
-      data_q[c2_entry_q] <= wb_data_i;
+      data_q[c2_entry_q]   <= wb_data_i;
+      poison_q[c2_entry_q] <= wb_poison_i;
     end
     if (c3_from_cache_q) begin
-      data_q[c3_entry_q] <= cache_line;
+      data_q[c3_entry_q]   <= cache_line;
+      poison_q[c3_entry_q] <= cache_poison;
     end
   end
 
@@ -409,6 +463,8 @@ module ewh_snoop
     dat_o.data = dat_beat_q ? data_q[dat_ptr_q][LineWidth-1:BeatWidth] :
         data_q[dat_ptr_q][BeatWidth-1:0];
     dat_o.mask = '1;
+    dat_o.poison = dat_beat_q ? poison_q[dat_ptr_q][WordsPerLine-1:WordsPerBeat] :
+        poison_q[dat_ptr_q][WordsPerBeat-1:0];
   end
 
   // an entry is free from the cycle after its last answer leaves

@@ -38,7 +38,11 @@ module ewh_tag_array
 
     input logic [NumThreads-1:0] commit_i,
     input logic [NumThreads-1:0] abort_i,
-    input logic [NumThreads-1:0] release_i
+    input logic [NumThreads-1:0] release_i,
+
+    input  ecc_inject_t               inject_i,
+    output logic                      inject_done_o,
+    output ecc_report_t [LoadPorts:0] report_o
 );
 
   localparam int unsigned NumSets = Sets;
@@ -53,6 +57,8 @@ module ewh_tag_array
   typedef logic [NumThreads-1:0] threads_t;
   typedef logic [NumWays-1:0] ways_t;
   typedef logic [RowWidth-1:0] tag_row_t;
+  typedef logic [TagCheckWidth-1:0] tag_check_t;
+  typedef logic [TagCodeWidth-1:0] tag_code_t;
 
   typedef struct packed {
     mesi_e    state;
@@ -202,6 +208,39 @@ module ewh_tag_array
     end
   end
 
+  // tag encode and injection, one codeword for all three copies
+  logic       tag_write;
+  logic       inject;
+  tag_code_t  inject_flip;
+  tag_check_t encoded_check;
+  tag_code_t  written_code;
+  tag_t       written_tag;
+  tag_check_t written_check;
+
+  assign tag_write = ctrl_update_i.valid && ctrl_update_i.tag_write;
+
+  ewh_secded_enc #(
+      .PayloadWidth(TagWidth),
+      .CheckWidth  (TagCheckWidth),
+      .Columns     (TagCodeColumns)
+  ) u_encode (
+      .payload_i(ctrl_update_i.tag),
+      .check_o  (encoded_check)
+  );
+
+  always_comb begin
+    for (int unsigned index = 0; index < TagCodeWidth; index++) begin
+      inject_flip[index] = (inject_i.first == CodeBitWidth'(index)) ||
+          (inject_i.two && (inject_i.second == CodeBitWidth'(index)));
+    end
+  end
+
+  assign inject = inject_i.valid && inject_i.tag && tag_write;
+  assign inject_done_o = inject;
+  assign written_code = {encoded_check, ctrl_update_i.tag} ^ (inject ? inject_flip : '0);
+  assign written_tag = written_code[TagWidth-1:0];
+  assign written_check = written_code[TagWidth+:TagCheckWidth];
+
   // C1: the row of each port's set is read from the flops together with the events of the same
   // cycle, and C2 replays those events on the copy, so C2 sees the live flops without a set
   // multiplexer on its path
@@ -212,6 +251,7 @@ module ewh_tag_array
   way_t                                        update_way_q;
   logic                                        update_tag_write_q;
   tag_t                                        update_tag_q;
+  tag_check_t                                  update_check_q;
   ways_t        [LoadPorts-1:0]                read_ways_q;
   threads_t     [LoadPorts-1:0]                read_thread_q;
   threads_t                                    commit_q;
@@ -247,6 +287,7 @@ module ewh_tag_array
       update_way_q <= '0;
       update_tag_write_q <= 1'b0;
       update_tag_q <= '0;
+      update_check_q <= '0;
       read_ways_q <= '0;
       read_thread_q <= '0;
       commit_q <= '0;
@@ -256,7 +297,8 @@ module ewh_tag_array
       line_update_q <= line_update;
       update_way_q <= ctrl_update_i.way;
       update_tag_write_q <= ctrl_update_i.tag_write;
-      update_tag_q <= ctrl_update_i.tag;
+      update_tag_q <= written_tag;
+      update_check_q <= written_check;
       read_ways_q <= hit_ways[LoadPorts-1:0];
       read_thread_q <= read_thread;
       commit_q <= commit_i;
@@ -303,14 +345,13 @@ module ewh_tag_array
     tag_write_data = '0;
     tag_write_mask = '0;
     for (int slot = 0; slot < WaysPerRow; slot++) begin
-      tag_write_data[slot*SlotWidth+:TagWidth] = ctrl_update_i.tag;
+      tag_write_data[slot*SlotWidth+:TagWidth] = written_tag;
       if (ctrl_update_i.way[SlotBits-1:0] == SlotBits'(slot)) begin
         tag_write_mask[slot*SlotWidth+:TagWidth] = '1;
       end
     end
     for (int file = 0; file < TagFiles; file++) begin
-      tag_file_write[file] = ctrl_update_i.valid && ctrl_update_i.tag_write &&
-          ((ctrl_update_i.way >> SlotBits) == way_t'(file));
+      tag_file_write[file] = tag_write && ((ctrl_update_i.way >> SlotBits) == way_t'(file));
     end
   end
 
@@ -334,27 +375,132 @@ module ewh_tag_array
     end
   end
 
+  // check bits of the eight ways of a set, one register file per copy
+  tag_row_t check_write_data;
+  tag_row_t check_write_mask;
+  // verilator lint_off UNUSEDSIGNAL
+  // the row is wider than the check bits of eight ways
+  tag_row_t [Ports-1:0] check_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    check_write_data = '0;
+    check_write_mask = '0;
+    for (int way = 0; way < NumWays; way++) begin
+      check_write_data[way*TagCheckWidth+:TagCheckWidth] = written_check;
+      if (ctrl_update_i.way == way_t'(way)) begin
+        check_write_mask[way*TagCheckWidth+:TagCheckWidth] = '1;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_check_copy
+    ewh_regfile_1r1w #(
+        .Cfg  (Cfg),
+        .Rows (NumSets),
+        .Width(RowWidth)
+    ) u_checks (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .read_i (lookup[port]),
+        .raddr_i(lookup_set[port]),
+        .rdata_o(check_rdata[port]),
+        .write_i(tag_write),
+        .waddr_i(ctrl_update_i.set),
+        .wdata_i(check_write_data),
+        .wmask_i(check_write_mask)
+    );
+  end
+
+  ways_t [Ports-1:0] tag_error;
+
   // C2 compare
   // A tag written in the C1 cycle is taken from the registered update, because the copy read the
   // old one.
-  tag_t [Ports-1:0][NumWays-1:0] tags;
+  tag_t       [Ports-1:0][NumWays-1:0] tags;
+  tag_check_t [Ports-1:0][NumWays-1:0] checks;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       for (int way = 0; way < NumWays; way++) begin
-        tags[port][way] = tag_rdata[port][way/WaysPerRow][(way%WaysPerRow)*SlotWidth+:TagWidth];
+        tags[port][way]   = tag_rdata[port][way/WaysPerRow][(way%WaysPerRow)*SlotWidth+:TagWidth];
+        checks[port][way] = check_rdata[port][way*TagCheckWidth+:TagCheckWidth];
         if (update_match_q[port] && update_tag_write_q && (update_way_q == way_t'(way))) begin
-          tags[port][way] = update_tag_q;
+          tags[port][way]   = update_tag_q;
+          checks[port][way] = update_check_q;
         end
         hit_ways[port][way] = c2_valid_q[port] && (row_live[port][way].state != MesiI) &&
             (tags[port][way] == compare_tag[port]);
       end
       results[port] = make_result(hit_ways[port], row_live[port]);
+      results[port].tag_error = tag_error[port] != '0;
     end
   end
 
   assign load_result_o = results[LoadPorts-1:0];
   assign ctrl_result_o = results[CtrlPort];
+
+  // C2 tag check of every way beside the raw compare
+  // verilator lint_off UNUSEDSIGNAL
+  // the lookup takes the raw tag, so the corrected one is not read
+  tag_t       [Ports-1:0][NumWays-1:0] corrected_tags;
+  // verilator lint_on UNUSEDSIGNAL
+  tag_check_t [Ports-1:0][NumWays-1:0] syndromes;
+  ways_t      [Ports-1:0]              tag_uncorrectable;
+  ways_t      [Ports-1:0]              tag_corrected;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_tag_check
+    for (genvar way = 0; way < NumWays; way++) begin : g_way
+      ewh_secded_dec #(
+          .PayloadWidth(TagWidth),
+          .CheckWidth  (TagCheckWidth),
+          .Columns     (TagCodeColumns)
+      ) u_decode (
+          .payload_i      (tags[port][way]),
+          .check_i        (checks[port][way]),
+          .payload_o      (corrected_tags[port][way]),
+          .syndrome_o     (syndromes[port][way]),
+          .corrected_o    (tag_corrected[port][way]),
+          .uncorrectable_o(tag_uncorrectable[port][way])
+      );
+
+      assign tag_error[port][way] = c2_valid_q[port] && (row_live[port][way].state != MesiI) &&
+          (syndromes[port][way] != '0);
+    end
+  end
+
+  // one report per copy, the lowest way in error
+  ecc_report_t [Ports-1:0] report;
+  ecc_report_t [Ports-1:0] report_q;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      report[port] = '0;
+      for (int way = NumWays - 1; way >= 0; way--) begin
+        if (tag_error[port][way]) begin
+          report[port].valid = 1'b1;
+          report[port].uncorrectable = tag_uncorrectable[port][way];
+          report[port].way = way_t'(way);
+          report[port].syndrome = MaxCheckWidth'(syndromes[port][way]);
+        end
+      end
+      report[port].tag = 1'b1;
+      report[port].copy = tag_copy_e'(port);
+      report[port].set = c2_set_q[port];
+      report[port].line_known = 1'b1;
+      report[port].line = {compare_tag[port], c2_set_q[port]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q <= report;
+    end
+  end
+
+  assign report_o = report_q;
 
   // PLRU, touched by load hits and control updates
   logic [Ports-1:0] touch;
@@ -430,6 +576,10 @@ module ewh_tag_array
     $error("two tags must fit one tag register-file row");
   end
 
+  if ((TagCheckRowWidth > RowWidth) || (TagCodeWidth > 2 ** CodeBitWidth)) begin : g_code_check
+    $error("the check bits of a set must fit one register-file row");
+  end
+
 `ifndef SYNTHESIS
   // whole-array summaries for the invariants
   threads_t any_read;
@@ -487,6 +637,13 @@ module ewh_tag_array
                    candidate_write_o != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    victim_o.valid && (allowed & invalid) != '0 |-> victim_o.state == MesiI);
+
+  for (genvar port = 0; port < Ports; port++) begin : g_report_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (tag_corrected[port] & tag_uncorrectable[port]) == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     report_o[port].valid |-> report_o[port].copy == tag_copy_e'(port));
+  end
 `endif
 
 endmodule

@@ -48,6 +48,8 @@ module ewh_tx_mgr
   typedef logic [DepthWidth-1:0] depth_t;
   typedef logic [CodeWidth-1:0] code_t;
 
+  localparam int unsigned CauseCodes = int'(CauseError);
+
   localparam depth_t MaxDepth = depth_t'(Cfg.MaxNesting);
 
   logic running_q;
@@ -82,8 +84,8 @@ module ewh_tx_mgr
   logic begin_ready;
 
   // registered causes of other units, the interrupt and the commands
-  logic [AbortCauses:1] raised;
-  line_addr_t [AbortCauses:1] raised_line;
+  logic [CauseCodes:1] raised;
+  line_addr_t [CauseCodes:1] raised_line;
   logic raised_winner_tx;
   abort_cause_e cause;
   line_addr_t cause_line;
@@ -129,17 +131,21 @@ module ewh_tx_mgr
 
   assign abort_o = active && (raised != '0);
 
-  // lowest code wins
+  // error first, then the lowest code
   always_comb begin
     cause = CauseNone;
     cause_line = '0;
-    for (int code = AbortCauses; code >= 1; code--) begin
+    for (int code = CauseCodes - 1; code >= 1; code--) begin
       if (raised[code]) begin
         cause = abort_cause_e'(code);
         cause_line = raised_line[code];
       end
     end
-    if (!(cause inside {CauseConflict, CauseCapacity, CauseDisallowed})) begin
+    if (raised[CauseError]) begin
+      cause = CauseError;
+      cause_line = raised_line[CauseError];
+    end
+    if (!(cause inside {CauseConflict, CauseCapacity, CauseDisallowed, CauseError})) begin
       cause_line = '0;
     end
     cause_code = cause == CauseExplicit ? command_code_q : '0;
@@ -403,6 +409,11 @@ module ewh_tx_mgr
 
   if ((Cfg.MaxNesting < 1) || (Cfg.MaxNesting >= 2 ** DepthWidth)) begin : g_depth_check
     $error("MaxNesting must lie between 1 and 7");
+  end
+
+  // the ranking takes error as the code above every other cause
+  if (CauseCodes != AbortCauses) begin : g_cause_check
+    $error("the error cause must follow the other abort causes");
   end
 
 `ifndef SYNTHESIS

@@ -27,11 +27,12 @@ module ewh_wb_buffer
     input logic                  wb_ack_valid_i,
     input logic [TxnIdWidth-1:0] wb_ack_txn_i,
 
-    input  logic                       snoop_lookup_i,
-    input  logic                       snoop_cached_i,
-    input  line_addr_t                 snoop_line_i,
-    output logic                       snoop_hit_o,
-    output logic       [LineWidth-1:0] snoop_data_o,
+    input  logic                          snoop_lookup_i,
+    input  logic                          snoop_cached_i,
+    input  line_addr_t                    snoop_line_i,
+    output logic                          snoop_hit_o,
+    output logic       [   LineWidth-1:0] snoop_data_o,
+    output logic       [WordsPerLine-1:0] snoop_poison_o,
 
     output logic       [Cfg.WbEntries-1:0] busy_o,
     output line_addr_t [Cfg.WbEntries-1:0] line_o
@@ -62,6 +63,7 @@ module ewh_wb_buffer
   wb_entry_t [Entries-1:0] entries_q;
   wb_entry_t [Entries-1:0] entries_d;
   logic [Entries-1:0][LineWidth-1:0] data_q;
+  logic [Entries-1:0][WordsPerLine-1:0] poison_q;
 
   entry_mask_t valid;
   logic [CountWidth-1:0] free_count;
@@ -139,14 +141,18 @@ module ewh_wb_buffer
 
     snoop_hit_o  = (snoop_live != '0) || (snoop_push_match != '0);
     snoop_data_o = '0;
+    snoop_poison_o = '0;
     if (snoop_push_match[1]) begin
-      snoop_data_o = push_i[1].data;
+      snoop_data_o   = push_i[1].data;
+      snoop_poison_o = push_i[1].poison;
     end else if (snoop_push_match[0]) begin
-      snoop_data_o = push_i[0].data;
+      snoop_data_o   = push_i[0].data;
+      snoop_poison_o = push_i[0].poison;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (snoop_live[entry] && !entries_q[entry].younger) begin
-          snoop_data_o = snoop_data_o | data_q[entry];
+          snoop_data_o   = snoop_data_o | data_q[entry];
+          snoop_poison_o = snoop_poison_o | poison_q[entry];
         end
       end
     end
@@ -200,6 +206,7 @@ module ewh_wb_buffer
     fab_dat_o.beat = send_beat;
     fab_dat_o.data = data_q[send_index_q][send_beat*BeatWidth+:BeatWidth];
     fab_dat_o.mask = '1;
+    fab_dat_o.poison = poison_q[send_index_q][send_beat*WordsPerBeat+:WordsPerBeat];
   end
 
   assign fab_req_valid_o = send_valid_q && !send_req_done_q;
@@ -312,7 +319,8 @@ module ewh_wb_buffer
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < PushPorts; port++) begin
       if (push[port]) begin
-        data_q[push_index[port]] <= push_i[port].data;
+        data_q[push_index[port]]   <= push_i[port].data;
+        poison_q[push_index[port]] <= push_i[port].poison;
       end
     end
   end
