@@ -36,7 +36,7 @@ module ewh_retry_pred_formal
       assume (core_id_i == core_id_q);
       assume (thread_i == thread_q);
     end
-    assume (mode_i.backoff_limit >= BackoffLimitWidth'(2));
+    assume (mode_i.backoff_limit >= BackoffLimitWidth'(1));
     assume (mode_i.backoff_limit <= BackoffLimitWidth'(6));
     assume (mode_i.fallback_run != '0);
   end

@@ -73,7 +73,8 @@ module ewh_tag_array_formal
       .ctrl_update_i  (ctrl_update_i),
       .commit_i       (commit_i),
       .abort_i        (abort_i),
-      .release_i      (release_i)
+      .release_i      (release_i),
+      .inject_i       ('0)
   );
 
   ewh_tag_array_props u_props (

@@ -143,7 +143,6 @@ module ewh_tx_mgr_props
     source_live = 1'b0;
     for (int source = 0; source < AbortSources; source++) begin
       if (abort_req_i[source].valid && (abort_req_i[source].cause != CauseNone) &&
-          (int'(abort_req_i[source].cause) <= AbortCauses) &&
           (abort_req_i[source].epoch == state_i.epoch)) begin
         source_live = 1'b1;
       end

@@ -57,7 +57,8 @@ check() {
   start=$(date +%s)
   obj=$build/sim/$name
   case $name in
-    tag_array) sources="$rtl/ewh_pkg.sv $rtl/ewh_regfile_1r1w.sv $rtl/ewh_plru.sv $rtl/ewh_tag_array.sv" ;;
+    tag_array) sources="$rtl/ewh_pkg.sv $rtl/ewh_regfile_1r1w.sv $rtl/ewh_plru.sv $rtl/ewh_secded_enc.sv $rtl/ewh_secded_dec.sv $rtl/ewh_tag_array.sv" ;;
+    secded) sources="$rtl/ewh_pkg.sv $rtl/ewh_secded_enc.sv $rtl/ewh_secded_dec.sv" ;;
     *) sources="$rtl/ewh_pkg.sv $rtl/ewh_$name.sv" ;;
   esac
   mkdir -p "$obj"

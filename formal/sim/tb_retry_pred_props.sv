@@ -105,7 +105,7 @@ module tb_retry_pred_props;
     end else begin
       if (chance(2)) begin
         mode.predictor = chance(90);
-        mode.backoff_limit = BackoffLimitWidth'(2 + $urandom % 5);
+        mode.backoff_limit = BackoffLimitWidth'(1 + $urandom % 6);
         mode.fallback_run = RunWidth'(1 + $urandom % 8);
         mode.hold_cap = HoldWidth'($urandom % 3000);
       end

@@ -54,7 +54,8 @@ module tb_tag_array_props;
       .ctrl_update_i  (ctrl_update),
       .commit_i       (commit),
       .abort_i        (abort),
-      .release_i      (write_release)
+      .release_i      (write_release),
+      .inject_i       ('0)
   );
 
   // every line of the hot sets is followed

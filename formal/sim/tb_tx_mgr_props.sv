@@ -116,7 +116,7 @@ module tb_tx_mgr_props;
     interrupt = chance(1);
     for (int source = 0; source < AbortSources; source++) begin
       abort_req[source].valid = chance(1);
-      abort_req[source].cause = abort_cause_e'($urandom % (AbortCauses + 1));
+      abort_req[source].cause = abort_cause_e'($urandom % (int'(CauseError) + 1));
       abort_req[source].line  = line_addr_t'({$urandom, $urandom});
       abort_req[source].epoch = chance(75) ? state.epoch : epoch_t'($urandom);
       abort_req[source].winner_tx = 1'($urandom);
