@@ -9,6 +9,9 @@ PKG ?= $(REPO)/rtl/ewh_pkg.sv
 
 SOURCES = $(PKG) \
           $(REPO)/rtl/ewh_macro_sched.sv \
+          $(REPO)/rtl/ewh_secded_enc.sv \
+          $(REPO)/rtl/ewh_secded_dec.sv \
+          $(REPO)/rtl/ewh_load_check.sv \
           $(REPO)/rtl/ewh_load_pipe.sv \
           $(REPO)/rtl/ewh_lsu.sv \
           tb_lsu.sv

@@ -50,6 +50,8 @@ module tb_lsu;
   macro_row_t [Macros-1:0] macro_row;
   logic [Macros-1:0][ChunkWidth-1:0] macro_wdata;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
+  chunk_meta_t [Macros-1:0] macro_rmeta;
+  ecc_report_t [LoadPorts-1:0] ecc_report;
   paddr_t [LoadPorts-1:0] forward_addr;
   forward_t [NumThreads-1:0][LoadPorts-1:0] forward;
   miss_req_t [LoadPorts-1:0] miss_req;
@@ -122,7 +124,10 @@ module tb_lsu;
       .macro_write_o(macro_write),
       .macro_row_o(macro_row),
       .macro_wdata_o(macro_wdata),
+      // the agents here write no check bits, so reads are encoded from the data read
+      .macro_wmeta_o(),
       .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
       .forward_addr_o(forward_addr),
       .forward_i(forward),
       .miss_req_o(miss_req),
@@ -144,7 +149,8 @@ module tb_lsu;
       .refuse_allowed_i(refuse_allowed),
       .refuse_take_o(refuse_take),
       .refuse_tx_o(refuse_tx),
-      .refuse_release_o(refuse_release)
+      .refuse_release_o(refuse_release),
+      .ecc_report_o(ecc_report)
   );
 
   // test state
@@ -296,7 +302,8 @@ module tb_lsu;
     ExpNone,
     ExpOk,
     ExpReplay,
-    ExpMiss
+    ExpMiss,
+    ExpError
   } expect_e;
 
   typedef struct {
@@ -310,6 +317,9 @@ module tb_lsu;
     expect_e action;
     load_data_t data;
     expect_e rsp;
+    bit word_used;
+    way_t way;
+    ecc_report_t report;
   } load_rec_t;
 
   load_rec_t pipe_m[LoadPorts][5];
@@ -329,6 +339,9 @@ module tb_lsu;
     rec.action = ExpNone;
     rec.data = '0;
     rec.rsp = ExpNone;
+    rec.word_used = 1'b0;
+    rec.way = '0;
+    rec.report = '0;
     return rec;
   endfunction
 
@@ -414,6 +427,13 @@ module tb_lsu;
     CovWinKept,
     CovWinWait,
     CovWinDone,
+    CovErrorCorrected,
+    CovErrorPlain,
+    CovErrorTx,
+    CovErrorPoison,
+    CovErrorPoisonCorrected,
+    CovErrorOtherWord,
+    CovErrorForwarded,
     CovCount
   } cov_e;
 
@@ -436,6 +456,98 @@ module tb_lsu;
   // the kept-line points are rare in one phase, so they are required over all phases
   localparam int FirstKeptCov = int'(CovReservedReplay);
   int cov_total[CovCount];
+
+  // Test-side SECDED of a data word: payload bit i (bit 64 is the poison bit) has as its column
+  // the i-th byte value of odd weight, counting weight 3 first and then by value. The codeword
+  // is the payload followed by the check bits.
+  typedef logic [DataCheckWidth-1:0] check_t;
+  typedef logic [DataPayloadWidth-1:0] payload_t;
+  typedef logic [DataCodeWidth-1:0] codeword_t;
+
+  check_t code_column[DataPayloadWidth];
+
+  function automatic void build_code_columns();
+    int next;
+    next = 0;
+    for (int weight = 3; weight <= int'(DataCheckWidth); weight += 2) begin
+      for (int value = 0; value < 256; value++) begin
+        if (popcount(32'(value)) == weight && next < int'(DataPayloadWidth)) begin
+          code_column[next] = check_t'(value);
+          next++;
+        end
+      end
+    end
+    if (next != int'(DataPayloadWidth)) $fatal(1, "too few columns for the data code");
+  endfunction
+
+  function automatic check_t encode_word(payload_t payload);
+    check_t check;
+    check = '0;
+    for (int bit_index = 0; bit_index < int'(DataPayloadWidth); bit_index++) begin
+      if (payload[bit_index]) check ^= code_column[bit_index];
+    end
+    return check;
+  endfunction
+
+  // syndrome of one flipped codeword bit
+  function automatic check_t flip_syndrome(int code_bit);
+    if (code_bit < int'(DataPayloadWidth)) return code_column[code_bit];
+    return check_t'(1) << (code_bit - int'(DataPayloadWidth));
+  endfunction
+
+  // errors put on the macro outputs, per macro and cycle
+  typedef enum int {
+    InjectNone,
+    InjectSingle,
+    InjectDouble,
+    InjectPoison,
+    InjectPoisonSingle
+  } inject_e;
+
+  int inject_pct;
+  inject_e inject_kind[Macros];
+  int inject_word[Macros];
+  int inject_first[Macros];
+  int inject_second[Macros];
+
+  // read output of one macro: both words encoded clean, then the drawn error applied
+  task automatic drive_macro_output(int macro, chunk_t chunk);
+    for (int word = 0; word < int'(WordsPerChunk); word++) begin
+      payload_t payload;
+      codeword_t codeword;
+      payload = {1'b0, chunk[WordWidth*word+:WordWidth]};
+      if (inject_word[macro] == word &&
+          inject_kind[macro] inside {InjectPoison, InjectPoisonSingle}) begin
+        payload[WordWidth] = 1'b1;
+      end
+      codeword = {encode_word(payload), payload};
+      if (inject_word[macro] == word &&
+          inject_kind[macro] inside {InjectSingle, InjectDouble, InjectPoisonSingle}) begin
+        codeword[inject_first[macro]] = ~codeword[inject_first[macro]];
+      end
+      if (inject_word[macro] == word && inject_kind[macro] == InjectDouble) begin
+        codeword[inject_second[macro]] = ~codeword[inject_second[macro]];
+      end
+      macro_rdata[macro][WordWidth*word+:WordWidth] = codeword[WordWidth-1:0];
+      macro_rmeta[macro][word].poison = codeword[WordWidth];
+      macro_rmeta[macro][word].check = codeword[DataCodeWidth-1:DataPayloadWidth];
+    end
+  endtask
+
+  task automatic draw_injection(int macro);
+    inject_kind[macro] = InjectNone;
+    inject_word[macro] = 0;
+    inject_first[macro] = 0;
+    inject_second[macro] = 0;
+    if (chance(inject_pct)) begin
+      inject_kind[macro] = inject_e'($urandom_range(4, 1));
+      inject_word[macro] = $urandom_range(int'(WordsPerChunk) - 1, 0);
+      inject_first[macro] = $urandom_range(int'(DataCodeWidth) - 1, 0);
+      do begin
+        inject_second[macro] = $urandom_range(int'(DataCodeWidth) - 1, 0);
+      end while (inject_second[macro] == inject_first[macro]);
+    end
+  endtask
 
   // helpers
 
@@ -1271,7 +1383,10 @@ module tb_lsu;
       fill_rsp_valid[port] = mshr_q[port].size() > 0 && mshr_q[port][0].ready_at <= cycle;
       fill_rsp[port] = mshr_q[port].size() > 0 ? mshr_q[port][0].rsp : '0;
     end
-    for (int macro = 0; macro < Macros; macro++) macro_rdata[macro] = sram_rdata[macro];
+    for (int macro = 0; macro < Macros; macro++) begin
+      draw_injection(macro);
+      drive_macro_output(macro, sram_rdata[macro]);
+    end
   endtask
 
   // answers of the tag array, store buffers and MSHR to the dut's outputs of this cycle
@@ -1594,6 +1709,8 @@ module tb_lsu;
                   rec.req.addr,
                   rec.req.size
               );
+              rec.word_used = !forward_all;
+              rec.way = result.way;
               expect_read = rec.tx;
               expect_touch = 1'b1;
               cov[CovHit]++;
@@ -1672,6 +1789,7 @@ module tb_lsu;
         end else if (rec.valid && rec.launched && !rec.dead) begin
           if (rec.action == ExpOk) rec.rsp = ExpOk;
           if (rec.action == ExpReplay) rec.rsp = ExpReplay;
+          if (rec.action == ExpOk) check_word(rec);
         end
         pipe_m[port][3] = rec;
       end
@@ -1681,6 +1799,13 @@ module tb_lsu;
         load_rec_t rec;
         bit expect_pipe;
         rec = pipe_m[port][4];
+        check(ecc_report[port].valid == (rec.valid && rec.report.valid), $sformatf(
+              "port %0d error report %0d, expected %0d", port, ecc_report[port].valid,
+              rec.valid && rec.report.valid));
+        if (rec.valid && rec.report.valid && ecc_report[port].valid) begin
+          check(ecc_report[port] == rec.report, $sformatf(
+                "port %0d error report %p, expected %p", port, ecc_report[port], rec.report));
+        end
         expect_pipe = rec.valid && rec.rsp != ExpNone;
         check(!(expect_pipe && fill_taken_prev[port]), $sformatf(
               "port %0d took a miss response into an occupied slot", port));
@@ -1689,8 +1814,15 @@ module tb_lsu;
           check(load_rsp[port].thread == rec.req.thread && load_rsp[port].id == rec.req.id,
                 $sformatf(
                 "port %0d response id %0d, expected %0d", port, load_rsp[port].id, rec.req.id));
-          check(load_rsp[port].status == (rec.rsp == ExpOk ? LoadOk : LoadReplay), $sformatf(
-                "port %0d load %0d status %0d", port, rec.req.id, load_rsp[port].status));
+          check(load_rsp[port].status == (rec.rsp == ExpOk ? LoadOk :
+                                          rec.rsp == ExpError ? LoadError : LoadReplay),
+                $sformatf("port %0d load %0d status %0d", port, rec.req.id,
+                          load_rsp[port].status));
+          if (rec.rsp == ExpError) begin
+            check(load_rsp[port].data == '0, $sformatf(
+                  "port %0d load %0d data %h with status error", port, rec.req.id,
+                  load_rsp[port].data));
+          end
           if (rec.rsp == ExpReplay) reissue_q.push_back(rec);
           if (rec.rsp == ExpOk) begin
             check(load_rsp[port].data == rec.data, $sformatf(
@@ -1726,6 +1858,67 @@ module tb_lsu;
     end
   endtask
 
+  // the word of a load that hit, as the dut decodes it in C3 from this cycle's macro output
+  task automatic check_word(ref load_rec_t rec);
+    int macro;
+    int word;
+    line_addr_t line;
+    check_t syndrome;
+    bit poisoned;
+    bit uncorrectable;
+    line = line_of(rec.req.addr);
+    macro = macro_index(set_of(line), int'(rec.req.addr[5:4]));
+    word = int'(rec.req.addr[3]);
+    if (inject_kind[macro] == InjectNone) return;
+    if (inject_word[macro] != word) begin
+      cov[CovErrorOtherWord]++;
+      return;
+    end
+    if (!rec.word_used) begin
+      cov[CovErrorForwarded]++;
+      return;
+    end
+
+    syndrome = '0;
+    if (inject_kind[macro] inside {InjectSingle, InjectDouble, InjectPoisonSingle}) begin
+      syndrome ^= flip_syndrome(inject_first[macro]);
+    end
+    if (inject_kind[macro] == InjectDouble) syndrome ^= flip_syndrome(inject_second[macro]);
+    uncorrectable = inject_kind[macro] == InjectDouble;
+    poisoned = inject_kind[macro] inside {InjectPoison, InjectPoisonSingle};
+
+    if (syndrome != '0) begin
+      rec.report.valid = 1'b1;
+      rec.report.uncorrectable = uncorrectable;
+      rec.report.set = set_of(line);
+      rec.report.way = rec.way;
+      rec.report.word = rec.req.addr[5:3];
+      rec.report.syndrome = MaxCheckWidth'(syndrome);
+      rec.report.line_known = 1'b1;
+      rec.report.line = line;
+    end
+
+    if (poisoned || uncorrectable) begin
+      if (rec.tx) begin
+        abort_exp_t exp;
+        exp.due = cycle + 1;
+        exp.thread = int'(rec.req.thread);
+        exp.cause = CauseError;
+        exp.line = line;
+        abort_exp.push_back(exp);
+        rec.rsp = ExpReplay;
+        cov[CovErrorTx]++;
+      end else begin
+        rec.rsp = ExpError;
+        cov[CovErrorPlain]++;
+      end
+      if (poisoned && syndrome == '0) cov[CovErrorPoison]++;
+      if (poisoned && syndrome != '0) cov[CovErrorPoisonCorrected]++;
+    end else begin
+      cov[CovErrorCorrected]++;
+    end
+  endtask
+
   task automatic check_aborts();
     for (int thread = 0; thread < NumThreads; thread++) begin
       bit any;
@@ -1736,7 +1929,10 @@ module tb_lsu;
       line_ok = 1'b0;
       foreach (abort_exp[i]) begin
         if (abort_exp[i].due == cycle && abort_exp[i].thread == thread) begin
-          if (!any || abort_exp[i].cause < best) best = abort_exp[i].cause;
+          if (!any || abort_exp[i].cause == CauseError ||
+              (best != CauseError && abort_exp[i].cause < best)) begin
+            best = abort_exp[i].cause;
+          end
           any = 1'b1;
         end
       end
@@ -1779,7 +1975,8 @@ module tb_lsu;
     // agents' macro reads and writes pass through the mux
     for (int i = read_checks.size() - 1; i >= 0; i--) begin
       if (read_checks[i].when == cycle) begin
-        check(macro_rdata[read_checks[i].macro] == read_checks[i].data, $sformatf(
+        // the macro's stored chunk, ahead of any error put on its output
+        check(sram_rdata[read_checks[i].macro] == read_checks[i].data, $sformatf(
               "agent read of macro %0d", read_checks[i].macro));
         read_checks.delete(i);
       end
@@ -2261,6 +2458,8 @@ module tb_lsu;
     gen_id = 0;
     sb_next_id = 0;
     idle_inputs();
+    build_code_columns();
+    inject_pct = 0;
 
     run_directed("control_port_meet", 0);
     run_directed("kept_lines", 1);
@@ -2279,6 +2478,7 @@ module tb_lsu;
         cached_pct: 70,
         allowed_pct: 0
     };
+    inject_pct = 3;
     run_phase("mixed", cfg, 1'b1, 0.0);
 
     cfg = '{
@@ -2295,6 +2495,7 @@ module tb_lsu;
         cached_pct: 50,
         allowed_pct: 0
     };
+    inject_pct = 3;
     run_phase("saturated", cfg, 1'b1, 0.0);
 
     cfg = '{
@@ -2311,6 +2512,7 @@ module tb_lsu;
         cached_pct: 80,
         allowed_pct: 50
     };
+    inject_pct = 3;
     run_phase("older_wins", cfg, 1'b1, 0.0);
 
     cfg = '{
@@ -2327,6 +2529,7 @@ module tb_lsu;
         cached_pct: 100,
         allowed_pct: 0
     };
+    inject_pct = 2;
     run_phase("hammer", cfg, 1'b0, 0.0);
 
     cfg = '{
@@ -2343,6 +2546,7 @@ module tb_lsu;
         cached_pct: 100,
         allowed_pct: 0
     };
+    inject_pct = 0;
     run_phase("throughput_full", cfg, 1'b0, 1.8);
 
     cfg = '{

@@ -7,9 +7,16 @@ BUILD_JOBS ?= 4
 RTL := $(ROOT)/rtl/ewh_pkg.sv \
        $(ROOT)/rtl/ewh_rr_arb.sv \
        $(ROOT)/rtl/ewh_find_first.sv \
+       $(ROOT)/rtl/ewh_secded_enc.sv \
+       $(ROOT)/rtl/ewh_secded_dec.sv \
+       $(ROOT)/rtl/ewh_line_check.sv \
        $(ROOT)/rtl/ewh_fill.sv \
        $(ROOT)/rtl/ewh_mshr_alloc.sv \
        $(ROOT)/rtl/ewh_mshr_respond.sv \
+       $(ROOT)/rtl/ewh_mshr_request.sv \
+       $(ROOT)/rtl/ewh_mshr_fill_buffer.sv \
+       $(ROOT)/rtl/ewh_mshr_comp_ack.sv \
+       $(ROOT)/rtl/ewh_mshr_entries.sv \
        $(ROOT)/rtl/ewh_mshr.sv \
        $(ROOT)/rtl/ewh_wb_buffer.sv
 TB  := $(ROOT)/dv/unit/mshr/tb_mshr_pkg.sv \

@@ -52,6 +52,8 @@ module tb_mshr;
   state_update_t ctrl_update;
   line_access_t access;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
+  chunk_meta_t [Macros-1:0] macro_rmeta;
+  ecc_report_t fill_report;
   logic [1:0] wb_push_valid;
   logic [1:0] wb_push_ready;
   wb_push_t [1:0] wb_push;
@@ -94,6 +96,7 @@ module tb_mshr;
   line_addr_t snoop_line;
   logic snoop_hit;
   logic [LineWidth-1:0] snoop_data;
+  logic [WordsPerLine-1:0] snoop_poison;
 
   ewh_mshr #(
       .Cfg(Cfg)
@@ -130,6 +133,7 @@ module tb_mshr;
       .ctrl_update_o(ctrl_update),
       .access_o(access),
       .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
       .wb_push_valid_o(wb_push_valid[0]),
       .wb_push_ready_i(wb_push_ready[0]),
       .wb_push_o(wb_push[0]),
@@ -155,7 +159,8 @@ module tb_mshr;
       .sig_query_hit_i(sig_query_hit),
       .tx_loads_pending_o(tx_loads_pending),
       .probe_line_i(probe_line),
-      .probe_o(probe)
+      .probe_o(probe),
+      .report_o(fill_report)
   );
 
   ewh_wb_buffer #(
@@ -180,6 +185,7 @@ module tb_mshr;
       .snoop_line_i(snoop_line),
       .snoop_hit_o(snoop_hit),
       .snoop_data_o(snoop_data),
+      .snoop_poison_o(snoop_poison),
       .busy_o(wb_busy),
       .line_o(wb_line)
   );
@@ -219,6 +225,11 @@ module tb_mshr;
     return $urandom_range(99) < percent;
   endfunction
 
+  // draws nothing at zero, so tests without errors keep their random sequence
+  function automatic bit error_chance(int percent);
+    return (percent != 0) && chance(percent);
+  endfunction
+
   // tag array and data macros
 
   typedef struct packed {
@@ -235,7 +246,25 @@ module tb_mshr;
     set_t set;
     way_t way;
     logic [LineWidth-1:0] data;
+    chunk_meta_t [ChunksPerLine-1:0] meta;
   } line_write_t;
+
+  // a dirty line placed with flipped codeword bits, as the eviction must read it
+  typedef struct {
+    logic [LineWidth-1:0] data;
+    logic [WordsPerLine-1:0] poison;
+    bit error;
+    bit uncorrectable;
+    int word;
+    int syndrome;
+  } dirty_shadow_t;
+
+  dirty_shadow_t dirty_shadow[int];
+  int flipped_words;
+  int double_flips;
+  int poisoned_fills;
+  int error_loads;
+  int reports_seen;
 
   typedef struct {
     set_t set;
@@ -246,6 +275,7 @@ module tb_mshr;
   line_write_t line_writes[$];
   tag_write_t tag_writes[$];
   logic [ChunkWidth-1:0] macro_mem[Macros][Rows];
+  chunk_meta_t macro_meta[Macros][Rows];
   logic c2_valid;
   set_t c2_set;
   logic [2:0] victim_seed;
@@ -335,6 +365,7 @@ module tb_mshr;
       for (int bank = 0; bank < ChunksPerLine; bank++) begin
         macro_mem[{bank[1:0], item.set[1:0]}][row_of(item.set, item.way)] <=
             item.data[bank*ChunkWidth+:ChunkWidth];
+        macro_meta[{bank[1:0], item.set[1:0]}][row_of(item.set, item.way)] <= item.meta[bank];
       end
     end
     if (access.valid) begin
@@ -342,7 +373,10 @@ module tb_mshr;
         if (access.banks[bank]) begin
           if (access.write) begin
             macro_mem[{bank[1:0], access.set_low}][access.row] <= access.data[bank];
+            macro_meta[{bank[1:0], access.set_low}][access.row] <= access.meta[bank];
           end else begin
+            macro_rmeta[{bank[1:0], access.set_low}] <=
+                macro_meta[{bank[1:0], access.set_low}][access.row];
             macro_rdata[{
               bank[1:0], access.set_low
             }] <= macro_mem[{
@@ -358,6 +392,18 @@ module tb_mshr;
     logic [LineWidth-1:0] value;
     for (int bank = 0; bank < ChunksPerLine; bank++) begin
       value[bank*ChunkWidth+:ChunkWidth] = macro_mem[{bank[1:0], set[1:0]}][row_of(set, way)];
+    end
+    return value;
+  endfunction
+
+  function automatic int shadow_key(set_t set, way_t way);
+    return int'(set) * WayCount + int'(way);
+  endfunction
+
+  function automatic chunk_meta_t [ChunksPerLine-1:0] line_meta(set_t set, way_t way);
+    chunk_meta_t [ChunksPerLine-1:0] value;
+    for (int bank = 0; bank < ChunksPerLine; bank++) begin
+      value[bank] = macro_meta[{bank[1:0], set[1:0]}][row_of(set, way)];
     end
     return value;
   endfunction
@@ -619,6 +665,8 @@ module tb_mshr;
     int cycle;
     line_addr_t line;
     logic [LineWidth-1:0] data;
+    logic [WordsPerLine-1:0] poison;
+    ecc_report_t report;
   } push_expect_t;
 
   typedef struct {
@@ -626,7 +674,17 @@ module tb_mshr;
     set_t set;
     way_t way;
     logic [LineWidth-1:0] data;
+    logic [WordsPerLine-1:0] poison;
   } write_expect_t;
+
+  typedef struct {
+    int cycle;
+    ecc_report_t report;
+  } report_expect_t;
+
+  report_expect_t report_expects[$];
+  int error_abort_at[NumThreads];
+  line_addr_t error_abort_line[NumThreads];
 
   typedef struct {
     int cycle;
@@ -745,6 +803,8 @@ module tb_mshr;
         wb_push_valid[1] = 1'b0;
     end
     for (int word = 0; word < LineWidth / 32; word++) wb_push[1].data[word*32+:32] = $urandom;
+    for (int word = 0; word < WordsPerLine; word++)
+      wb_push[1].poison[word] = error_chance(knobs.poison_percent);
     snoop_lookup = chance(knobs.snoop_percent);
     snoop_line   = pool[$urandom_range(pool.size()-1)];
 
@@ -778,6 +838,9 @@ module tb_mshr;
           fab_dat_in_t beat;
           fills_sent++;
           entry.data = memory_line(entry.line, fills_sent);
+          for (int word = 0; word < WordsPerLine; word++)
+            entry.poison[word] = error_chance(knobs.poison_percent);
+          if (entry.poison != '0) poisoned_fills++;
           entry.grant = ((entry.op == 1) || chance(knobs.exclusive_percent)) ? MesiE : MesiS;
           beat = '0;
           beat.txn = TxnIdWidth'(txn);
@@ -788,11 +851,13 @@ module tb_mshr;
               if (loads[key].entry == entry) beat.beat = loads[key].offset[5];
             end
             beat.data = entry.data[beat.beat*BeatWidth+:BeatWidth];
+            beat.poison = entry.poison[beat.beat*WordsPerBeat+:WordsPerBeat];
             beat_queue.push_back(beat);
           end else begin
             for (int half = 0; half < 2; half++) begin
               beat.beat = half[0];
               beat.data = entry.data[half*BeatWidth+:BeatWidth];
+              beat.poison = entry.poison[half*WordsPerBeat+:WordsPerBeat];
               beat_queue.push_back(beat);
             end
           end
@@ -1097,8 +1162,28 @@ module tb_mshr;
         victim_line = {tag_mem[c2_set][victim.way].tag, c2_set};
         if (tag_mem[c2_set][victim.way].state == MesiM) begin
           bit known;
-          push_expects.push_back('{cycle: cycle, line: victim_line,
-                                 data: macro_line(c2_set, victim.way)});
+          push_expect_t item;
+          int key;
+          key = shadow_key(c2_set, victim.way);
+          item = '{cycle: cycle, line: victim_line, data: macro_line(c2_set, victim.way),
+                   poison: '0, report: '0};
+          if (dirty_shadow.exists(key)) begin
+            item.data   = dirty_shadow[key].data;
+            item.poison = dirty_shadow[key].poison;
+            if (dirty_shadow[key].error) begin
+              item.report.valid = 1'b1;
+              item.report.uncorrectable = dirty_shadow[key].uncorrectable;
+              item.report.set = c2_set;
+              item.report.way = victim.way;
+              item.report.word = WordIndexWidth'(dirty_shadow[key].word);
+              item.report.syndrome = MaxCheckWidth'(dirty_shadow[key].syndrome);
+              item.report.line_known = 1'b1;
+              item.report.line = victim_line;
+            end
+          end else begin
+            fail($sformatf("dirty way %0d of set %0d was not placed by the test", victim.way, c2_set));
+          end
+          push_expects.push_back(item);
           known = 0;
           foreach (pool[index]) if (pool[index] == victim_line) known = 1;
           if (!known) pool.push_back(victim_line);
@@ -1122,7 +1207,8 @@ module tb_mshr;
       end
 
       write_expects.push_back('{cycle: cycle, set: c2_set, way: ctrl_update.way,
-                              data: entry.data});
+                              data: entry.data, poison: entry.poison});
+      dirty_shadow.delete(shadow_key(c2_set, ctrl_update.way));
       entry.installed = 1;
       open_entry.delete(entry.line);
       foreach (owns[index]) begin
@@ -1154,13 +1240,52 @@ module tb_mshr;
     end
 
     // eviction pushes
+    // the data of a poisoned word is not compared
     if (wb_push_valid[0]) begin
+      logic [LineWidth-1:0] kept;
       if (!wb_push_ready[0]) fail("eviction pushed while the write-back buffer was full");
-      if ((push_expects.size() == 0) || (push_expects[0].line != wb_push[0].line) ||
-          (push_expects[0].data != wb_push[0].data) || wb_push[0].write_clean) begin
-        fail($sformatf("unexpected write-back push of line %h", wb_push[0].line));
+      kept = '1;
+      if (push_expects.size() != 0) begin
+        for (int word = 0; word < WordsPerLine; word++) begin
+          if (push_expects[0].poison[word]) kept[word*WordWidth+:WordWidth] = '0;
+        end
       end
-      if (push_expects.size() != 0) void'(push_expects.pop_front());
+      if ((push_expects.size() == 0) || (push_expects[0].line != wb_push[0].line) ||
+          ((push_expects[0].data & kept) != (wb_push[0].data & kept)) ||
+          (push_expects[0].poison != wb_push[0].poison) || wb_push[0].write_clean) begin
+        fail($sformatf("unexpected write-back push of line %h", wb_push[0].line));
+        if (push_expects.size() != 0)
+          $display("  poison %b, expected %b", wb_push[0].poison, push_expects[0].poison);
+      end
+      if (push_expects.size() != 0) begin
+        if (push_expects[0].report.valid)
+          report_expects.push_back('{cycle: cycle + 1, report: push_expects[0].report});
+        void'(push_expects.pop_front());
+      end
+    end
+
+    // error reports, one cycle after the push
+    if (fill_report.valid) begin
+      reports_seen++;
+      if ((report_expects.size() == 0) || (report_expects[0].cycle != cycle) ||
+          (report_expects[0].report != fill_report)) begin
+        fail($sformatf(
+             "unexpected report word %0d syndrome %h uncorrectable %0d line %h",
+             fill_report.word,
+             fill_report.syndrome,
+             fill_report.uncorrectable,
+             fill_report.line
+             ));
+        if (report_expects.size() != 0)
+          $display("  expected word %0d syndrome %h uncorrectable %0d line %h",
+                   report_expects[0].report.word, report_expects[0].report.syndrome,
+                   report_expects[0].report.uncorrectable, report_expects[0].report.line);
+      end
+      if (report_expects.size() != 0) void'(report_expects.pop_front());
+    end
+    if ((report_expects.size() != 0) && (report_expects[0].cycle < cycle)) begin
+      fail($sformatf("report of line %h missing", report_expects[0].report.line));
+      void'(report_expects.pop_front());
     end
     if ((push_expects.size() != 0) && (cycle - push_expects[0].cycle > 2)) begin
       fail($sformatf("write-back of dirty victim %h missing", push_expects[0].line));
@@ -1178,6 +1303,7 @@ module tb_mshr;
         item = new();
         item.line = wb_push[port].line;
         item.data = wb_push[port].data;
+        item.poison = wb_push[port].poison;
         item.clean = wb_push[port].write_clean;
         wbs.push_back(item);
       end
@@ -1186,6 +1312,7 @@ module tb_mshr;
     // fill data in the macros
     foreach (write_expects[index]) begin
       if (cycle - write_expects[index].cycle == 2) begin
+        chunk_meta_t [ChunksPerLine-1:0] meta;
         if (macro_line(
                 write_expects[index].set, write_expects[index].way
             ) != write_expects[index].data) begin
@@ -1194,6 +1321,26 @@ module tb_mshr;
                write_expects[index].set,
                write_expects[index].way
                ));
+        end
+        meta = line_meta(write_expects[index].set, write_expects[index].way);
+        for (int word = 0; word < WordsPerLine; word++) begin
+          logic poison;
+          logic [DataCheckWidth-1:0] check;
+          poison = write_expects[index].poison[word];
+          check = data_check(poison, write_expects[index].data[word*WordWidth+:WordWidth]);
+          if ((meta[word/WordsPerChunk][word%WordsPerChunk].poison != poison) ||
+              (meta[word/WordsPerChunk][word%WordsPerChunk].check != check)) begin
+            fail($sformatf(
+                 "fill word %0d of set %0d way %0d stored poison %0d check %h, expected %0d %h",
+                 word,
+                 write_expects[index].set,
+                 write_expects[index].way,
+                 meta[word/WordsPerChunk][word%WordsPerChunk].poison,
+                 meta[word/WordsPerChunk][word%WordsPerChunk].check,
+                 poison,
+                 check
+                 ));
+          end
         end
       end
     end
@@ -1204,7 +1351,26 @@ module tb_mshr;
     for (int thread = 0; thread < NumThreads; thread++) begin
       bit effective;
       effective = thread_active[thread] && !tx_abort[thread] && (last_abort[thread] < cycle - 1);
-      if (abort_req[thread].valid) begin
+      if (abort_req[thread].valid && (abort_req[thread].cause == CauseError)) begin
+        bit explained;
+        explained = 0;
+        foreach (loads[key]) begin
+          if ((loads[key].thread == thread) && !loads[key].done && loads[key].entry.tx &&
+              (loads[key].entry.line == abort_req[thread].line) &&
+              loads[key].entry.poison[loads[key].offset/8])
+            explained = 1;
+        end
+        if (!explained)
+          fail($sformatf("error abort of thread %0d line %h without a poisoned load", thread,
+                         abort_req[thread].line));
+        error_abort_at[thread] = cycle;
+        error_abort_line[thread] = abort_req[thread].line;
+        if (effective) begin
+          abort_due[thread]  = 1;
+          last_abort[thread] = cycle;
+        end
+        aborts_seen[thread][abort_req[thread].cause]++;
+      end else if (abort_req[thread].valid) begin
         int match;
         match = -1;
         foreach (abort_expects[index]) begin
@@ -1276,8 +1442,20 @@ module tb_mshr;
         if (!target.entry.installed && !((target.entry.op == 2) && target.entry.filled)) begin
           fail("response before the install");
         end
-        if (fill_rsp[port].status != LoadOk) fail("miss response with replay status");
-        if (fill_rsp[port].data != load_data(target.entry.data, target.offset, target.size)) begin
+        if (target.entry.poison[target.offset/8]) begin
+          load_status_e expected;
+          expected = target.entry.tx ? LoadReplay : LoadError;
+          error_loads++;
+          if ((fill_rsp[port].status != expected) || (fill_rsp[port].data != '0))
+            fail($sformatf("load of a poisoned word answered %s with data %h, expected %s",
+                           fill_rsp[port].status.name(), fill_rsp[port].data, expected.name()));
+          if (target.entry.tx && ((error_abort_at[target.thread] < target.accepted) ||
+                                  (error_abort_line[target.thread] != target.entry.line)))
+            fail($sformatf("replayed load of a poisoned word without an error abort of thread %0d",
+                           target.thread));
+        end else if (fill_rsp[port].status != LoadOk) begin
+          fail("miss response with replay status");
+        end else if (fill_rsp[port].data != load_data(target.entry.data, target.offset, target.size)) begin
           fail($sformatf(
                "response data %h, expected %h",
                fill_rsp[port].data,
@@ -1294,12 +1472,16 @@ module tb_mshr;
   endtask
 
   logic [LineWidth-1:0] wb_beat_data[int];
+  logic [WordsPerLine-1:0] wb_beat_poison[int];
   bit [1:0] wb_beats[int];
 
   task automatic wb_complete(int txn);
     if (wb_by_txn.exists(txn) && wb_beats.exists(txn) && (wb_beats[txn] == 2'b11)) begin
       if (wb_beat_data[txn] != wb_by_txn[txn].data)
         fail($sformatf("write-back data of line %h", wb_by_txn[txn].line));
+      if (wb_beat_poison[txn] != wb_by_txn[txn].poison)
+        fail($sformatf("write-back poison %b of line %h, expected %b", wb_beat_poison[txn],
+                       wb_by_txn[txn].line, wb_by_txn[txn].poison));
       wb_ack_at[txn] = cycle + 1 + $urandom_range(knobs.wb_ack_delay);
       wb_beats.delete(txn);
     end
@@ -1339,6 +1521,7 @@ module tb_mshr;
       if (!wb_beats.exists(txn)) wb_beats[txn] = 2'b00;
       if (wb_dat.beat != wb_beats[txn][0]) fail("write-back beats out of order");
       wb_beat_data[txn][wb_dat.beat*BeatWidth+:BeatWidth] = wb_dat.data;
+      wb_beat_poison[txn][wb_dat.beat*WordsPerBeat+:WordsPerBeat] = wb_dat.poison;
       wb_beats[txn][wb_dat.beat] = 1'b1;
       wb_complete(txn);
     end
@@ -1362,17 +1545,22 @@ module tb_mshr;
     if (snoop_lookup) begin
       bit hit;
       logic [LineWidth-1:0] data;
+      logic [WordsPerLine-1:0] poison;
       hit  = 0;
       data = '0;
+      poison = '0;
       foreach (wbs[index]) begin
         if ((wbs[index].line == snoop_line) && !wbs[index].acked) begin
           hit  = 1;
           data = wbs[index].data;
+          poison = wbs[index].poison;
         end
       end
       if (snoop_hit != hit) fail($sformatf("snoop lookup hit %0d, expected %0d", snoop_hit, hit));
       else if (hit && (snoop_data != data))
         fail("snoop lookup data is not the youngest write-back");
+      else if (hit && (snoop_poison != poison))
+        fail("snoop lookup poison is not that of the youngest write-back");
     end
 
     // probe
@@ -1533,6 +1721,57 @@ module tb_mshr;
       void'(entries.pop_front());
   endtask
 
+  // A dirty line, some words poisoned and some codewords with one or two flipped bits. The
+  // shadow keeps what the eviction must push and report.
+  function automatic line_write_t dirty_line(set_t set, way_t way, logic [LineWidth-1:0] data);
+    line_write_t item;
+    dirty_shadow_t shadow;
+    item.set = set;
+    item.way = way;
+    item.data = data;
+    shadow = '{data: data, poison: '0, error: 0, uncorrectable: 0, word: 0, syndrome: 0};
+    for (int word = 0; word < WordsPerLine; word++) begin
+      logic [DataCodeWidth-1:0] code;
+      logic poison;
+      poison = error_chance(knobs.poison_percent);
+      shadow.poison[word] = poison;
+      code = {data_check(poison, data[word*WordWidth+:WordWidth]), poison,
+              data[word*WordWidth+:WordWidth]};
+      if (error_chance(knobs.flip_percent)) begin
+        int first;
+        int second;
+        bit two;
+        int syndrome;
+        first = $urandom_range(DataCodeWidth - 1);
+        second = first;
+        two = chance(knobs.double_percent);
+        if (two) begin
+          while (second == first) second = $urandom_range(DataCodeWidth - 1);
+        end
+        code[first] = !code[first];
+        syndrome = code_column(first);
+        if (two) begin
+          code[second] = !code[second];
+          syndrome ^= code_column(second);
+          shadow.poison[word] = 1'b1;
+          double_flips++;
+        end
+        flipped_words++;
+        if (!shadow.error) begin
+          shadow.error = 1;
+          shadow.uncorrectable = two;
+          shadow.word = word;
+          shadow.syndrome = syndrome;
+        end
+      end
+      item.data[word*WordWidth+:WordWidth] = code[WordWidth-1:0];
+      item.meta[word/WordsPerChunk][word%WordsPerChunk].poison = code[WordWidth];
+      item.meta[word/WordsPerChunk][word%WordsPerChunk].check = code[DataPayloadWidth+:DataCheckWidth];
+    end
+    dirty_shadow[shadow_key(set, way)] = shadow;
+    return item;
+  endfunction
+
   // test sequencing
 
   task automatic reset_all();
@@ -1554,6 +1793,10 @@ module tb_mshr;
     push_expects.delete();
     write_expects.delete();
     abort_expects.delete();
+    report_expects.delete();
+    dirty_shadow.delete();
+    wb_beat_poison.delete();
+    error_abort_at = '{default: -1000};
     txn_busy = '{default: 0};
     id_busy = '{default: '{default: 0}};
     max_sent = 0;
@@ -1620,7 +1863,7 @@ module tb_mshr;
           '{set, way,
           '{valid: 1'b1, tag: tag_t'(32'h100_0000 + index), state: MesiM, read: '0, write: '0}
           });
-      line_writes.push_back('{set, way, data});
+      line_writes.push_back(dirty_line(set, way, data));
     end
 
     repeat (4) @(posedge clk);
@@ -1926,6 +2169,11 @@ module tb_mshr;
     held_misses = 0;
     repeated_write_backs = 0;
     wb_full_cycles = 0;
+    flipped_words = 0;
+    double_flips = 0;
+    poisoned_fills = 0;
+    error_loads = 0;
+    reports_seen = 0;
     cycle_checks = 0;
     test_index++;
     void'($urandom(seed * 1000 + test_index));
@@ -1987,7 +2235,17 @@ module tb_mshr;
            repeated_write_backs
            ));
     end
+    if ((knobs.name == "evict_errors") &&
+        ((reports_seen == 0) || (double_flips == 0) || (evictions == 0))) begin
+      fail($sformatf("no report (%0d) or no double flip (%0d) was met", reports_seen, double_flips));
+    end
+    if ((knobs.name == "poison_fills") && ((poisoned_fills == 0) || (error_loads == 0)))
+      fail($sformatf("no poisoned fill (%0d) or no load of a poisoned word (%0d)", poisoned_fills,
+                     error_loads));
     passed = errors == start_errors;
+    if (knobs.flip_percent + knobs.poison_percent != 0)
+      $display("%-16s flipped words %0d (%0d double), poisoned fills %0d, error loads %0d, reports %0d",
+               knobs.name, flipped_words, double_flips, poisoned_fills, error_loads, reports_seen);
     $display(
         "%-16s %s  installs %0d evictions %0d responses %0d merges %0d refusals %0d cancels %0d drops %0d deferred %0d held %0d repeated %0d max in flight %0d (%0d/%0d)",
         knobs.name, passed ? "pass" : "FAIL", installs, evictions, responses, merges, refusals,
@@ -2021,6 +2279,9 @@ module tb_mshr;
     value.snoop_percent = 20;
     value.threads = 2'b11;
     value.dirty_lines = 0;
+    value.poison_percent = 0;
+    value.flip_percent = 0;
+    value.double_percent = 0;
     value.reset_at = 0;
     value.mode = '0;
     value.mode.budget = 11'd256;
@@ -2056,6 +2317,7 @@ module tb_mshr;
     c2_valid = 0;
     c2_set = '0;
     macro_rdata = '0;
+    macro_rmeta = '0;
     wb_push_valid = '0;
     wb_push = '0;
     if (!$value$plusargs("test=%s", only)) only = "";
@@ -2222,6 +2484,28 @@ module tb_mshr;
     test.grant_percent = 25;
     test.wb_ready_percent = 30;
     test.mode.overflow = OverflowSpill;
+    tally(test);
+
+    // poisoned fill words: installed with their poison, loads answered with an error or replayed
+    test = base_knobs("poison_fills");
+    test.begin_percent = 5;
+    test.end_percent = 2;
+    test.abort_percent = 20;
+    test.request_percent = '{40, 40, 10};
+    test.device_percent = 10;
+    test.poison_percent = 15;
+    tally(test);
+
+    // dirty victims with poisoned words and flipped codeword bits, write-clean copies with poison
+    test = base_knobs("evict_errors");
+    test.lines = 40;
+    test.sets = 2;
+    test.dirty_lines = 16;
+    test.poison_percent = 10;
+    test.flip_percent = 25;
+    test.double_percent = 40;
+    test.push_percent = 10;
+    test.snoop_percent = 40;
     tally(test);
 
     // directed capacity and conflict cases

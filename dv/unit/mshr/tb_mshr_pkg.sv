@@ -26,6 +26,9 @@ package tb_mshr_pkg;
     int snoop_percent;
     logic [Threads-1:0] threads;
     int dirty_lines;
+    int poison_percent;
+    int flip_percent;
+    int double_percent;
     int reset_at;
     mode_cfg_t mode;
   } knobs_t;
@@ -44,6 +47,7 @@ package tb_mshr_pkg;
     int txn;
     bit filled;
     logic [LineWidth-1:0] data;
+    logic [WordsPerLine-1:0] poison;
     mesi_e grant;
     bit installed;
     bit dropped;
@@ -69,6 +73,7 @@ package tb_mshr_pkg;
   class wb_c;
     line_addr_t line;
     logic [LineWidth-1:0] data;
+    logic [WordsPerLine-1:0] poison;
     bit clean;
     bit sent;
     int txn;
@@ -86,6 +91,40 @@ package tb_mshr_pkg;
       value[index*8+:8] = line[(offset+index)*8+:8];
     end
     return value;
+  endfunction
+
+  // Hsiao data code built here on its own: odd weights from 3 up, each weight in increasing value
+  function automatic int unsigned bit_count(int unsigned value);
+    int unsigned count;
+    count = 0;
+    for (int position = 0; position < 32; position++) count += (value >> position) & 1;
+    return count;
+  endfunction
+
+  int unsigned payload_columns[$];
+
+  // syndrome of codeword bit index: a payload column, or one check bit
+  function automatic int unsigned code_column(int index);
+    if (payload_columns.size() == 0) begin
+      for (int weight = 3; weight <= DataCheckWidth; weight += 2) begin
+        for (int unsigned value = 0; value < (1 << DataCheckWidth); value++) begin
+          if (bit_count(value) == weight) payload_columns.push_back(value);
+        end
+      end
+    end
+    if (index >= DataPayloadWidth) return 1 << (index - DataPayloadWidth);
+    return payload_columns[index];
+  endfunction
+
+  function automatic logic [DataCheckWidth-1:0] data_check(logic poison, logic [WordWidth-1:0] word);
+    logic [DataPayloadWidth-1:0] payload;
+    int unsigned check;
+    payload = {poison, word};
+    check = 0;
+    for (int index = 0; index < DataPayloadWidth; index++) begin
+      if (payload[index]) check ^= code_column(index);
+    end
+    return DataCheckWidth'(check);
   endfunction
 
   function automatic int op_of(miss_kind_e kind);

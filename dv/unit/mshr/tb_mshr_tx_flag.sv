@@ -82,6 +82,7 @@ module tb_mshr_tx_flag;
       .ctrl_update_o(ctrl_update),
       .access_o(access),
       .macro_rdata_i('0),
+      .macro_rmeta_i('0),
       .wb_push_valid_o(wb_push_valid),
       .wb_push_ready_i(1'b1),
       .wb_push_o(wb_push),
@@ -107,7 +108,8 @@ module tb_mshr_tx_flag;
       .candidate_write_i('0),
       .tx_loads_pending_o(),
       .probe_line_i('0),
-      .probe_o()
+      .probe_o(),
+      .report_o()
   );
 
   ewh_fabric #(

@@ -21,8 +21,33 @@ module tb_regs;
   localparam logic [11:0] OffsetPredictor = 12'h01C;
   localparam logic [11:0] OffsetHoldCap = 12'h020;
   localparam logic [31:0] IdValue = 32'h4557_4801;
-  localparam logic [31:0] VersionValue = 32'h0000_0100;
-  localparam int unsigned CounterKinds = 7;
+  localparam logic [11:0] OffsetErrStatus = 12'h080;
+  localparam logic [11:0] OffsetErrIrqEnable = 12'h084;
+  localparam logic [11:0] OffsetErrLog = 12'h088;
+  localparam logic [11:0] OffsetErrLogLine = 12'h08C;
+  localparam logic [11:0] OffsetErrLogLineHi = 12'h090;
+  localparam logic [11:0] OffsetErrTagCorrected = 12'h094;
+  localparam logic [11:0] OffsetErrTagUncorrected = 12'h098;
+  localparam logic [11:0] OffsetErrDataCorrected = 12'h09C;
+  localparam logic [11:0] OffsetErrDataUncorrected = 12'h0A0;
+  localparam logic [11:0] OffsetErrInject = 12'h0A4;
+  localparam logic [31:0] VersionValue = 32'h0000_0101;
+  localparam int unsigned CounterKinds = 8;
+
+  // error counters in map order, status and enable bits, codeword widths of the two arrays
+  localparam int unsigned ErrCounterKinds = 4;
+  localparam logic [11:0] ErrCounterOffsets[ErrCounterKinds] = '{
+      OffsetErrTagCorrected,
+      OffsetErrTagUncorrected,
+      OffsetErrDataCorrected,
+      OffsetErrDataUncorrected
+  };
+  localparam int unsigned StatusCorrected = 0;
+  localparam int unsigned StatusUncorrected = 1;
+  localparam int unsigned StatusLogOverflow = 3;
+  localparam int unsigned DataCode = 64 + 1 + 8;
+  localparam int unsigned TagCode = LineAddrWidth - SetWidth + 7;
+  localparam logic [31:0] CounterLimit = 32'hFFFF_FFFF;
 
   typedef enum int {
     KindCommit     = 0,
@@ -31,7 +56,8 @@ module tb_regs;
     KindExplicit   = 3,
     KindInterrupt  = 4,
     KindNesting    = 5,
-    KindDisallowed = 6
+    KindDisallowed = 6,
+    KindError      = 7
   } counter_kind_e;
 
   function automatic logic [11:0] counter_offset(int thread, counter_kind_e kind);
@@ -54,6 +80,7 @@ module tb_regs;
       CauseInterrupt: return KindInterrupt;
       CauseNesting: return KindNesting;
       CauseDisallowed: return KindDisallowed;
+      CauseError: return KindError;
       default: begin
         $fatal(1, "abort without a cause");
         return KindCommit;
@@ -115,6 +142,12 @@ module tb_regs;
   assign snoop_refused_by = take[TrackerSnoop] ? (Threads'(1) << snoop_holder) : '0;
   mode_cfg_t mode;
   logic mode_write;
+  ecc_report_t [EccReporters-1:0] ecc_report;
+  logic data_inject_done;
+  logic tag_inject_done;
+  ecc_inject_t data_inject;
+  ecc_inject_t tag_inject;
+  logic err_irq;
 
   ewh_apb_regs u_regs (
       .clk_i(clk),
@@ -135,8 +168,14 @@ module tb_regs;
       .retry_run_i(retry_run),
       .held_cycle_i(held_cycle),
       .held_begin_i(held_begin),
+      .ecc_report_i(ecc_report),
+      .data_inject_done_i(data_inject_done),
+      .tag_inject_done_i(tag_inject_done),
       .mode_o(mode),
-      .mode_write_o(mode_write)
+      .mode_write_o(mode_write),
+      .data_inject_o(data_inject),
+      .tag_inject_o(tag_inject),
+      .err_irq_o(err_irq)
   );
 
   ewh_age_fair u_age_fair (
@@ -210,6 +249,12 @@ module tb_regs;
   timestamp_t model_stamp[Threads];
   bit model_keep[Threads];
   bit model_stamp_known[Threads];
+  logic [4:0] model_err_status;
+  logic [4:0] model_irq_enable;
+  logic [31:0] model_log;
+  logic [33:0] model_log_line;
+  logic [31:0] model_err_counter[ErrCounterKinds];
+  logic [22:0] model_inject;
 
   typedef struct {
     bit valid;
@@ -226,9 +271,9 @@ module tb_regs;
     model_control = '0;
     model_budget = 11'd256;
     model_way_mask = 16'hFFFF;
-    model_backoff_limit = 3'd5;
+    model_backoff_limit = 3'd4;
     model_fallback_run = 8'd16;
-    model_hold_cap = 16'd4096;
+    model_hold_cap = 16'd512;
     for (int thread = 0; thread < Threads; thread++) begin
       model_held_begins[thread] = '0;
       model_held_cycles[thread] = '0;
@@ -242,12 +287,33 @@ module tb_regs;
     for (int entry = 0; entry < TrackerSize; entry++) begin
       model_tracker[entry].valid = 0;
     end
+    model_err_status = '0;
+    model_irq_enable = '0;
+    model_log = '0;
+    model_log_line = '0;
+    model_inject = '0;
+    for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+      model_err_counter[kind] = '0;
+    end
   endtask
+
+  function automatic bit err_writable(logic [11:0] offset);
+    return offset inside {OffsetErrStatus, OffsetErrIrqEnable, OffsetErrLog, OffsetErrInject};
+  endfunction
 
   function automatic bit mapped(logic [11:0] offset);
     if (offset inside {OffsetId, OffsetVersion, OffsetControl, OffsetBudget, OffsetWayMask,
-                       OffsetStatus, OffsetAbortRun, OffsetPredictor, OffsetHoldCap}) begin
+                       OffsetStatus, OffsetAbortRun, OffsetPredictor, OffsetHoldCap,
+                       OffsetErrLogLine, OffsetErrLogLineHi}) begin
       return 1;
+    end
+    if (err_writable(offset)) begin
+      return 1;
+    end
+    for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+      if (offset == ErrCounterOffsets[kind]) begin
+        return 1;
+      end
     end
     for (int thread = 0; thread < Threads; thread++) begin
       if (offset == held_begins_offset(thread) || offset == held_cycles_offset(thread)) begin
@@ -291,7 +357,18 @@ module tb_regs;
       OffsetWayMask: return {16'd0, model_way_mask};
       OffsetStatus: return model_status();
       OffsetAbortRun: return {16'(model_run[1]), 16'(model_run[0])};
+      OffsetErrStatus: return {27'd0, model_err_status};
+      OffsetErrIrqEnable: return {27'd0, model_irq_enable};
+      OffsetErrLog: return model_log;
+      OffsetErrLogLine: return model_log_line[31:0];
+      OffsetErrLogLineHi: return {30'd0, model_log_line[33:32]};
+      OffsetErrInject: return {9'd0, model_inject};
       default: begin
+        for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+          if (offset == ErrCounterOffsets[kind]) begin
+            return model_err_counter[kind];
+          end
+        end
         for (int thread = 0; thread < Threads; thread++) begin
           if (offset == held_begins_offset(thread)) begin
             return model_held_begins[thread];
@@ -314,7 +391,16 @@ module tb_regs;
     return tx_state[0].active || tx_state[1].active;
   endfunction
 
+  function automatic bit inject_error(logic [31:0] data);
+    int unsigned width;
+    width = data[1] ? TagCode : DataCode;
+    return (int'(data[14:8]) >= width) || (data[2] && int'(data[22:16]) >= width);
+  endfunction
+
   function automatic bit write_error(logic [11:0] offset, logic [31:0] data);
+    if (err_writable(offset)) begin
+      return offset == OffsetErrInject && inject_error(data);
+    end
     if (!mapped(offset) || !writable(offset) || any_active()) begin
       return 1;
     end
@@ -324,7 +410,7 @@ module tb_regs;
     if (offset == OffsetWayMask && (data[7:0] == '0 || data[15:8] == '0)) begin
       return 1;
     end
-    if (offset == OffsetPredictor && (data[2:0] < 3'd2 || data[2:0] > 3'd6 || data[15:8] == '0))
+    if (offset == OffsetPredictor && (data[2:0] < 3'd1 || data[2:0] > 3'd6 || data[15:8] == '0))
     begin
       return 1;
     end
@@ -357,7 +443,7 @@ module tb_regs;
     check(!mode_write, "mode write after the access phase");
   endtask
 
-  task automatic apb_read_check(logic [11:0] offset);
+  task automatic apb_read_run(logic [11:0] offset);
     logic [31:0] value;
     logic error;
     logic pulse;
@@ -373,7 +459,7 @@ module tb_regs;
     end
   endtask
 
-  task automatic apb_write_check(logic [11:0] offset, logic [31:0] data);
+  task automatic apb_write_run(logic [11:0] offset, logic [31:0] data);
     logic [31:0] value;
     logic error;
     logic pulse;
@@ -384,9 +470,16 @@ module tb_regs;
     apb_access(1'b1, offset, data, value, error, pulse);
     check(error == expect_error, $sformatf(
           "write 0x%08h to 0x%03h: PSLVERR %0d, expected %0d", data, offset, error, expect_error));
-    check(pulse == !expect_error, $sformatf(
+    check(pulse == (!expect_error && writable(offset)), $sformatf(
           "write 0x%08h to 0x%03h: mode write %0d", data, offset, pulse));
-    if (!expect_error) begin
+    if (!expect_error && err_writable(offset)) begin
+      case (offset)
+        OffsetErrStatus: model_err_status &= ~data[4:0];
+        OffsetErrIrqEnable: model_irq_enable = data[4:0];
+        OffsetErrLog: model_log[31] = model_log[31] && !data[31];
+        default: model_inject = {data[22:16], 1'b0, data[14:8], 5'd0, data[2:0]};
+      endcase
+    end else if (!expect_error) begin
       case (offset)
         OffsetControl: model_control = data[3:0];
         OffsetBudget: model_budget = data[10:0];
@@ -402,6 +495,43 @@ module tb_regs;
     end
   endtask
 
+  // One process runs every checked access, because Verilator inlines a task into each of its
+  // call sites and the checks are called from hundreds of places.
+  typedef enum int {
+    RequestIdle,
+    RequestRead,
+    RequestWrite
+  } apb_request_e;
+
+  apb_request_e apb_request = RequestIdle;
+  logic [11:0] apb_request_offset;
+  logic [31:0] apb_request_data;
+
+  initial begin
+    forever begin
+      wait (apb_request != RequestIdle);
+      if (apb_request == RequestRead) begin
+        apb_read_run(apb_request_offset);
+      end else begin
+        apb_write_run(apb_request_offset, apb_request_data);
+      end
+      apb_request = RequestIdle;
+    end
+  end
+
+  task automatic apb_read_check(logic [11:0] offset);
+    apb_request_offset = offset;
+    apb_request = RequestRead;
+    wait (apb_request == RequestIdle);
+  endtask
+
+  task automatic apb_write_check(logic [11:0] offset, logic [31:0] data);
+    apb_request_offset = offset;
+    apb_request_data = data;
+    apb_request = RequestWrite;
+    wait (apb_request == RequestIdle);
+  endtask
+
   task automatic check_mode();
     check(mode.policy == conflict_policy_e'(model_control[0]), "mode policy");
     check(mode.capacity == capacity_mode_e'(model_control[1]), "mode capacity");
@@ -415,23 +545,41 @@ module tb_regs;
     check(mode.hold_cap == model_hold_cap, "mode hold cap");
   endtask
 
+  task automatic read_check_list(logic [11:0] offsets[$]);
+    foreach (offsets[index]) begin
+      apb_read_check(offsets[index]);
+    end
+  endtask
+
   task automatic check_all_registers();
-    apb_read_check(OffsetId);
-    apb_read_check(OffsetVersion);
-    apb_read_check(OffsetControl);
-    apb_read_check(OffsetBudget);
-    apb_read_check(OffsetWayMask);
-    apb_read_check(OffsetStatus);
-    apb_read_check(OffsetAbortRun);
-    apb_read_check(OffsetPredictor);
-    apb_read_check(OffsetHoldCap);
+    logic [11:0] offsets[$] = '{
+        OffsetId,
+        OffsetVersion,
+        OffsetControl,
+        OffsetBudget,
+        OffsetWayMask,
+        OffsetStatus,
+        OffsetAbortRun,
+        OffsetPredictor,
+        OffsetHoldCap,
+        OffsetErrStatus,
+        OffsetErrIrqEnable,
+        OffsetErrLog,
+        OffsetErrLogLine,
+        OffsetErrLogLineHi,
+        OffsetErrInject
+    };
+    for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+      offsets.push_back(ErrCounterOffsets[kind]);
+    end
     for (int thread = 0; thread < Threads; thread++) begin
-      apb_read_check(held_begins_offset(thread));
-      apb_read_check(held_cycles_offset(thread));
+      offsets.push_back(held_begins_offset(thread));
+      offsets.push_back(held_cycles_offset(thread));
       for (int kind = 0; kind < CounterKinds; kind++) begin
-        apb_read_check(counter_offset(thread, counter_kind_e'(kind)));
+        offsets.push_back(counter_offset(thread, counter_kind_e'(kind)));
       end
     end
+    read_check_list(offsets);
   endtask
 
   // transaction events, applied in one cycle
@@ -662,7 +810,7 @@ module tb_regs;
       end
     end
     for (int offset = 0; offset < 4096; offset += 4) begin
-      if (!writable(12'(offset))) begin
+      if (!writable(12'(offset)) && !err_writable(12'(offset))) begin
         apb_access(1'b1, 12'(offset), 32'hFFFF_FFFF, value, error, pulse);
         check(error, $sformatf("no PSLVERR on a write to 0x%03h", offset));
         check(!pulse, $sformatf("mode write on a write to 0x%03h", offset));
@@ -762,8 +910,8 @@ module tb_regs;
     apb_write_check(OffsetPredictor, 32'h0000_0403);
     apb_write_check(OffsetHoldCap, 32'd77);
     check_mode();
-    apb_write_check(OffsetPredictor, 32'h0000_1005);
-    apb_write_check(OffsetHoldCap, 32'd4096);
+    apb_write_check(OffsetPredictor, 32'h0000_1004);
+    apb_write_check(OffsetHoldCap, 32'd512);
     tx_state = '0;
     apb_write_check(OffsetControl, 32'd0);
     apb_write_check(OffsetWayMask, 32'h0000_FFFF);
@@ -798,7 +946,7 @@ module tb_regs;
                       16'($urandom()), 8'($urandom_range(0, 3)), 5'($urandom()), 3'(value)});
       check_mode();
     end
-    apb_write_check(OffsetPredictor, 32'h0000_1005);
+    apb_write_check(OffsetPredictor, 32'h0000_1004);
     end_test();
   endtask
 
@@ -882,13 +1030,14 @@ module tb_regs;
   endtask
 
   task automatic test_counters();
-    abort_cause_e causes[6] = '{
+    abort_cause_e causes[7] = '{
         CauseConflict,
         CauseCapacity,
         CauseExplicit,
         CauseInterrupt,
         CauseNesting,
-        CauseDisallowed
+        CauseDisallowed,
+        CauseError
     };
     begin_test("counters");
     repeat (400) begin
@@ -905,7 +1054,7 @@ module tb_regs;
           0: commits[thread] = 1'b1;
           1: begin
             aborts[thread] = 1'b1;
-            cause[thread]  = causes[$urandom_range(0, 5)];
+            cause[thread]  = causes[$urandom_range(0, 6)];
           end
           default: ;
         endcase
@@ -959,7 +1108,7 @@ module tb_regs;
     check_ages();
 
     // fresh after every other cause
-    for (int cause = CauseCapacity; cause <= CauseDisallowed; cause++) begin
+    for (int cause = CauseCapacity; cause <= CauseError; cause++) begin
       tx_event('0, '0, 2'b01, abort_cause_e'(cause), CauseNone);
       repeat (3) @(negedge clk);
       tx_event(2'b01, '0, '0, CauseNone, CauseNone);
@@ -976,6 +1125,16 @@ module tb_regs;
     tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
     tx_event(2'b01, '0, '0, CauseNone, CauseNone);
     tx_event('0, '0, 2'b01, CauseCapacity, CauseNone);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    #1;
+    check_ages();
+
+    // and so does an error abort
+    tx_event('0, '0, 2'b01, CauseConflict, CauseNone);
+    tx_event(2'b01, '0, '0, CauseNone, CauseNone);
+    repeat (6) @(negedge clk);
+    tx_event('0, '0, 2'b01, CauseError, CauseNone);
+    repeat (2) @(negedge clk);
     tx_event(2'b01, '0, '0, CauseNone, CauseNone);
     #1;
     check_ages();
@@ -1281,6 +1440,510 @@ module tb_regs;
     end_test();
   endtask
 
+  // error reports: reference update of one cycle of reports
+  function automatic void model_reports(ecc_report_t reports[EccReporters]);
+    int count;
+    count = 0;
+    for (int index = 0; index < EccReporters; index++) begin
+      int kind;
+      if (!reports[index].valid) begin
+        continue;
+      end
+      kind = 2 * int'(!reports[index].tag) + int'(reports[index].uncorrectable);
+      if (model_err_counter[kind] != CounterLimit) begin
+        model_err_counter[kind]++;
+      end
+      if (reports[index].uncorrectable) begin
+        model_err_status[StatusUncorrected] = 1'b1;
+      end else begin
+        model_err_status[StatusCorrected] = 1'b1;
+      end
+      if (model_log[31] || count > 0) begin
+        model_err_status[StatusLogOverflow] = 1'b1;
+      end else begin
+        model_log = '0;
+        model_log[31] = 1'b1;
+        model_log[0] = reports[index].tag;
+        model_log[2:1] = reports[index].tag ? reports[index].copy : 2'd0;
+        model_log[3] = reports[index].uncorrectable;
+        model_log[4] = reports[index].line_known;
+        model_log[11:5] = 7'(reports[index].set);
+        model_log[14:12] = reports[index].way;
+        model_log[17:15] = reports[index].tag ? 3'd0 : reports[index].word;
+        model_log[25:18] = reports[index].tag ? {1'b0, reports[index].syndrome[6:0]} :
+            reports[index].syndrome;
+        model_log_line = reports[index].line_known ? 34'(reports[index].line) : '0;
+      end
+      count++;
+    end
+  endfunction
+
+  function automatic ecc_report_t random_report(bit uncorrectable, bit tag);
+    ecc_report_t report;
+    report = ecc_report_t'({$urandom(), $urandom(), $urandom()});
+    report.valid = 1'b1;
+    report.tag = tag;
+    report.uncorrectable = uncorrectable;
+    report.copy = tag_copy_e'($urandom_range(0, 2));
+    return report;
+  endfunction
+
+  // one cycle of reports, driven from a falling edge
+  task automatic raise(ecc_report_t reports[EccReporters]);
+    for (int index = 0; index < EccReporters; index++) begin
+      ecc_report[index] = reports[index];
+    end
+    model_reports(reports);
+    @(negedge clk);
+    ecc_report = '0;
+  endtask
+
+  task automatic raise_one(int index, ecc_report_t report);
+    ecc_report_t reports[EccReporters];
+    foreach (reports[slot]) reports[slot] = '0;
+    reports[index] = report;
+    raise(reports);
+  endtask
+
+  // the interrupt follows the status and enables a cycle after both are in their registers
+  task automatic check_irq(string what);
+    repeat (3) @(negedge clk);
+    check(err_irq == ((model_err_status & model_irq_enable) != '0), $sformatf(
+          "%s: interrupt %0d, status 0x%02h, enable 0x%02h",
+          what,
+          err_irq,
+          model_err_status,
+          model_irq_enable
+          ));
+  endtask
+
+  task automatic check_error_registers();
+    logic [11:0] offsets[$] = '{
+        OffsetErrStatus,
+        OffsetErrLog,
+        OffsetErrLogLine,
+        OffsetErrLogLineHi,
+        OffsetErrTagCorrected,
+        OffsetErrTagUncorrected,
+        OffsetErrDataCorrected,
+        OffsetErrDataUncorrected
+    };
+    repeat (2) @(negedge clk);
+    read_check_list(offsets);
+  endtask
+
+  task automatic clear_errors();
+    apb_write_check(OffsetErrStatus, 32'h0000_001F);
+    apb_write_check(OffsetErrLog, 32'h8000_0000);
+  endtask
+
+  // each kind counted apart, from every reporter index
+  task automatic test_error_counters();
+    begin_test("error_counters");
+    for (int index = 0; index < EccReporters; index++) begin
+      for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+        raise_one(index, random_report(kind[0], kind < 2));
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
+    end
+    check_error_registers();
+    check(model_err_counter[0] == EccReporters && model_err_counter[3] == EccReporters,
+          "counter reference");
+    clear_errors();
+    check_error_registers();
+    end_test();
+  endtask
+
+  // write 1 to clear, enables and the interrupt
+  task automatic test_error_status();
+    ecc_report_t reports[EccReporters];
+    begin_test("error_status");
+    check_irq("idle");
+    raise_one(ReportFill, random_report(1'b0, 1'b0));
+    check_error_registers();
+    check_irq("corrected, no enable");
+    for (int bit_index = 0; bit_index < 5; bit_index++) begin
+      apb_write_check(OffsetErrIrqEnable, 32'hFFFF_FFE0 | (32'd1 << bit_index));
+      apb_read_check(OffsetErrIrqEnable);
+      check_irq($sformatf("enable bit %0d", bit_index));
+    end
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0001);
+    check_irq("corrected enabled");
+    check(err_irq, "no interrupt for an enabled corrected error");
+
+    // a write of zero clears nothing, a one clears its own bit only
+    raise_one(ReportLoad1, random_report(1'b1, 1'b1));
+    check_error_registers();
+    apb_write_check(OffsetErrStatus, 32'h0000_0000);
+    apb_read_check(OffsetErrStatus);
+    apb_write_check(OffsetErrStatus, 32'hFFFF_FFE1);
+    apb_read_check(OffsetErrStatus);
+    check_irq("corrected cleared");
+    check(!err_irq, "interrupt after the enabled bit was cleared");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_000A);
+    check_irq("uncorrected and overflow enabled");
+    check(err_irq, "no interrupt for an enabled uncorrected error");
+    apb_write_check(OffsetErrStatus, 32'h0000_0002);
+    check_irq("uncorrected cleared, overflow set");
+    apb_write_check(OffsetErrStatus, 32'h0000_0008);
+    check_irq("overflow cleared");
+    check(!err_irq, "interrupt with every enabled bit clear");
+
+    // the enable gates the interrupt, not the status
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0000);
+    clear_errors();
+    foreach (reports[slot]) reports[slot] = '0;
+    reports[ReportTag0]  = random_report(1'b0, 1'b1);
+    reports[ReportSnoop] = random_report(1'b1, 1'b0);
+    raise(reports);
+    check_error_registers();
+    check_irq("two errors, no enable");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0002);
+    check_irq("uncorrected enabled later");
+    check(err_irq, "no interrupt once the enable is written");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0000);
+    check_irq("enable withdrawn");
+    clear_errors();
+    check_error_registers();
+    end_test();
+  endtask
+
+  // A report driven in cycle n is readable from an access phase in cycle n+2 and raises the
+  // interrupt in cycle n+3. raise() returns in cycle n+1, and a write task returns in the cycle
+  // after its access phase.
+  task automatic test_error_timing();
+    begin_test("error_timing");
+    clear_errors();
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0003);
+    repeat (3) @(negedge clk);
+    check(!err_irq, "interrupt before the report");
+    raise_one(ReportTag0, random_report(1'b0, 1'b1));
+    check(!err_irq, "interrupt in cycle n+1");
+    apb_read_check(OffsetErrStatus);
+    apb_read_check(OffsetErrTagCorrected);
+    apb_read_check(OffsetErrLog);
+    clear_errors();
+    apb_write_check(OffsetErrStatus, 32'h0000_001F);
+    @(negedge clk);
+
+    raise_one(ReportFill, random_report(1'b1, 1'b0));
+    check(!err_irq, "interrupt in cycle n+1");
+    @(negedge clk);
+    check(!err_irq, "interrupt in cycle n+2");
+    @(negedge clk);
+    check(err_irq, "no interrupt in cycle n+3");
+
+    // a write in access cycle m changes the interrupt in cycle m+2
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0001);
+    check(err_irq, "interrupt dropped in cycle m+1");
+    @(negedge clk);
+    check(!err_irq, "interrupt high in cycle m+2 with its enable cleared");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0002);
+    check(!err_irq, "interrupt raised in cycle m+1");
+    @(negedge clk);
+    check(err_irq, "no interrupt in cycle m+2");
+    apb_write_check(OffsetErrStatus, 32'h0000_0002);
+    check(err_irq, "interrupt dropped in cycle m+1 of the clear");
+    @(negedge clk);
+    check(!err_irq, "interrupt high in cycle m+2 of the clear");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0000);
+    clear_errors();
+    end_test();
+  endtask
+
+  // the log keeps the first error, the lowest index of a cycle, until VALID is cleared
+  task automatic test_error_log();
+    ecc_report_t reports[EccReporters];
+    begin_test("error_log");
+    clear_errors();
+    raise_one(ReportDrain, random_report(1'b1, 1'b0));
+    check_error_registers();
+    check(model_err_status[StatusLogOverflow] == 1'b0, "reference overflow after one error");
+    raise_one(ReportLoad0, random_report(1'b0, 1'b1));
+    check_error_registers();
+    check(model_err_status[StatusLogOverflow] == 1'b1, "reference overflow after two errors");
+
+    // a write without bit 31 leaves the log
+    apb_write_check(OffsetErrLog, 32'h7FFF_FFFF);
+    check_error_registers();
+    clear_errors();
+    check_error_registers();
+
+    // several in one cycle: the lowest index is logged and the rest overflow
+    for (int trial = 0; trial < 20; trial++) begin
+      foreach (reports[slot]) begin
+        reports[slot] = ($urandom_range(0, 2) == 0) ?
+            random_report(1'($urandom()), 1'($urandom())) : '0;
+      end
+      raise(reports);
+      check_error_registers();
+      clear_errors();
+    end
+
+    // line unknown reads as zero, tag syndromes use seven bits
+    reports[0] = random_report(1'b1, 1'b1);
+    reports[0].line_known = 1'b0;
+    reports[0].syndrome[7] = 1'b1;
+    raise_one(ReportTagControl, reports[0]);
+    check_error_registers();
+    clear_errors();
+    reports[0] = random_report(1'b1, 1'b0);
+    reports[0].line_known = 1'b1;
+    reports[0].line = 34'h3_8765_4321;
+    raise_one(ReportSnoop, reports[0]);
+    check_error_registers();
+    clear_errors();
+    check_error_registers();
+    end_test();
+  endtask
+
+  // A report raised in cycle n is taken at the end of cycle n+1, together with a write whose
+  // access phase is cycle n+1.
+  task automatic raise_with_write(logic [11:0] offset, logic [31:0] data, int index,
+                                  ecc_report_t report);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = offset;
+    pwdata = data;
+    ecc_report[index] = report;
+    @(negedge clk);
+    ecc_report = '0;
+    penable = 1'b1;
+    #1;
+    check(!pslverr, "PSLVERR on a write beside a report");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic test_error_race();
+    ecc_report_t reports[EccReporters];
+    begin_test("error_race");
+    clear_errors();
+    foreach (reports[slot]) reports[slot] = '0;
+
+    // a clear of the status bit that the report sets leaves it set
+    reports[ReportFill] = random_report(1'b0, 1'b0);
+    raise_with_write(OffsetErrStatus, 32'h0000_001F, ReportFill, reports[ReportFill]);
+    model_reports(reports);
+    check_error_registers();
+
+    // a clear of VALID beside a report logs the report, without overflow
+    raise_one(ReportLoad0, random_report(1'b1, 1'b1));
+    apb_write_check(OffsetErrStatus, 32'h0000_001F);
+    check_error_registers();
+    reports[ReportFill] = random_report(1'b1, 1'b0);
+    raise_with_write(OffsetErrLog, 32'h8000_0000, ReportFill, reports[ReportFill]);
+    model_log[31] = 1'b0;
+    model_reports(reports);
+    check(model_err_status[StatusLogOverflow] == 1'b0, "reference overflow beside a clear");
+    check_error_registers();
+    clear_errors();
+    check_error_registers();
+    end_test();
+  endtask
+
+  // Counters stop at their limit, pushed there by forcing the counter flops. A netlist has no
+  // such flops, so the case is left out with EWH_GATE.
+`ifndef EWH_GATE
+  task automatic test_error_saturation();
+    ecc_report_t reports[EccReporters];
+    begin_test("error_saturation");
+    @(negedge clk);
+    force u_regs.err_counter_q = {ErrCounterKinds{CounterLimit - 32'd2}};
+    @(negedge clk);
+    release u_regs.err_counter_q;
+    for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+      model_err_counter[kind] = CounterLimit - 32'd2;
+    end
+    check_error_registers();
+
+    // one report, then a cycle of eight of each kind, then one more
+    for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+      raise_one(kind, random_report(kind[0], kind < 2));
+    end
+    check_error_registers();
+    for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+      foreach (reports[slot]) reports[slot] = random_report(kind[0], kind < 2);
+      raise(reports);
+      raise_one(ReportSnoop, random_report(kind[0], kind < 2));
+    end
+    check_error_registers();
+    for (int kind = 0; kind < ErrCounterKinds; kind++) begin
+      check(model_err_counter[kind] == CounterLimit, "reference counter not at its limit");
+    end
+
+    // a reset is the only way back
+    do_reset();
+    check_error_registers();
+    end_test();
+  endtask
+`endif
+
+  task automatic test_error_random();
+    ecc_report_t reports[EccReporters];
+    begin_test("error_random");
+    apb_write_check(OffsetErrIrqEnable, 32'($urandom_range(0, 31)));
+    repeat (300) begin
+      int burst;
+      burst = $urandom_range(1, 4);
+      repeat (burst) begin
+        foreach (reports[slot]) begin
+          reports[slot] = ($urandom_range(0, 3) == 0) ?
+              random_report(1'($urandom()), 1'($urandom())) : '0;
+        end
+        raise(reports);
+      end
+      case ($urandom_range(
+          0, 5
+      ))
+        0: apb_write_check(OffsetErrStatus, 32'($urandom()));
+        1: apb_write_check(OffsetErrLog, 32'($urandom()));
+        2: apb_write_check(OffsetErrIrqEnable, 32'($urandom()));
+        default: ;
+      endcase
+      if ($urandom_range(0, 9) == 0) begin
+        check_error_registers();
+        check_irq("random");
+      end
+    end
+    check_error_registers();
+    check_irq("random end");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0000);
+    clear_errors();
+    end_test();
+  endtask
+
+  task automatic check_inject_ports(string what);
+    bit armed;
+    armed = model_inject[0];
+    check(data_inject.valid == (armed && !model_inject[1]), $sformatf("%s: data valid", what));
+    check(tag_inject.valid == (armed && model_inject[1]), $sformatf("%s: tag valid", what));
+    if (armed) begin
+      ecc_inject_t chosen;
+      chosen = model_inject[1] ? tag_inject : data_inject;
+      check(chosen.tag == model_inject[1], $sformatf("%s: tag field", what));
+      check(chosen.two == model_inject[2], $sformatf("%s: two", what));
+      check(chosen.first == model_inject[14:8], $sformatf("%s: first bit", what));
+      if (model_inject[2]) begin
+        check(chosen.second == model_inject[22:16], $sformatf("%s: second bit", what));
+      end
+    end
+  endtask
+
+  task automatic pulse_done(bit tag);
+    if (tag) tag_inject_done = 1'b1;
+    else data_inject_done = 1'b1;
+    if (model_inject[0] && model_inject[1] == tag) begin
+      model_inject[0] = 1'b0;
+    end
+    @(negedge clk);
+    tag_inject_done  = 1'b0;
+    data_inject_done = 1'b0;
+  endtask
+
+  task automatic test_inject();
+    logic [31:0] values[$] = '{
+        32'h0000_0001,
+        32'h0000_4801,
+        32'h0000_4901,
+        32'h0048_4805,
+        32'h0049_4805,
+        32'h007F_0001,
+        32'h0000_2103,
+        32'h0000_2203,
+        32'h0000_2303,
+        32'h0021_0007,
+        32'h0022_0007,
+        32'h0000_7F03,
+        32'hFF00_0000,
+        32'h0000_0000
+    };
+    begin_test("inject");
+    check_inject_ports("reset");
+    foreach (values[index]) begin
+      apb_write_check(OffsetErrInject, values[index]);
+      apb_read_check(OffsetErrInject);
+      check_inject_ports($sformatf("after 0x%08h", values[index]));
+    end
+
+    // applied by the chosen array only, then cleared
+    for (int choice = 0; choice < 2; choice++) begin
+      bit tag;
+      tag = 1'(choice);
+      apb_write_check(OffsetErrInject, {
+                      9'd0,
+                      7'(tag ? TagCode - 1 : DataCode - 1),
+                      1'b0,
+                      7'($urandom_range(0, TagCode - 1)),
+                      5'd0,
+                      2'(choice),
+                      1'b1
+                      });
+      check_inject_ports("armed");
+      repeat (3) @(negedge clk);
+      pulse_done(!tag);
+      apb_read_check(OffsetErrInject);
+      check_inject_ports("after the other array's done");
+      pulse_done(tag);
+      apb_read_check(OffsetErrInject);
+      check_inject_ports("after done");
+      pulse_done(tag);
+      apb_read_check(OffsetErrInject);
+    end
+
+    // a write of ARMED low withdraws the request, a refused write changes nothing
+    apb_write_check(OffsetErrInject, 32'h0005_0305);
+    apb_write_check(OffsetErrInject, 32'h0005_0304);
+    apb_read_check(OffsetErrInject);
+    check_inject_ports("withdrawn");
+    apb_write_check(OffsetErrInject, 32'h0005_0303);
+    apb_write_check(OffsetErrInject, 32'h0000_2303);
+    apb_write_check(OffsetErrInject, 32'h0000_4901);
+    apb_read_check(OffsetErrInject);
+    check_inject_ports("refused writes");
+
+    // random fields
+    repeat (200) begin
+      apb_write_check(OffsetErrInject, 32'($urandom()) & 32'h007F_7F07);
+      check_inject_ports("random");
+      if ($urandom_range(0, 1) == 0) begin
+        pulse_done(1'($urandom()));
+        apb_read_check(OffsetErrInject);
+        check_inject_ports("random done");
+      end
+    end
+    apb_write_check(OffsetErrInject, 32'h0000_0000);
+    end_test();
+  endtask
+
+  // the error registers take writes inside transactions, and none is a mode write
+  task automatic test_error_while_active();
+    int count_before;
+    begin_test("error_while_active");
+    count_before = mode_write_count;
+    tx_state = '0;
+    tx_state[1].active = 1'b1;
+    tx_state[1].depth = 3'd2;
+    raise_one(ReportTag1, random_report(1'b0, 1'b1));
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0001);
+    check_irq("inside a transaction");
+    check(err_irq, "no interrupt inside a transaction");
+    apb_write_check(OffsetErrStatus, 32'h0000_0001);
+    apb_write_check(OffsetErrLog, 32'h8000_0000);
+    apb_write_check(OffsetErrInject, 32'h0001_0005);
+    apb_write_check(OffsetErrInject, 32'h0000_0000);
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0000);
+    apb_write_check(OffsetBudget, 32'd64);
+    check(mode_write_count == count_before, "mode write from an error register");
+    tx_state = '0;
+    check_all_registers();
+    check_irq("after the transaction");
+    end_test();
+  endtask
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -1299,6 +1962,9 @@ module tb_regs;
     query = '0;
     release_req = '0;
     take = '0;
+    ecc_report = '0;
+    data_inject_done = 1'b0;
+    tag_inject_done = 1'b0;
     begin_test("reset");
     do_reset();
     end_test();
@@ -1321,6 +1987,17 @@ module tb_regs;
     test_tracker_full();
     test_tracker_ports();
     test_tracker_random();
+    test_error_counters();
+    test_error_status();
+    test_error_timing();
+    test_error_log();
+    test_error_race();
+`ifndef EWH_GATE
+    test_error_saturation();
+`endif
+    test_error_random();
+    test_inject();
+    test_error_while_active();
     test_reset_forgets();
 
     $display("%0d passed, %0d failed", passed, failed);

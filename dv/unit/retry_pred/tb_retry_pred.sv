@@ -505,6 +505,18 @@ module tb_retry_pred;
     step_ack(1'b1);
     check(run == 8'd0, "run after an abandoning ACK");
 
+    // an error abort ends it like every cause but conflict
+    for (int i = 0; i < 3; i++) begin
+      step_begin();
+      step_abort(CauseConflict, 1'b1);
+      step_ack(1'b0);
+    end
+    check(run == 8'd3, "run before an error abort");
+    step_begin();
+    step_abort(CauseError, 1'b0);
+    check(run == 8'd0, "run after an error abort");
+    step_ack(1'b0);
+
     // saturation
     for (int i = 0; i < 300; i++) begin
       step_begin();
@@ -512,7 +524,7 @@ module tb_retry_pred;
       step_ack(1'b0);
     end
     check(run == 8'd255, "run saturates");
-    for (int cause = CauseCapacity; cause <= CauseDisallowed; cause++) begin
+    for (int cause = CauseCapacity; cause <= CauseError; cause++) begin
       step_begin();
       step_abort(CauseConflict, 1'b1);
       step_ack(1'b0);
@@ -536,7 +548,7 @@ module tb_retry_pred;
       maximum[i] = 0;
       minimum[i] = 1000;
     end
-    for (int limit = 2; limit <= 6; limit++) begin
+    for (int limit = 1; limit <= 6; limit++) begin
       mode.backoff_limit = 3'(limit);
       repeat (120) begin
         step_begin();
@@ -908,7 +920,7 @@ module tb_retry_pred;
           step_commit();
         end else begin
           abort_cause_e cause;
-          cause = (choice < 92) ? CauseConflict : abort_cause_e'($urandom_range(2, 6));
+          cause = (choice < 92) ? CauseConflict : abort_cause_e'($urandom_range(2, 7));
           step_abort(cause, $urandom_range(0, 3) != 0);
         end
       end else if (tx_state.aborted) begin
@@ -925,7 +937,7 @@ module tb_retry_pred;
       end else begin
         if (choice < 5) begin
           mode.predictor = $urandom_range(0, 4) != 0;
-          mode.backoff_limit = 3'($urandom_range(2, 6));
+          mode.backoff_limit = 3'($urandom_range(1, 6));
           mode.fallback_run = 8'($urandom_range(1, 6));
           mode.hold_cap = 16'($urandom_range(0, 3000));
           model_cycle();

@@ -10,6 +10,12 @@ SOURCES_tb_store_buffer := $(PKG) $(ROOT)/rtl/ewh_store_buffer.sv $(CURDIR)/tb_s
 SOURCES_tb_drain        := $(PKG) $(ROOT)/rtl/ewh_store_buffer.sv $(ROOT)/rtl/ewh_find_first.sv \
                            $(ROOT)/rtl/ewh_rr_arb.sv \
                            $(ROOT)/rtl/ewh_device_write.sv \
+                           $(ROOT)/rtl/ewh_secded_enc.sv $(ROOT)/rtl/ewh_secded_dec.sv \
+                           $(ROOT)/rtl/ewh_drain_check.sv \
+                           $(ROOT)/rtl/ewh_drain_pick.sv \
+                           $(ROOT)/rtl/ewh_drain_copy.sv \
+                           $(ROOT)/rtl/ewh_drain_keep.sv \
+                           $(ROOT)/rtl/ewh_drain_late.sv \
                            $(ROOT)/rtl/ewh_drain.sv \
                            $(CURDIR)/tb_drain.sv
 

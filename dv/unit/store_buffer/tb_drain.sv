@@ -44,6 +44,8 @@ module tb_drain;
   state_update_t ctrl_update;
   line_access_t access;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
+  chunk_meta_t [Macros-1:0] macro_rmeta;
+  ecc_report_t drain_report;
   logic wb_push_valid;
   logic wb_push_ready;
   logic wb_push_room;
@@ -135,6 +137,7 @@ module tb_drain;
       .ctrl_update_o(ctrl_update),
       .access_o(access),
       .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
       .wb_push_valid_o(wb_push_valid),
       .wb_push_ready_i(wb_push_ready),
       .wb_push_room_i(wb_push_room),
@@ -164,7 +167,8 @@ module tb_drain;
       .device_dat_ready_i(device_dat_ready),
       .device_dat_o(device_dat),
       .device_ack_valid_i(device_ack_valid),
-      .device_ack_txn_i(device_ack_txn)
+      .device_ack_txn_i(device_ack_txn),
+      .ecc_report_o(drain_report)
   );
 
   // environment state
@@ -184,6 +188,36 @@ module tb_drain;
   bit signature[Lines][T];
   byte_t memory[Lines][64];
   logic [ChunkWidth-1:0] macro_data[Macros][256];
+
+  // Test-side SECDED of a data word: payload bit i (bit 64 is the poison bit) has as its column
+  // the i-th byte value of odd weight, counting weight 3 first and then by value. The codeword
+  // is the payload followed by the check bits.
+  typedef logic [DataCheckWidth-1:0] check_t;
+  typedef logic [DataPayloadWidth-1:0] payload_t;
+  typedef logic [DataCodeWidth-1:0] codeword_t;
+
+  check_t code_column[DataPayloadWidth];
+
+  // stored poison and flipped codeword bits of each word of each macro row; macro_data keeps
+  // the data as written, so a poisoned word's bytes there are not the line's
+  bit row_poison[Macros][256][WordsPerChunk];
+  codeword_t row_flip[Macros][256][WordsPerChunk];
+  bit memory_poison[Lines][WordsPerLine];
+  bit ever_lost[Lines][WordsPerLine];
+
+  // the last read of each macro, for the write or push that uses it a cycle later
+  logic [ChunkWidth-1:0] read_data[Macros];
+  bit read_poison[Macros][WordsPerChunk];
+  codeword_t read_flip[Macros][WordsPerChunk];
+
+  ecc_report_t report_expect;
+  int unsigned p_inject;
+  int unsigned seen_merge_corrected;
+  int unsigned seen_merge_lost;
+  int unsigned seen_merge_poison_kept;
+  int unsigned seen_merge_poison_cleared;
+  int unsigned seen_copy_corrected;
+  int unsigned seen_copy_poison;
 
   phase_e phase[T];
   epoch_t epoch[T];
@@ -267,6 +301,63 @@ module tb_drain;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
+  function automatic int popcount(logic [31:0] value);
+    int count;
+    count = 0;
+    for (int i = 0; i < 32; i++) count += int'(value[i]);
+    return count;
+  endfunction
+
+  function automatic void build_code_columns();
+    int next;
+    next = 0;
+    for (int weight = 3; weight <= int'(DataCheckWidth); weight += 2) begin
+      for (int value = 0; value < 256; value++) begin
+        if (popcount(32'(value)) == weight && next < int'(DataPayloadWidth)) begin
+          code_column[next] = check_t'(value);
+          next++;
+        end
+      end
+    end
+    if (next != int'(DataPayloadWidth)) $fatal(1, "too few columns for the data code");
+  endfunction
+
+  function automatic check_t encode_word(payload_t payload);
+    check_t check;
+    check = '0;
+    for (int bit_index = 0; bit_index < int'(DataPayloadWidth); bit_index++) begin
+      if (payload[bit_index]) check ^= code_column[bit_index];
+    end
+    return check;
+  endfunction
+
+  function automatic check_t syndrome_of(codeword_t flip);
+    check_t syndrome;
+    syndrome = '0;
+    for (int code_bit = 0; code_bit < int'(DataCodeWidth); code_bit++) begin
+      if (flip[code_bit]) begin
+        if (code_bit < int'(DataPayloadWidth)) syndrome ^= code_column[code_bit];
+        else syndrome ^= check_t'(1) << (code_bit - int'(DataPayloadWidth));
+      end
+    end
+    return syndrome;
+  endfunction
+
+  function automatic ecc_report_t expected_report(int i, int word, codeword_t flip);
+    ecc_report_t report;
+    report = '0;
+    report.valid = 1'b1;
+    report.uncorrectable = popcount(32'(flip[31:0])) + popcount(32'(flip[63:32])) +
+        popcount(32'(flip[DataCodeWidth-1:64])) == 2;
+    report.set = set_of(line_addr[i]);
+    report.way = way_of[i];
+    report.word = WordIndexWidth'(word);
+    report.syndrome = MaxCheckWidth'(syndrome_of(flip));
+    report.line_known = 1'b1;
+    report.line = line_addr[i];
+    return report;
+  endfunction
+
   function automatic int line_index(line_addr_t line);
     for (int i = 0; i < Lines; i++) if (line_addr[i] == line) return i;
     return -1;
@@ -315,8 +406,16 @@ module tb_drain;
     state_of[i] = grant;
     for (int chunk = 0; chunk < 4; chunk++) begin
       logic [ChunkWidth-1:0] value;
+      logic [3:0] macro;
+      macro_row_t row;
       for (int b = 0; b < 16; b++) value[8*b+:8] = memory[i][16*chunk+b];
-      macro_data[{chunk[1:0], line_addr[i][1:0]}][row_of(set_of(line_addr[i]), way_of[i])] = value;
+      macro = {chunk[1:0], line_addr[i][1:0]};
+      row = row_of(set_of(line_addr[i]), way_of[i]);
+      macro_data[macro][row] = value;
+      for (int word = 0; word < int'(WordsPerChunk); word++) begin
+        row_poison[macro][row][word] = memory_poison[i][2*chunk+word];
+        row_flip[macro][row][word] = '0;
+      end
     end
   endtask
 
@@ -325,7 +424,65 @@ module tb_drain;
       logic [ChunkWidth-1:0] value;
       value = cache_chunk(i, chunk);
       for (int b = 0; b < 16; b++) memory[i][16*chunk+b] = value[8*b+:8];
+      for (int word = 0; word < int'(WordsPerChunk); word++) begin
+        memory_poison[i][2*chunk+word] = row_poison[{chunk[1:0], line_addr[i][1:0]}][row_of(
+            set_of(line_addr[i]), way_of[i])][word];
+      end
     end
+  endtask
+
+  // one stored error in a word of a valid line that holds none: a flipped bit, two flipped
+  // bits, which lose the word, or a poisoned word
+  task automatic inject_error();
+    int i;
+    int chunk;
+    int word;
+    logic [3:0] macro;
+    macro_row_t row;
+    int first;
+    int second;
+    i = $urandom_range(0, Lines - 1);
+    chunk = $urandom_range(0, 3);
+    word = $urandom_range(0, int'(WordsPerChunk) - 1);
+    if (!present[i]) return;
+    macro = {chunk[1:0], line_addr[i][1:0]};
+    row = row_of(set_of(line_addr[i]), way_of[i]);
+    if (row_poison[macro][row][word] || row_flip[macro][row][word] != '0) return;
+    first = $urandom_range(0, int'(DataCodeWidth) - 1);
+    do second = $urandom_range(0, int'(DataCodeWidth) - 1); while (second == first);
+    case ($urandom_range(0, 3))
+      0, 1: row_flip[macro][row][word][first] = 1'b1;
+      2: begin
+        row_flip[macro][row][word][first]  = 1'b1;
+        row_flip[macro][row][word][second] = 1'b1;
+        row_poison[macro][row][word] = 1'b1;
+        ever_lost[i][2*chunk+word] = 1'b1;
+      end
+      default: begin
+        row_poison[macro][row][word] = 1'b1;
+        ever_lost[i][2*chunk+word] = 1'b1;
+      end
+    endcase
+  endtask
+
+  // a macro read: the stored codewords of both words with their flipped bits
+  task automatic read_macro(logic [3:0] macro, macro_row_t row);
+    logic [ChunkWidth-1:0] data;
+    chunk_meta_t meta;
+    for (int word = 0; word < int'(WordsPerChunk); word++) begin
+      payload_t payload;
+      codeword_t codeword;
+      payload = {row_poison[macro][row][word], macro_data[macro][row][WordWidth*word+:WordWidth]};
+      codeword = {encode_word(payload), payload} ^ row_flip[macro][row][word];
+      data[WordWidth*word+:WordWidth] = codeword[WordWidth-1:0];
+      meta[word].poison = codeword[WordWidth];
+      meta[word].check = codeword[DataCodeWidth-1:DataPayloadWidth];
+      read_poison[macro][word] = row_poison[macro][row][word];
+      read_flip[macro][word] = row_flip[macro][row][word];
+    end
+    read_data[macro] = macro_data[macro][row];
+    macro_rdata[macro] <= data;
+    macro_rmeta[macro] <= meta;
   endtask
 
   // tag and signature lookups on the live state in the decision cycle; set and line come from the
@@ -428,6 +585,12 @@ module tb_drain;
       grant_history <= {grant_history[1:0], ctrl_req.valid && ctrl_gnt};
       check_decision();
 
+      // the drain reports the error of the write or push of the cycle before
+      if (drain_report != report_expect) begin
+        fail($sformatf("drain error report %p, expected %p", drain_report, report_expect));
+      end
+      report_expect = '0;
+
       // store acceptance and the expected memory
       for (int t = 0; t < T; t++) begin
         if (store_valid[t] && store_ready[t]) begin
@@ -475,8 +638,25 @@ module tb_drain;
         if (!wb_ready_last || !wb_push.write_clean || i < 0) begin
           fail("write-back push");
         end else begin
+          // every word corrected, a lost or poisoned word sent poisoned
+          for (int word = WordsPerLine - 1; word >= 0; word--) begin
+            logic [3:0] macro;
+            int lane;
+            macro = {2'(word / 2), line_addr[i][1:0]};
+            lane = word % 2;
+            if (wb_push.poison[word] != read_poison[macro][lane]) begin
+              fail($sformatf("WriteClean poison of word %0d is %0d", word, wb_push.poison[word]));
+            end
+            if (read_poison[macro][lane]) seen_copy_poison++;
+            if (read_flip[macro][lane] != '0) begin
+              report_expect = expected_report(i, word, read_flip[macro][lane]);
+              if (!read_poison[macro][lane]) seen_copy_corrected++;
+            end
+            memory_poison[i][word] = wb_push.poison[word];
+          end
           for (int b = 0; b < 64; b++) begin
-            if (wb_push.data[8*b+:8] != 8'(cache_chunk(i, b / 16) >> (8 * (b % 16)))) begin
+            if (!read_poison[{2'(b / 16), line_addr[i][1:0]}][(b / 8) % 2] &&
+                wb_push.data[8*b+:8] != 8'(cache_chunk(i, b / 16) >> (8 * (b % 16)))) begin
               fail("WriteClean data differs from the line");
               break;
             end
@@ -513,10 +693,15 @@ module tb_drain;
                     fail("data write with other bytes than the head store");
                   end
                 end
+                check_write_code(i, bank, macro);
               end
               macro_data[macro][access.row] = access.data[bank];
+              for (int word = 0; word < int'(WordsPerChunk); word++) begin
+                row_poison[macro][access.row][word] = access.meta[bank][word].poison;
+                row_flip[macro][access.row][word] = '0;
+              end
             end else begin
-              macro_rdata[macro] <= macro_data[macro][access.row];
+              read_macro(macro, access.row);
             end
           end
         end
@@ -689,6 +874,47 @@ module tb_drain;
     end
   end
 
+  // The written row is encoded clean. A word the store covers is unpoisoned, and a merge keeps
+  // the corrected bytes of the rest and the poison of the word as read.
+  task automatic check_write_code(int i, int bank, logic [3:0] macro);
+    bit merge;
+    merge = u_drain.late_access.valid;
+    for (int lane = WordsPerChunk - 1; lane >= 0; lane--) begin
+      logic [WordWidth-1:0] data;
+      bit covered;
+      bit poison;
+      data = access.data[bank][WordWidth*lane+:WordWidth];
+      covered = sb_head[bank/2].mask[8*lane+:8] == '1;
+      poison = covered ? 1'b0 : read_poison[macro][lane];
+      if (!merge && !covered) fail("full write of a chunk the store does not cover");
+      if (access.meta[bank][lane].poison != poison) begin
+        fail($sformatf("word %0d written with poison %0d, expected %0d", 2 * bank + lane,
+                       access.meta[bank][lane].poison, poison));
+      end
+      if (access.meta[bank][lane].check != encode_word({access.meta[bank][lane].poison, data})) begin
+        fail($sformatf("word %0d written with check bits %h", 2 * bank + lane,
+                       access.meta[bank][lane].check));
+      end
+      if (merge && !read_poison[macro][lane]) begin
+        for (int b = 0; b < 8; b++) begin
+          if (!sb_head[bank/2].mask[8*lane+b] &&
+              data[8*b+:8] != read_data[macro][WordWidth*lane+8*b+:8]) begin
+            fail($sformatf("merge of word %0d lost a corrected byte", 2 * bank + lane));
+          end
+        end
+      end
+      if (merge) begin
+        if (read_flip[macro][lane] != '0) begin
+          report_expect = expected_report(i, 2 * bank + lane, read_flip[macro][lane]);
+          if (!read_poison[macro][lane]) seen_merge_corrected++;
+        end
+        if (read_poison[macro][lane] && covered) seen_merge_poison_cleared++;
+        if (read_poison[macro][lane] && !covered) seen_merge_poison_kept++;
+        if (read_poison[macro][lane] && read_flip[macro][lane] != '0) seen_merge_lost++;
+      end
+    end
+  endtask
+
   // stimulus for the next cycle
   int unsigned p_store;
   int unsigned p_device;
@@ -710,6 +936,7 @@ module tb_drain;
       device_req_ready = $urandom_range(0, 99) < 60;
       device_dat_ready = $urandom_range(0, 99) < 60;
       device_ack_valid = 0;
+      if ($urandom_range(0, 999) < p_inject) inject_error();
       for (int k = 0; k < T; k++) begin
         if (device_pending[k] == 1 && !device_ack_valid) begin
           device_ack_valid = 1;
@@ -760,7 +987,11 @@ module tb_drain;
           store.addr = {line_addr[line], 1'(t), 1'($urandom), 4'h0};
         end
         store.data = {$urandom, $urandom, $urandom, $urandom};
-        store.mask = $urandom_range(0, 2) == 0 ? '1 : (16'($urandom) | 16'h1);
+        case ($urandom_range(0, 5))
+          0, 1: store.mask = '1;
+          2: store.mask = $urandom_range(0, 1) ? 16'h00ff : 16'hff00;
+          default: store.mask = 16'($urandom) | 16'h1;
+        endcase
       end
 
       // at most one other agent on the control port
@@ -1086,9 +1317,19 @@ module tb_drain;
     for (int i = 0; i < Lines; i++) begin
       for (int b = 0; b < 64; b++) begin
         byte_t actual;
-        if (present[i]) actual = 8'(cache_chunk(i, b / 16) >> (8 * (b % 16)));
-        else actual = memory[i][b];
-        if (actual != expect_mem[i][b]) begin
+        bit poison;
+        if (present[i]) begin
+          actual = 8'(cache_chunk(i, b / 16) >> (8 * (b % 16)));
+          poison = row_poison[{2'(b / 16), line_addr[i][1:0]}][row_of(
+              set_of(line_addr[i]), way_of[i])][(b / 8) % 2];
+        end else begin
+          actual = memory[i][b];
+          poison = memory_poison[i][b/8];
+        end
+        // a lost word stays poisoned until a store covers it, and its bytes are not compared
+        if (poison) begin
+          if (!ever_lost[i][b/8]) fail($sformatf("line %0d word %0d poisoned", i, b / 8));
+        end else if (actual != expect_mem[i][b]) begin
           fail($sformatf("line %0d byte %0d is %h, expected %h", i, b, actual, expect_mem[i][b]));
         end
       end
@@ -1127,8 +1368,23 @@ module tb_drain;
     line_addr[3] = {27'h000_0003, 7'h7f};
     line_addr[4] = {27'h000_1abc, 7'h40};
     line_addr[5] = {27'h000_0005, 7'h13};
+    build_code_columns();
+    report_expect = '0;
+    p_inject = 0;
+    for (int macro = 0; macro < Macros; macro++) begin
+      for (int row = 0; row < 256; row++) begin
+        for (int word = 0; word < int'(WordsPerChunk); word++) begin
+          row_poison[macro][row][word] = 1'b0;
+          row_flip[macro][row][word] = '0;
+        end
+      end
+    end
     for (int i = 0; i < Lines; i++) begin
       present[i] = 0;
+      for (int word = 0; word < int'(WordsPerLine); word++) begin
+        memory_poison[i][word] = 1'b0;
+        ever_lost[i][word] = 1'b0;
+      end
       for (int b = 0; b < 64; b++) begin
         memory[i][b] = byte_t'($urandom);
         expect_mem[i][b] = memory[i][b];
@@ -1183,6 +1439,9 @@ module tb_drain;
     p_device = 4;
     run("plain stores with snoops, evictions and device stores", RandomCycles / 4);
 
+    p_inject = 30;
+    run("plain stores with stored errors", RandomCycles / 4);
+
     p_begin = 5;
     p_event = 10;
     p_abort = 2;
@@ -1204,6 +1463,14 @@ module tb_drain;
     p_abort = 40;
     p_grant = 90;
     run("transactions with frequent interrupts", RandomCycles / 4);
+
+    p_inject = 30;
+    p_store = 60;
+    p_event = 10;
+    p_abort = 2;
+    p_grant = 80;
+    run("transactions with stored errors", RandomCycles / 4);
+    p_inject = 0;
 
     mode.policy = PolicyOlderWins;
     p_store = 50;
@@ -1232,12 +1499,19 @@ module tb_drain;
     $display("covered: kept lines taken over by an older entry %0d, ended by the write %0d",
              seen_kept_takeover, seen_kept_written);
     $display("covered: lines skipped for a lookup in C3 %0d", seen_hold);
+    $display("covered: merge corrected %0d lost %0d poison kept %0d poison cleared %0d",
+             seen_merge_corrected, seen_merge_lost, seen_merge_poison_kept,
+             seen_merge_poison_cleared);
+    $display("covered: WriteClean corrected %0d poisoned %0d", seen_copy_corrected,
+             seen_copy_poison);
     if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
         seen_release == 0 || seen_miss_release == 0 || seen_release_held == 0 ||
         seen_kept == 0 || seen_kept_replay == 0 || seen_kept_written == 0 ||
-        seen_hold == 0) begin
+        seen_hold == 0 || seen_merge_corrected == 0 || seen_merge_lost == 0 ||
+        seen_merge_poison_kept == 0 || seen_merge_poison_cleared == 0 ||
+        seen_copy_corrected == 0 || seen_copy_poison == 0) begin
       $display("coverage hole");
       failed++;
     end else begin

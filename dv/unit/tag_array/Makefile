@@ -8,6 +8,8 @@ VERILATOR ?= verilator
 SOURCES := $(PKG) \
 	$(REPO)/rtl/ewh_regfile_1r1w.sv \
 	$(REPO)/rtl/ewh_plru.sv \
+	$(REPO)/rtl/ewh_secded_enc.sv \
+	$(REPO)/rtl/ewh_secded_dec.sv \
 	$(REPO)/rtl/ewh_tag_array.sv \
 	$(CURDIR)/tb_tag_array.sv
 

@@ -19,6 +19,7 @@ module tb_tag_array;
     mesi_e    state;
     threads_t read;
     threads_t write;
+    logic     check_error;
   } model_line_t;
 
   logic clk;
@@ -46,6 +47,9 @@ module tb_tag_array;
   threads_t                       commit;
   threads_t                       abort;
   threads_t                       write_release;
+  ecc_inject_t                    inject;
+  logic                           inject_done;
+  ecc_report_t    [    Ports-1:0] tag_report;
 
   ewh_tag_array u_dut (
       .clk_i            (clk),
@@ -68,8 +72,47 @@ module tb_tag_array;
       .ctrl_update_i    (ctrl_update),
       .commit_i         (commit),
       .abort_i          (abort),
-      .release_i        (write_release)
+      .release_i        (write_release),
+      .inject_i         (inject),
+      .inject_done_o    (inject_done),
+      .report_o         (tag_report)
   );
+
+  // Every valid way was written with its check bits, so a copy reports only after an injection.
+  // The armed request clears when it is applied, as the register does.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        if (tag_report[port].valid) begin
+          if (reports_allowed) begin
+            reports[port].push_back(tag_report[port]);
+          end else begin
+            fail($sformatf(
+                 "copy %0d reports a tag error in set %0d way %0d, syndrome %h",
+                 port,
+                 tag_report[port].set,
+                 tag_report[port].way,
+                 tag_report[port].syndrome
+                 ));
+          end
+        end
+      end
+      if (inject_done) begin
+        if (!inject.valid || !ctrl_update.valid || !ctrl_update.tag_write) begin
+          fail("injection done without an armed request and a tag write");
+        end
+        injections++;
+        inject_applied = 1'b1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (inject_applied) begin
+      inject.valid   = 1'b0;
+      inject_applied = 1'b0;
+    end
+  end
 
   // reference state
   model_line_t    model                [  NumSets] [NumWays];
@@ -102,6 +145,10 @@ module tb_tag_array;
   threads_t       seen_candidate_write;
 
   int unsigned    errors;
+  bit             reports_allowed;
+  ecc_report_t    reports              [    Ports] [      $];
+  int unsigned    injections;
+  bit             inject_applied;
   int unsigned    cycles;
   int unsigned    passed;
   int unsigned    failed;
@@ -166,6 +213,9 @@ module tb_tag_array;
         result.state = model[set][way].state;
         result.read  = model[set][way].read;
         result.write = model[set][way].write;
+      end
+      if ((model[set][way].state != MesiI) && model[set][way].check_error) begin
+        result.tag_error = 1'b1;
       end
     end
     return result;
@@ -330,6 +380,7 @@ module tb_tag_array;
       if (plan_update.tag_write) begin
         model_next[set][way].known = 1'b1;
         model_next[set][way].tag   = plan_update.tag;
+        model_next[set][way].check_error = inject.valid && inject.tag;
       end
       if (plan_update.state_write) begin
         model_next[set][way].state = plan_update.state;
@@ -710,6 +761,97 @@ module tb_tag_array;
     finish_test("tag_forwarding", start_errors);
   endtask
 
+  // Check-bit flips leave the tag intact, so the lookups hit as the model expects and the
+  // syndrome is the flipped check bits themselves.
+  task automatic check_reports(string what, set_t set, int unsigned way, tag_t tag,
+                               logic [TagCheckWidth-1:0] syndrome, logic uncorrectable);
+    reports_allowed = 1'b1;
+    for (int port = 0; port < Ports; port++) begin
+      reports[port].delete();
+      plan_lookup[port] = 1'b1;
+      plan_set[port] = set;
+    end
+    run_cycle();
+    for (int port = 0; port < Ports; port++) begin
+      plan_tag[port] = tag;
+    end
+    run_cycle();
+    for (int port = 0; port < Ports; port++) begin
+      if (!seen_result[port].hit || (seen_result[port].way != way_t'(way))) begin
+        fail($sformatf("%s: port %0d missed the injected way", what, port));
+      end
+    end
+    idle(2);
+    reports_allowed = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if (syndrome == '0) begin
+        if (reports[port].size() != 0) fail($sformatf("%s: copy %0d reports", what, port));
+        continue;
+      end
+      if (reports[port].size() != 1) begin
+        fail($sformatf("%s: copy %0d made %0d reports", what, port, reports[port].size()));
+        continue;
+      end
+      if (!reports[port][0].tag || (reports[port][0].copy != tag_copy_e'(port)) ||
+          (reports[port][0].set != set) || (reports[port][0].way != way_t'(way)) ||
+          (reports[port][0].syndrome != MaxCheckWidth'(syndrome)) ||
+          (reports[port][0].uncorrectable != uncorrectable) || !reports[port][0].line_known ||
+          (reports[port][0].line != {tag, set})) begin
+        fail($sformatf(
+             "%s: copy %0d report way %0d syndrome %h uncorrectable %b line %h",
+             what,
+             port,
+             reports[port][0].way,
+             reports[port][0].syndrome,
+             reports[port][0].uncorrectable,
+             reports[port][0].line
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_inject_check_bits();
+    int unsigned start_errors;
+    int unsigned start_injections;
+    set_t        set;
+    start_errors = errors;
+    start_injections = injections;
+    set = hot[2];
+
+    inject = '{
+        valid: 1'b1,
+        tag: 1'b1,
+        two: 1'b0,
+        first: CodeBitWidth'(TagWidth + 2),
+        second: '0
+    };
+    install(set, 5, pool[8], MesiE);
+    idle(1);
+    check_reports("single", set, 5, pool[8], 7'b000_0100, 1'b0);
+
+    inject = '{
+        valid: 1'b1,
+        tag: 1'b1,
+        two: 1'b1,
+        first: CodeBitWidth'(TagWidth),
+        second: CodeBitWidth'(TagWidth + 6)
+    };
+    install(set, 5, pool[8], MesiE);
+    idle(1);
+    check_reports("double", set, 5, pool[8], 7'b100_0001, 1'b1);
+
+    // a data request leaves the tags alone, and a clean write repairs the way
+    inject = '{valid: 1'b1, tag: 1'b0, two: 1'b0, first: CodeBitWidth'(TagWidth), second: '0};
+    install(set, 5, pool[8], MesiE);
+    idle(1);
+    check_reports("clean", set, 5, pool[8], '0, 1'b0);
+    inject = '0;
+    if (injections - start_injections != 2) begin
+      fail($sformatf("%0d injections applied, expected 2", injections - start_injections));
+    end
+    finish_test("inject_check_bits", start_errors);
+  endtask
+
   task automatic test_abort_same_cycle();
     int unsigned start_errors;
     set_t        set;
@@ -1023,12 +1165,14 @@ module tb_tag_array;
     commit = '0;
     abort = '0;
     write_release = '0;
+    inject = '0;
     clear_plan();
     rst_n = 1'b0;
     reset_dut(3);
 
     test_reset_state();
     test_tag_forwarding();
+    test_inject_check_bits();
     test_abort_same_cycle();
     test_commit_release();
     test_victim_choice();

@@ -116,6 +116,7 @@ module tb_tx_mgr;
   int unsigned seen_commit;
   int unsigned seen_event;
   int unsigned seen_rank;
+  int unsigned seen_error_rank;
   int unsigned seen_begin_held;
   int unsigned seen_begin_waited;
   int unsigned seen_commit_aborted;
@@ -130,6 +131,13 @@ module tb_tx_mgr;
       TxAbort:  return RspAbort;
       default:  return RspAck;
     endcase
+  endfunction
+
+  // the error cause goes ahead of every other, the rest rank by their code
+  function automatic bit ranks_before(abort_cause_e first, abort_cause_e second);
+    if (second == CauseNone) return first != CauseNone;
+    if (first == CauseError) return second != CauseError;
+    return second != CauseError && first < second;
   endfunction
 
   task automatic fail(string message);
@@ -250,7 +258,7 @@ module tb_tx_mgr;
               stale = 1;
             end else begin
               if (cause != CauseNone && abort_req[source].cause != cause) distinct++;
-              if (cause == CauseNone || abort_req[source].cause < cause) begin
+              if (ranks_before(abort_req[source].cause, cause)) begin
                 cause = abort_req[source].cause;
                 line = abort_req[source].line;
                 winner = abort_req[source].winner_tx;
@@ -261,12 +269,12 @@ module tb_tx_mgr;
         if (model_interrupt) begin
           if (model_interrupt_epoch != model_epoch) begin
             stale = 1;
-          end else if (cause == CauseNone || CauseInterrupt < cause) begin
+          end else if (ranks_before(CauseInterrupt, cause)) begin
             if (cause != CauseNone) distinct++;
             cause = CauseInterrupt;
           end
         end
-        if (model_command_abort && (cause == CauseNone || model_command_cause < cause)) begin
+        if (model_command_abort && ranks_before(model_command_cause, cause)) begin
           if (cause != CauseNone) distinct++;
           cause = model_command_cause;
         end
@@ -305,7 +313,7 @@ module tb_tx_mgr;
       execute = model_pending && !hold;
       if (hold) seen_begin_waited++;
 
-      if (!(cause inside {CauseConflict, CauseCapacity, CauseDisallowed})) line = '0;
+      if (!(cause inside {CauseConflict, CauseCapacity, CauseDisallowed, CauseError})) line = '0;
 
       abort_expected = active && cause != CauseNone;
 
@@ -343,6 +351,7 @@ module tb_tx_mgr;
       if (begin_pulse != begin_expected) fail($sformatf("begin %0b", begin_pulse));
       if (release_pulse != release_expected) fail($sformatf("release %0b", release_pulse));
       if (abort_expected && distinct != 0) seen_rank++;
+      if (abort_expected && distinct != 0 && cause == CauseError) seen_error_rank++;
 
       // effects and expected responses
       if (abort_expected) begin
@@ -482,11 +491,12 @@ module tb_tx_mgr;
     for (int source = 0; source < AbortSources; source++) begin
       abort_req[source].valid = $urandom_range(0, 999) < p_cause;
       case ($urandom_range(
-          0, 3
+          0, 4
       ))
         0: abort_req[source].cause = CauseConflict;
         1: abort_req[source].cause = CauseCapacity;
         2: abort_req[source].cause = CauseDisallowed;
+        3: abort_req[source].cause = CauseError;
         default: abort_req[source].cause = CauseNone;
       endcase
       abort_req[source].line = line_addr_t'({$urandom, $urandom});
@@ -719,6 +729,35 @@ module tb_tx_mgr;
     command(TxAck);
     finish_scenario("cause ranking");
 
+    // an error cause goes ahead of a conflict, the interrupt and an explicit ABORT of the same
+    // cycle, keeps its line and never reports a transactional winner
+    command(TxBegin);
+    @(negedge clk);
+    abort_req[SourceLoad] = cause_of(CauseConflict, 34'h41, 1'b1);
+    abort_req[SourceDrain] = cause_of(CauseError, 34'h2_0000_0042);
+    interrupt = 1;
+    @(negedge clk);
+    abort_req = '0;
+    interrupt = 0;
+    command(TxAck);
+    command(TxBegin);
+    command(TxAbort, 8'h19);
+    abort_req[SourceStore] = cause_of(CauseDisallowed, 34'h43);
+    abort_req[SourceLoad] = cause_of(CauseError, 34'h44);
+    @(negedge clk);
+    abort_req = '0;
+    command(TxAck);
+    command(TxBegin);
+    @(negedge clk);
+    abort_req[SourceMshr] = cause_of(CauseError, 34'h45);
+    @(negedge clk);
+    abort_req = '0;
+    abort_req[SourceSnoop] = cause_of(CauseConflict, 34'h46, 1'b1);
+    @(negedge clk);
+    abort_req = '0;
+    command(TxAck);
+    finish_scenario("error cause ranking");
+
     // causes in adjacent cycles: the second is decided in the abort cycle of the first and
     // carries the old epoch, so the reported cause is the first in both orders
     command(TxBegin);
@@ -810,19 +849,20 @@ module tb_tx_mgr;
     if (seen_nesting == 0 || seen_aborted_answer == 0 || seen_abort_cycle_command == 0 ||
         seen_commit_wait == 0 || seen_commit == 0 || seen_event == 0 || seen_rank == 0 ||
         seen_begin_held == 0 || seen_begin_waited == 0 || seen_commit_aborted == 0 ||
-        seen_pipe_wait == 0 || seen_stale == 0 || seen_late_command == 0) begin
+        seen_pipe_wait == 0 || seen_stale == 0 || seen_late_command == 0 ||
+        seen_error_rank == 0) begin
       $display(
-          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d stale %0d late-command %0d",
+          "coverage hole: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d stale %0d late-command %0d error-rank %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
           seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited,
-          seen_commit_aborted, seen_pipe_wait, seen_stale, seen_late_command);
+          seen_commit_aborted, seen_pipe_wait, seen_stale, seen_late_command, seen_error_rank);
       failed++;
     end else begin
       $display(
-          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d stale %0d late-command %0d",
+          "covered: nesting %0d aborted %0d abort-cycle %0d commit-wait %0d commit %0d event %0d rank %0d begin-held %0d begin-waited %0d commit-aborted %0d pipe-wait %0d stale %0d late-command %0d error-rank %0d",
           seen_nesting, seen_aborted_answer, seen_abort_cycle_command, seen_commit_wait,
           seen_commit, seen_event, seen_rank, seen_begin_held, seen_begin_waited,
-          seen_commit_aborted, seen_pipe_wait, seen_stale, seen_late_command);
+          seen_commit_aborted, seen_pipe_wait, seen_stale, seen_late_command, seen_error_rank);
       passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
