@@ -6,6 +6,8 @@ ROOT      := $(abspath $(CURDIR)/..)
 REDUCED   ?= 0
 OBJ       := $(BUILD)/rtl$(if $(filter 1,$(REDUCED)),_reduced)
 DEFINES   := $(if $(filter 1,$(REDUCED)),-DEWH_REDUCED)
+# error interrupt and array backdoor of the testbench
+DEFINES   += -DEWH_ERR_IRQ -DEWH_BACKDOOR
 SIM       := $(OBJ)/ewh_tb_top
 TESTS     ?= $(CURDIR)/tests/tests.list
 KNOWN     ?= $(CURDIR)/tests/known_failures.txt

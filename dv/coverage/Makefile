@@ -14,6 +14,7 @@ PYTHON    ?= python3
 dv_var = $(shell $(MAKE) -s --no-print-directory -C $(DV) --eval 'coverage-print-%: ; @echo $$($$*)' coverage-print-$(1))
 VERILATOR := $(call dv_var,VERILATOR)
 DV_FLAGS  := $(call dv_var,VFLAGS)
+DEFINES   := $(call dv_var,DEFINES)
 DUT_FILES := $(call dv_var,DUT_FILES)
 TB_FILES  := $(call dv_var,TB_FILES)
 COV_FLAGS := --coverage-line --coverage-user
@@ -30,7 +31,7 @@ build: $(SIM)
 $(SIM): $(wildcard $(DV)/tb/* $(DV)/tests/*.sv $(DV)/tests/*.svh $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f)
 	@test -n "$(DV_FLAGS)" || (echo "coverage: no flags read from $(DV)/Makefile"; exit 1)
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && $(VERILATOR) $(DV_FLAGS) $(COV_FLAGS) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
+	cd $(ROOT) && $(VERILATOR) $(DV_FLAGS) $(DEFINES) $(COV_FLAGS) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
 	  > $(OBJ)/build.log 2>&1 || (tail -40 $(OBJ)/build.log; exit 1)
 
 run: build

@@ -52,6 +52,10 @@ def first_error(text):
     return ""
 
 
+# wall-clock limit of one test, as in run_tests.sh
+TEST_SECONDS = int(os.environ.get("TEST_SECONDS", "300"))
+
+
 # each test as run_tests.sh runs it, plus its own coverage file
 def run_test(sim, data, logs, test):
     name, seed, plusargs = test
@@ -62,7 +66,7 @@ def run_test(sim, data, logs, test):
     with open(os.path.join(logs, name + ".log"), "w") as log:
         try:
             status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=300).returncode
+                                    timeout=TEST_SECONDS).returncode
         except subprocess.TimeoutExpired:
             status = -1
     with open(os.path.join(logs, name + ".log"), errors="replace") as log:

@@ -3,6 +3,18 @@ class ewh_apb_driver;
   localparam logic [11:0] StatusOffset = 12'h014;
   localparam logic [11:0] PredictorOffset = 12'h01C;
   localparam logic [11:0] HoldCapOffset = 12'h020;
+  localparam logic [11:0] VersionOffset = 12'h004;
+  localparam logic [11:0] ErrStatusOffset = 12'h080;
+  localparam logic [11:0] ErrIrqEnableOffset = 12'h084;
+  localparam logic [11:0] ErrLogOffset = 12'h088;
+  localparam logic [11:0] ErrLogLineOffset = 12'h08C;
+  localparam logic [11:0] ErrLogLineHighOffset = 12'h090;
+  localparam logic [11:0] ErrTagCorrectedOffset = 12'h094;
+  localparam logic [11:0] ErrTagUncorrectedOffset = 12'h098;
+  localparam logic [11:0] ErrDataCorrectedOffset = 12'h09C;
+  localparam logic [11:0] ErrDataUncorrectedOffset = 12'h0A0;
+  localparam logic [11:0] ErrInjectOffset = 12'h0A4;
+  localparam logic [31:0] ErrorVersion = 32'h0000_0101;
 
   ewh_env            env;
   virtual ewh_apb_if vif;
@@ -79,6 +91,18 @@ class ewh_apb_driver;
     if (error) env.error($sformatf("core %0d apb", core), "HELD_BEGINS read answered PSLVERR");
     read(held_cycles_offset(thread), cycles, error);
     if (error) env.error($sformatf("core %0d apb", core), "HELD_CYCLES read answered PSLVERR");
+  endtask
+
+  function logic [11:0] aborts_offset(int thread, abort_cause_e cause);
+    return 12'h040 + 12'(32 * thread + 4 * int'(cause));
+  endfunction
+
+  task read_value(logic [11:0] addr, output logic [31:0] data);
+    bit error;
+    read(addr, data, error);
+    if (error)
+      env.error($sformatf("core %0d apb", core), $sformatf(
+                "read of offset %h answered PSLVERR", addr));
   endtask
 
   task read_expect(logic [11:0] addr, logic [31:0] expected, bit refused = 0);

@@ -131,6 +131,7 @@ class ewh_core_driver;
   // figures
   longint unsigned    loads_accepted;
   longint unsigned    loads_ok;
+  longint unsigned    load_errors;
   longint unsigned    hits;
   longint unsigned    misses;
   longint unsigned    replays;
@@ -239,6 +240,7 @@ class ewh_core_driver;
         env.error($sformatf("core %0d store port", core), $sformatf(
                   "store buffer of thread %0d empty in the cycle after a store was accepted", t));
       threads[t].empty_seen = vif.store_buffer_empty[t];
+      if (env.flips != null && vif.store_buffer_empty[t]) env.flips.empty_at[core][t] = now;
       threads[t].empty_history = {threads[t].empty_history[1:0], vif.store_buffer_empty[t]};
       if (vif.store_buffer_empty[t]) model.stores_visible(threads[t].agent, now);
       check_interrupt(threads[t], now);
@@ -391,6 +393,7 @@ class ewh_core_driver;
         write.chunk = op.addr;
         write.data  = op.data;
         write.mask  = op.mask;
+        if (env.flips != null) env.flips.stored(core, thread, op.addr);
         st.tx.writes.push_back(write);
         st.tx.touch(line, 1);
         st.tx.store_access.push_back(model.log_access(line, st.agent, 1, now));
@@ -398,6 +401,7 @@ class ewh_core_driver;
     end else if (op.kind == OpDeviceStore) begin
       env.home.expect_device_store(core, thread, op);
     end else begin
+      if (env.flips != null) env.flips.stored(core, thread, op.addr);
       void'(model.plain_store(st.agent, now, op.addr, op.data, op.mask));
       void'(model.log_access(line, st.agent, 1, now));
     end
@@ -440,7 +444,8 @@ class ewh_core_driver;
                 ),
                 flight.accepted
                 ));
-    else if (flight.dead && flight.transactional && st.state == ThreadAborted && rsp.status == LoadOk)
+    else if (flight.dead && flight.transactional && st.state == ThreadAborted &&
+             rsp.status != LoadReplay)
       env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
                 "transactional load %h of %s accepted in cycle %0d answered after its abort was reported",
                 flight.op.addr,
@@ -463,7 +468,9 @@ class ewh_core_driver;
     if (rsp.status == LoadReplay) begin
       replays++;
       flight.op.replays++;
-      if (latency != HitLatency || port != flight.port)
+      // a transactional miss to a lost word is replayed when its fill arrives, with an error abort
+      if ((latency != HitLatency || port != flight.port) &&
+          !(flight.transactional && model.line_may_be_poisoned(line_of(flight.op.addr))))
         env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
                   "replay of load %h of %s accepted in cycle %0d on port %0d came after %0d cycles",
                   flight.op.addr,
@@ -483,14 +490,44 @@ class ewh_core_driver;
       return;
     end
 
-    loads_ok++;
-    if (!flight.dead) begin
+    if (!(rsp.status inside {LoadOk, LoadError}))
+      env.error(
+          $sformatf("core %0d load port %0d", core, port), $sformatf(
+          "load %h of %s answered with status %0d", flight.op.addr, where(flight.thread), rsp.status
+          ));
+    flight.op.status = rsp.status;
+    flight.op.answered = 1;
+    flight.op.answered_port = port;
+    if (rsp.status == LoadError) begin
+      load_errors++;
+      if (rsp.data != '0)
+        env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                  "load %h of %s answered LoadError with data %h",
+                  flight.op.addr,
+                  where(
+                      flight.thread
+                  ),
+                  rsp.data
+                  ));
+      if (flight.transactional && !flight.dead)
+        env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+                  "transactional load %h of %s accepted in cycle %0d answered LoadError instead of a replay and an abort",
+                  flight.op.addr,
+                  where(
+                      flight.thread
+                  ),
+                  flight.accepted
+                  ));
+    end else loads_ok++;
+    if (!flight.dead && rsp.status == LoadOk) begin
       thread_bytes[flight.thread] += size_bytes(flight.op.size);
       flight.op.loaded = rsp.data;
       flight.op.loaded_valid = 1;
     end
     if (latency == HitLatency) begin
       hits++;
+      if (env.flips != null && rsp.status == LoadOk && flight.op.kind == OpLoad)
+        env.flips.hit(core, flight.op.addr, flight.accepted);
       if (port != flight.port)
         env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
                   "hit of load accepted on port %0d answered on port %0d", flight.port, port));
@@ -511,14 +548,27 @@ class ewh_core_driver;
     flight.op.latency = latency;
     st.loads.delete(flight.id);
     st.free_ids.push_back(flight.id);
-    check_load_data(st, flight, rsp.data, now, port);
+    check_load_data(st, flight, rsp.data, now, port, rsp.status == LoadError);
   endfunction
 
   function void check_load_data(ewh_thread_state st, ewh_load_flight flight, logic [63:0] data,
-                                longint now, int port);
+                                longint now, int port, bit error);
     int bytes = size_bytes(flight.op.size);
     string unit = $sformatf("core %0d load port %0d", core, port);
-    if (flight.op.expect_data && data !== flight.op.expected)
+    if (flight.op.expect_error != error)
+      env.error(unit, $sformatf(
+                "load %h of %s accepted in cycle %0d answered %s, expected %s",
+                flight.op.addr,
+                where(
+                    flight.thread
+                ),
+                flight.accepted,
+                error ? "LoadError" : $sformatf(
+                    "LoadOk with %h", data
+                ),
+                flight.op.expect_error ? "LoadError" : "LoadOk"
+                ));
+    else if (flight.op.expect_data && !error && data !== flight.op.expected)
       env.error(unit, $sformatf(
                 "load %h of %s accepted in cycle %0d returned %h, expected %h",
                 flight.op.addr,
@@ -534,7 +584,8 @@ class ewh_core_driver;
                 "load %h size %0d returned %h, nonzero above its size", flight.op.addr, bytes, data
                 ));
     if (flight.op.kind == OpDeviceLoad) begin
-      if (flight.transactional)
+      if (error) env.error(unit, $sformatf("device load %h answered LoadError", flight.op.addr));
+      else if (flight.transactional)
         env.error(unit, $sformatf(
                   "device load %h of active %s was answered", flight.op.addr, where(flight.thread)
                   ));
@@ -554,6 +605,7 @@ class ewh_core_driver;
       record.accepted = flight.accepted;
       record.responded = now;
       record.transactional = flight.transactional;
+      record.error = error;
       record.tx = flight.tx;
       record.fixed_mask = '0;
       record.fixed_data = '0;
@@ -583,7 +635,7 @@ class ewh_core_driver;
                   flight.accepted,
                   failure
                   ));
-      if (flight.transactional && flight.tx != null) flight.tx.reads.push_back(record);
+      if (flight.transactional && flight.tx != null && !error) flight.tx.reads.push_back(record);
     end
   endfunction
 
@@ -838,6 +890,14 @@ class ewh_core_driver;
         if (!(line inside {tx.device_lines}))
           return $sformatf("disallowed access on line %h that was no device access", line);
       end
+      CauseError: begin
+        if (!tx.read_lines.exists(line))
+          return $sformatf("error abort on line %h that the transaction did not load", line);
+        if (!model.line_may_be_poisoned(line))
+          return $sformatf(
+              "error abort on line %h, which holds no poisoned or uncorrectable word", line
+          );
+      end
       default: return $sformatf("asynchronous abort with cause %s", cause.name());
     endcase
     return "";
@@ -854,7 +914,7 @@ class ewh_core_driver;
   function void take_abort(ewh_thread_state st, tx_rsp_t rsp, longint now, bit command);
     string unit = $sformatf("core %0d tx response %0d", core, st.thread);
     string failure = "";
-    bit line_field = rsp.cause inside {CauseConflict, CauseCapacity, CauseDisallowed};
+    bit line_field = rsp.cause inside {CauseConflict, CauseCapacity, CauseDisallowed, CauseError};
     bit [1:0] winners;
 
     if (command && st.cmd_op == TxAbort && rsp.cause == CauseExplicit) begin
@@ -865,10 +925,10 @@ class ewh_core_driver;
     end else if (command && st.cmd_op == TxBegin && st.depth == 7 && rsp.cause == CauseNesting) begin
       failure = "";
     end else if (command && st.cmd_op == TxAbort && rsp.cause > CauseExplicit &&
-                 !landed_by_effect(st, now)) begin
+                 rsp.cause != CauseError && !landed_by_effect(st, now)) begin
       failure = $sformatf("ABORT answered with lower-ranked cause %s", rsp.cause.name());
     end else if (command && st.cmd_op == TxBegin && st.depth == 7 && rsp.cause > CauseNesting &&
-                 !landed_by_effect(st, now)) begin
+                 rsp.cause != CauseError && !landed_by_effect(st, now)) begin
       failure = $sformatf("eighth BEGIN answered with lower-ranked cause %s", rsp.cause.name());
     end else begin
       failure = judge_abort(st, rsp.cause, rsp.line, now);
@@ -1195,11 +1255,13 @@ class ewh_core_driver;
       end
     end
     for (int p = 0; p < LoadPorts; p++) begin
+      int allowed[$];
       load_present[p] = null;
-      if (!enabled || candidates.size() == 0 || $urandom_range(99) < cfg.load_idle_percent)
-        continue;
+      foreach (candidates[i])
+      if (candidates[i].op.port < 0 || candidates[i].op.port == p) allowed.push_back(i);
+      if (!enabled || allowed.size() == 0 || $urandom_range(99) < cfg.load_idle_percent) continue;
       begin
-        int pick = int'($urandom_range(candidates.size() - 1));
+        int pick = allowed[$urandom_range(allowed.size()-1)];
         load_present[p] = candidates[pick];
         candidates.delete(pick);
       end

@@ -104,6 +104,11 @@ module ewh_cover
     SignatureDrainHit = 2'd2
   } signature_event_e;
 
+  typedef enum logic {
+    ErrorPoisonedFill = 1'b0,
+    ErrorAbort        = 1'b1
+  } error_event_e;
+
   // Values go in as sample() arguments, because Verilator 5.052 counts every sample taken
   // in one time step with the last value of a coverpoint's variable.
   covergroup conflict_cover with function sample (logic [5:0] conflict_cell);
@@ -273,7 +278,15 @@ module ewh_cover
     }
   endgroup
 
+  covergroup error_cover with function sample (error_event_e error_event);
+    option.per_instance = 0;
+    error_seen: coverpoint error_event {
+      bins poisoned_fill_beat = {ErrorPoisonedFill}; bins error_abort = {ErrorAbort};
+    }
+  endgroup
+
   conflict_cover conflict_points = new();
+  error_cover error_points = new();
   hold_cover hold_points = new();
   drain_retry_cover drain_retry_points = new();
   abort_cover abort_points = new();
@@ -471,7 +484,12 @@ module ewh_cover
         if (tx_abort_i[thread]) begin
           abort_points.sample(tx_abort_cause_i[thread], mode_i.policy, mode_i.capacity,
                               mode_i.overflow);
+          if (tx_abort_cause_i[thread] == CauseError) error_points.sample(ErrorAbort);
         end
+      end
+
+      if (fill_dat_valid_i && fill_dat_ready_i && fill_dat_i.poison != '0) begin
+        error_points.sample(ErrorPoisonedFill);
       end
 
       // misses: merge, allocation or refusal

@@ -469,6 +469,10 @@ class ewh_env;
   ewh_refusal_monitor refusal;
   ewh_apb_driver      apb                  [Cores];
   virtual ewh_sys_if  sys;
+  ewh_array_backdoor  backdoor;
+  ewh_flip_campaign   flips;
+  // the test makes errors on purpose and checks the error registers itself
+  bit                 errors_planned;
 
   longint             cycle;
   timestamp_t         current_time;
@@ -678,7 +682,7 @@ class ewh_env;
     home.idle();
     refusal.reset();
     cfg.reset_predictor();
-    model.rebase(home.memory);
+    model.rebase(home.memory, home.poison);
   endtask
 
   // returns in the cycle of the release, two cycles before the logic leaves reset
@@ -758,7 +762,9 @@ class ewh_env;
     foreach (model.history[chunk]) touched[line_of(chunk)] = line_of(chunk);
     foreach (home.memory[line]) touched[line] = line;
     foreach (touched[line]) begin
-      string failure = model.check_line(line, home.line_data(line), cycle, cycle);
+      string failure = model.check_line(
+          line, home.line_data(line), cycle, cycle, home.line_poison(line)
+      );
       if (failure != "") begin
         failures++;
         if (failures <= 3) error("memory", $sformatf("final memory of line %h: %s", line, failure));

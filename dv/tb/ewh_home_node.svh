@@ -43,6 +43,7 @@ endclass
 class ewh_partial_line;
   logic [511:0] data;
   logic [ 63:0] mask;
+  logic [  7:0] poison;
   bit   [  1:0] beats;
 endclass
 
@@ -66,6 +67,7 @@ class ewh_home_node;
   virtual ewh_fabric_if              vif                  [       Cores];
 
   logic                      [511:0] memory               [ line_addr_t];
+  logic                      [  7:0] poison               [ line_addr_t];
   logic                      [  7:0] device_memory        [     paddr_t];
   ewh_line_state                     lines                [ line_addr_t];
 
@@ -166,6 +168,23 @@ class ewh_home_node;
     if (memory.exists(line)) return memory[line];
     for (int i = 0; i < 64; i++) data[8*i+:8] = model.base_byte(line_base(line) + paddr_t'(i));
     return data;
+  endfunction
+
+  // one poison bit per word, none where the line was never written with one
+  function logic [7:0] line_poison(line_addr_t line);
+    if (poison.exists(line)) return poison[line];
+    return '0;
+  endfunction
+
+  function void store_line(line_addr_t line, logic [511:0] data, logic [7:0] words);
+    memory[line] = data;
+    if (words != 0 || poison.exists(line)) poison[line] = words;
+  endfunction
+
+  // a line the test declares lost in memory before any cache holds it
+  function void preset_poison(line_addr_t line, logic [7:0] words);
+    poison[line] = line_poison(line) | words;
+    model.preset_poison(line, words);
   endfunction
 
   function logic [7:0] device_byte(paddr_t addr);
@@ -275,6 +294,8 @@ class ewh_home_node;
       rsp_shown[c] = 0;
     end
     if (dat_shown[c] && vif[c].dat_in_ready) begin
+      if (env.flips != null && fills[c].exists(int'(out_dat[c][0].item.txn)))
+        env.flips.filled(c, fills[c][int'(out_dat[c][0].item.txn)].line);
       if (trace)
         $display(
             "cycle %0d core %0d fill txn %0d beat %0d grant %s",
@@ -460,6 +481,9 @@ class ewh_home_node;
     end
     if (!device && beat.mask != '1)
       env.error(unit(c, "data"), $sformatf("line beat with mask %h", beat.mask));
+    if (device && beat.poison != '0)
+      env.error(unit(c, "data"), $sformatf("device write %0d with poison %b", beat.id, beat.poison
+                ));
     if (!beat.snoop && (beat.id < 16 || beat.id > 31))
       env.error(unit(c, "data"), $sformatf("write data with id %0d", beat.id));
     if (beat.snoop && !snoops[c].exists(int'(beat.id)))
@@ -484,6 +508,7 @@ class ewh_home_node;
       end
       part.data[256*beat.beat+:256] = beat.data;
       part.mask[32*beat.beat+:32] = beat.mask;
+      part.poison[4*beat.beat+:4] = beat.poison;
       part.beats[beat.beat] = 1;
       if (beat.snoop) snoop_data_arrived(c, id, now);
       else write_data_arrived(c, id, now);
@@ -658,11 +683,11 @@ class ewh_home_node;
     part  = snoop_beats[c][id];
     if (!snoop.with_data || part.beats != 2'b11) return;
     snoop_data++;
-    failure = model.check_line(snoop.request.line, part.data, snoop.first_sent, now);
+    failure = model.check_line(snoop.request.line, part.data, snoop.first_sent, now, part.poison);
     if (failure != "")
       env.error(unit(c, "data"), $sformatf("snoop data of line %h: %s", snoop.request.line, failure
                 ));
-    memory[snoop.request.line] = part.data;
+    store_line(snoop.request.line, part.data, part.poison);
     snoop_beats[c].delete(id);
     snoop_done(snoop, now);
   endfunction
@@ -716,6 +741,7 @@ class ewh_home_node;
       mesi_e grant;
       bit [Cores-1:0] others = state.sharers;
       logic [511:0] data = line_data(request.line);
+      logic [7:0] words = line_poison(request.line);
       if (state.owner >= 0) others[state.owner] = 1;
       others[c] = 0;
       if (request.req.op == ReqReadUnique || others == '0) begin
@@ -735,6 +761,7 @@ class ewh_home_node;
         timed.item.beat = 1'(beat);
         timed.item.grant = grant;
         timed.item.data = data[256*beat+:256];
+        timed.item.poison = words[4*beat+:4];
         timed.due = delay(now) + cfg.fill_delay;
         if (held_lines.exists(request.line)) begin
           parked[c].push_back(timed);
@@ -839,11 +866,13 @@ class ewh_home_node;
     ewh_partial_line part = write_beats[c][txn];
     ewh_timed #(fab_rsp_in_t) timed = new();
     if (state.owner == c) begin
-      string failure = model.check_line(request.line, part.data, state.granted_at[c], now);
+      string failure = model.check_line(
+          request.line, part.data, state.granted_at[c], now, part.poison
+      );
       if (failure != "")
         env.error(unit(c, "data"), $sformatf(
                   "%s of line %h: %s", request.req.op.name(), request.line, failure));
-      memory[request.line] = part.data;
+      store_line(request.line, part.data, part.poison);
       if (request.req.op == ReqWriteBack) state.owner = -1;
     end else stale_write_backs++;
     write_requests[c].delete(txn);
@@ -866,9 +895,10 @@ class ewh_home_node;
     read.value = '0;
     for (int i = 0; i < read.bytes; i++) read.value[8*i+:8] = device_byte(req.addr + paddr_t'(i));
     device_reads[c].push_back(read);
-    timed.item.txn   = req.txn;
-    timed.item.beat  = req.addr[5];
+    timed.item.txn = req.txn;
+    timed.item.beat = req.addr[5];
     timed.item.grant = MesiI;
+    timed.item.poison = '0;
     for (int i = 0; i < 32; i++) timed.item.data[8*i+:8] = device_byte(beat_base + paddr_t'(i));
     timed.due = delay(now);
     out_dat[c].push_back(timed);
@@ -1047,7 +1077,7 @@ class ewh_home_node;
             ) && write_beats[c][txn].beats == 2'b11 && lines.exists(
                 line
             ) && lines[line].owner == c)
-          memory[line] = write_beats[c][txn].data;
+          store_line(line, write_beats[c][txn].data, write_beats[c][txn].poison);
       end
       in_req[c].delete();
       in_rsp[c].delete();

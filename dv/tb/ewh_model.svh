@@ -8,6 +8,9 @@ class ewh_store_record;
   logic        [127:0] data;
   logic        [ 15:0] mask;
   bit                  transactional;
+  // words of the chunk that the record poisons, or clears by writing all 8 bytes
+  bit          [  1:0] poison_words;
+  bit          [  1:0] clear_words;
 
   function logic [7:0] byte_at(int index);
     return data[8*index+:8];
@@ -22,6 +25,7 @@ class ewh_load_record;
   longint              accepted;
   longint              responded;
   bit                  transactional;
+  bit                  error;
   ewh_tx_record        tx;
   logic         [ 7:0] fixed_mask;
   logic         [63:0] fixed_data;
@@ -79,6 +83,8 @@ class ewh_model;
   // the plain ones again, so that a search for a plain winner stays short
   ewh_access_record         plain_accesses     [line_addr_t] [$];
   logic             [511:0] image              [line_addr_t];
+  logic             [  7:0] poison_image       [line_addr_t];
+  bit                       poison_lines       [line_addr_t];
   int unsigned              next_id;
 
   longint unsigned          bytes_checked;
@@ -97,8 +103,20 @@ class ewh_model;
     return initial_byte(addr);
   endfunction
 
+  function bit base_poison(paddr_t addr);
+    line_addr_t line = line_of(addr);
+    return poison_image.exists(line) && poison_image[line][addr[5:3]];
+  endfunction
+
+  function bit [1:0] full_words(logic [15:0] mask);
+    return {&mask[15:8], &mask[7:0]};
+  endfunction
+
   // memory as the home node kept it becomes the new starting image
-  function void rebase(logic [511:0] memory[line_addr_t]);
+  function void rebase(logic [511:0] memory[line_addr_t], logic [7:0] poison[line_addr_t]);
+    poison_image = poison;
+    poison_lines.delete();
+    foreach (poison[line]) if (poison[line] != 0) poison_lines[line] = 1;
     history.delete();
     foreach (open_stores[agent]) open_stores[agent].delete();
     loads.delete();
@@ -119,9 +137,98 @@ class ewh_model;
     record.chunk = chunk;
     record.data = data;
     record.mask = mask;
+    record.clear_words = full_words(mask);
     history[chunk].push_back(record);
     open_stores[agent].push_back(record);
     return record;
+  endfunction
+
+  // A word whose value was lost (a double flip in a cache) reads as poisoned from some cycle
+  // in [lo, hi] until a store writes all 8 of its bytes.
+  function void poison_word(paddr_t addr, longint lo, longint hi);
+    ewh_store_record record = new();
+    record.id = next_id++;
+    // no agent of its own, so that it never counts as a reader's own store
+    record.agent = -2;
+    record.order = lo;
+    record.lo = lo;
+    record.hi = hi;
+    record.chunk = chunk_of(addr);
+    record.mask = '0;
+    record.poison_words[addr[3]] = 1;
+    history[record.chunk].push_back(record);
+    poison_lines[line_of(addr)] = 1;
+  endfunction
+
+  // the line was poisoned in the home node before the run
+  function void preset_poison(line_addr_t line, logic [7:0] words);
+    if (!poison_image.exists(line)) poison_image[line] = '0;
+    poison_image[line] |= words;
+    poison_lines[line] = 1;
+  endfunction
+
+  function bit line_may_be_poisoned(line_addr_t line);
+    return poison_lines.exists(line);
+  endfunction
+
+  // bit 1: the word may read as poisoned in [first, last], bit 0: it may read as clean; the
+  // same window rules as the bytes, over the records that set or clear the word's poison
+  function bit [1:0] poison_states(paddr_t addr, int agent, longint order, longint first,
+                                   longint last);
+    paddr_t chunk = chunk_of(addr);
+    int word = int'(addr[3]);
+    ewh_store_record own = null;
+    longint limit = -1;
+    bit any_before = 0;
+    bit [1:0] states = '0;
+
+    if (history.exists(chunk)) begin
+      foreach (history[chunk][i]) begin
+        ewh_store_record record = history[chunk][i];
+        if (!record.poison_words[word] && !record.clear_words[word]) continue;
+        if (record.agent == agent && record.order <= order) begin
+          if (own == null || record.order > own.order ||
+              (record.order == own.order && record.id > own.id))
+            own = record;
+        end
+        if (record.hi < first) begin
+          any_before = 1;
+          if (record.lo > limit) limit = record.lo;
+        end
+      end
+    end
+
+    if (!any_before && own == null) states[base_poison(addr)?1 : 0] = 1;
+    if (!history.exists(chunk)) return states;
+    foreach (history[chunk][i]) begin
+      ewh_store_record record = history[chunk][i];
+      if (!record.poison_words[word] && !record.clear_words[word]) continue;
+      if (record.lo > last) continue;
+      if (any_before && record.hi < limit) continue;
+      if (record.agent == agent) begin
+        if (record != own) continue;
+      end else if (own != null && record.hi < own.lo) continue;
+      states[record.poison_words[word]?1 : 0] = 1;
+    end
+    return states;
+  endfunction
+
+  // every byte may still sit in the agent's own store buffer and be forwarded
+  function bit own_cover(paddr_t addr, int bytes, int agent, longint order, longint first);
+    for (int i = 0; i < bytes; i++) begin
+      paddr_t byte_addr = addr + paddr_t'(i);
+      paddr_t chunk = chunk_of(byte_addr);
+      bit covered = 0;
+      if (history.exists(chunk))
+        foreach (history[chunk][r]) begin
+          ewh_store_record record = history[chunk][r];
+          if (record.agent == agent && record.order <= order && record.hi >= first &&
+              record.mask[byte_addr[3:0]])
+            covered = 1;
+        end
+      if (!covered) return 0;
+    end
+    return 1;
   endfunction
 
   // every store of the agent accepted before the cycle is visible by then
@@ -219,9 +326,31 @@ class ewh_model;
     return {text, "}"};
   endfunction
 
-  // returns an empty string when every byte of the load is legal
-  function string check_read(ewh_load_record load, longint first, longint last, bit count);
+  // returns an empty string when every byte of the load is legal; the poison of the word is
+  // judged at the load's own response only
+  function string check_read(ewh_load_record load, longint first, longint last, bit count,
+                             bit poison = 1);
     logic [7:0] values[$];
+    if (poison) begin
+      bit [1:0] states = poison_states(load.addr, load.agent, load.accepted, first, last);
+      paddr_t word = {load.addr[PaddrWidth-1:3], 3'b0};
+      if (load.error && !states[1])
+        return $sformatf(
+            "LoadError for word %h, which holds no poisoned or uncorrectable value in cycles %0d to %0d",
+            word,
+            first,
+            last
+        );
+      if (!load.error && !states[0] &&
+          (load.fixed_mask | ~((8'd1 << load.bytes) - 8'd1)) != 8'hFF &&
+          !own_cover(
+              load.addr, load.bytes, load.agent, load.accepted, first
+          ))
+        return $sformatf(
+            "word %h read without error, but it is poisoned in cycles %0d to %0d", word, first, last
+        );
+    end
+    if (load.error) return "";
     for (int i = 0; i < load.bytes; i++) begin
       paddr_t addr = load.addr + paddr_t'(i);
       logic [7:0] seen = load.data[8*i+:8];
@@ -268,7 +397,7 @@ class ewh_model;
 
     foreach (tx.reads[i]) begin
       if (failure == "") begin
-        failure = check_read(tx.reads[i], tx.commit_accepted, tx.commit_responded, 0);
+        failure = check_read(tx.reads[i], tx.commit_accepted, tx.commit_responded, 0, 0);
         if (failure != "") failure = {"read at commit: ", failure};
       end
       tx_bytes_checked += tx.reads[i].bytes;
@@ -296,18 +425,38 @@ class ewh_model;
       record.data = data[chunk];
       record.mask = mask[chunk];
       record.transactional = 1;
+      foreach (tx.writes[w])
+      if (tx.writes[w].chunk == chunk) record.clear_words |= full_words(tx.writes[w].mask);
       history[chunk].push_back(record);
     end
     committed.push_back(tx);
     return failure;
   endfunction
 
-  // a line that reached the home node must hold values some point in [first, last] could hold
-  function string check_line(line_addr_t line, logic [511:0] data, longint first, longint last);
+  // a line that reached the home node must hold values some point in [first, last] could hold,
+  // and a word carries poison only where it may be poisoned
+  function string check_line(line_addr_t line, logic [511:0] data, longint first, longint last,
+                             logic [7:0] poison = '0);
     logic [7:0] values[$];
+    for (int w = 0; w < 8; w++) begin
+      paddr_t addr = line_base(line) + paddr_t'(8 * w);
+      bit [1:0] states = poison_states(addr, -1, -1, first, last);
+      if (poison[w] && !states[1])
+        return $sformatf(
+            "word %h arrived poisoned, it holds no lost value in cycles %0d to %0d",
+            addr,
+            first,
+            last
+        );
+      if (!poison[w] && !states[0])
+        return $sformatf(
+            "word %h arrived without poison, it is poisoned in cycles %0d to %0d", addr, first, last
+        );
+    end
     for (int i = 0; i < 64; i++) begin
       paddr_t addr = line_base(line) + paddr_t'(i);
       logic [7:0] seen = data[8*i+:8];
+      if (poison[i/8]) continue;
       legal_values(addr, -1, -1, first, last, values);
       line_bytes_checked++;
       if (!(seen inside {values}))
@@ -329,7 +478,7 @@ class ewh_model;
   function int recheck(int limit);
     int failures = 0;
     foreach (loads[i]) begin
-      string failure = check_read(loads[i], loads[i].accepted, loads[i].responded, 0);
+      string failure = check_read(loads[i], loads[i].accepted, loads[i].responded, 0, 0);
       if (failure != "" && failures < limit)
         env.error("model", $sformatf(
                   "recheck of load by agent %0d accepted in cycle %0d: %s",
@@ -342,7 +491,7 @@ class ewh_model;
     foreach (committed[i]) begin
       foreach (committed[i].reads[j]) begin
         string failure = check_read(
-            committed[i].reads[j], committed[i].commit_accepted, committed[i].commit_responded, 0
+            committed[i].reads[j], committed[i].commit_accepted, committed[i].commit_responded, 0, 0
         );
         if (failure != "" && failures < limit)
           env.error("model", $sformatf(

@@ -14,6 +14,11 @@ class ewh_op;
   logic         [ 63:0] expected;
   int                   latency     = -1;
   int                   replays;
+  int                   port          = -1;
+  int                   answered_port = -1;
+  bit                   expect_error;
+  bit                   answered;
+  load_status_e         status;
 
   // read-modify-write: a store of the value its source load returned, plus one
   ewh_op                source;
@@ -262,6 +267,19 @@ class ewh_script extends ewh_program;
     op.addr = addr;
     op.size = size;
     ops.push_back(op);
+  endfunction
+
+  // a load held to one port, for tests of a port's own checks
+  function void load_on(int port, paddr_t addr, access_size_e size = SizeDouble);
+    load(addr, size);
+    ops[$].port = port;
+  endfunction
+
+  // a plain load of a word known to be poisoned or uncorrectable
+  function void load_error(paddr_t addr, access_size_e size = SizeDouble, int port = -1);
+    load(addr, size);
+    ops[$].expect_error = 1;
+    ops[$].port = port;
   endfunction
 
   // a load whose value the test knows from its own stimulus

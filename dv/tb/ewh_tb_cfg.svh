@@ -21,9 +21,9 @@ class ewh_tb_cfg;
   bit          spill                           = 0;
   int unsigned budget                          = 256;
   bit          predictor                       = 0;
-  int unsigned backoff_limit                   = 5;
+  int unsigned backoff_limit                   = 4;
   int unsigned fallback_run                    = 16;
-  int unsigned hold_cap                        = 4096;
+  int unsigned hold_cap                        = 512;
 
   // abandon flag of an ACK whose program falls back: 0 never, 1 always, 2 at random
   int unsigned abandon_mode                    = 2;
@@ -44,9 +44,9 @@ class ewh_tb_cfg;
   // register values after reset
   function void reset_predictor();
     predictor = 0;
-    backoff_limit = 5;
+    backoff_limit = 4;
     fallback_run = 16;
-    hold_cap = 4096;
+    hold_cap = 512;
   endfunction
 
   function bit is_device(paddr_t addr);

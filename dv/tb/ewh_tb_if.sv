@@ -66,6 +66,7 @@ interface ewh_apb_if (
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
+  logic        err_irq;
 endinterface
 
 interface ewh_sys_if (

@@ -8,6 +8,14 @@ package ewh_tb_pkg;
   localparam int CommandLatency = 4;
   localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
 
+  // the error interrupt of each core, copied by ewh_tb_top where the design has one
+`ifdef EWH_ERR_IRQ
+  localparam bit ErrIrqProbed = 1;
+`else
+  localparam bit ErrIrqProbed = 0;
+`endif
+  bit err_irq[Cores];
+
   typedef class ewh_env;
   typedef class ewh_tx_record;
 
@@ -65,6 +73,7 @@ package ewh_tb_pkg;
   `include "ewh_core_driver.svh"
   `include "ewh_home_node.svh"
   `include "ewh_apb_driver.svh"
+  `include "ewh_ecc.svh"
   `include "ewh_env.svh"
   `include "ewh_test_base.svh"
 

@@ -53,6 +53,7 @@ module ewh_tb_top;
         .tx_rsp_valid_o      (core_if[c].tx_rsp_valid),
         .tx_rsp_o            (core_if[c].tx_rsp),
         .interrupt_i         (core_if[c].interrupt),
+        .err_irq_o           (apb_if[c].err_irq),
         .apb_psel_i          (apb_if[c].psel),
         .apb_penable_i       (apb_if[c].penable),
         .apb_pwrite_i        (apb_if[c].pwrite),
@@ -151,6 +152,19 @@ module ewh_tb_top;
   );
 
   `include "ewh_probe.svh"
+  `include "ewh_backdoor.svh"
+`endif
+
+`ifdef EWH_ERR_IRQ
+  for (genvar c = 0; c < Cores; c++) begin : gen_err_irq
+    always_comb err_irq[c] = gen_core[c].dut.err_irq_o;
+  end
+`endif
+
+`ifdef EWH_BACKDOOR
+`ifndef EWH_GATE
+  `include "ewh_backdoor_access.svh"
+`endif
 `endif
 
   initial begin
@@ -187,6 +201,11 @@ module ewh_tb_top;
     env.refusal.tracker[1] = tracker_if[1];
     env.refusal.tracker[2] = tracker_if[2];
     env.refusal.tracker[3] = tracker_if[3];
+`endif
+`ifdef EWH_BACKDOOR
+`ifndef EWH_GATE
+    env.backdoor = make_backdoor();
+`endif
 `endif
     for (int c = 0; c < Cores; c++) begin
       env.cores[c].idle();

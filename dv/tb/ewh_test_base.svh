@@ -13,9 +13,16 @@ virtual class ewh_test;
   endfunction
 
   task run();
+    int unsigned interval;
     configure();
     env.reset_system(6);
     if ($test$plusargs("predictor")) set_predictor(1);
+    if ($value$plusargs("ecc_flip_rate=%d", interval) && interval > 0) begin
+      env.flips = new(env, interval);
+      fork
+        env.flips.run();
+      join_none
+    end
     body();
   endtask
 
@@ -45,6 +52,65 @@ virtual class ewh_test;
 
   task finish();
     env.final_check();
+    if (!env.stopped && !env.errors_planned) check_error_registers();
+  endtask
+
+  // A run without planted errors must leave every error register at zero. With random single
+  // flips, a core whose flipped word was surely read must have counted a corrected error, and
+  // nothing may be uncorrectable.
+  task check_error_registers();
+    logic [31:0] version;
+    env.apb[0].read_value(ewh_apb_driver::VersionOffset, version);
+    if (version < ewh_apb_driver::ErrorVersion) begin
+      env.note($sformatf("error registers not checked: VERSION %h has none", version));
+      return;
+    end
+    for (int c = 0; c < Cores; c++) begin
+      ewh_apb_driver apb = env.apb[c];
+      logic [31:0] corrected, status;
+      int unsigned made = env.flips != null ? env.flips.made[c] : 0;
+      int unsigned reads = env.flips != null ? env.flips.certain_reads[c] : 0;
+      apb.read_expect(ewh_apb_driver::ErrTagCorrectedOffset, 32'h0);
+      apb.read_expect(ewh_apb_driver::ErrTagUncorrectedOffset, 32'h0);
+      apb.read_expect(ewh_apb_driver::ErrDataUncorrectedOffset, 32'h0);
+      apb.read_value(ewh_apb_driver::ErrDataCorrectedOffset, corrected);
+      apb.read_value(ewh_apb_driver::ErrStatusOffset, status);
+      if ((status & 32'h16) != 0 || (made == 0 && status != 0))
+        env.error($sformatf("core %0d errors", c), $sformatf("ERR_STATUS %h after the run", status
+                  ));
+      if (made == 0 && (corrected != 0 || status[0]))
+        env.error($sformatf("core %0d errors", c), $sformatf(
+                  "ERR_DATA_CORRECTED %0d and ERR_STATUS %h with no flip made", corrected, status));
+      if (reads > 0 && (corrected == 0 || !status[0]))
+        env.error($sformatf("core %0d errors", c), $sformatf(
+                  "ERR_DATA_CORRECTED %0d and ERR_STATUS %h after %0d hits on flipped words",
+                  corrected,
+                  status,
+                  reads
+                  ));
+      if (made > 0)
+        $display(
+            "figure: core %0d flipped words = %0d, hits on them = %0d, ERR_DATA_CORRECTED = %0d (no target)",
+            c,
+            made,
+            reads,
+            corrected
+        );
+    end
+    if (env.flips != null) begin
+      int unsigned made = 0, reads = 0;
+      for (int c = 0; c < Cores; c++) begin
+        made += env.flips.made[c];
+        reads += env.flips.certain_reads[c];
+      end
+      // without a hit on a flipped word the counter check above has nothing to compare
+      if (made == 0 || reads == 0)
+        env.error("flips", $sformatf(
+                  "%0d flipped words and %0d hits on them, so ERR_DATA_CORRECTED was not checked",
+                  made,
+                  reads
+                  ));
+    end
   endtask
 
   // a measured figure against the requirement's target

@@ -16,11 +16,72 @@ package ewh_tests_pkg;
   `include "test_abort_timing.svh"
   `include "test_dr34.svh"
   `include "test_predictor.svh"
+  `include "test_ecc.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     case (name)
       "smoke": begin
         test_smoke test = new(env);
+        return test;
+      end
+      "ecc_corrected_load_port0": begin
+        test_ecc_corrected_load test = new(env, 0);
+        return test;
+      end
+      "ecc_corrected_load_port1": begin
+        test_ecc_corrected_load test = new(env, 1);
+        return test;
+      end
+      "ecc_uncorrected_plain": begin
+        test_ecc_uncorrected_plain test = new(env);
+        return test;
+      end
+      "ecc_uncorrected_tx": begin
+        test_ecc_uncorrected_tx test = new(env);
+        return test;
+      end
+      "ecc_poison_snoop": begin
+        test_ecc_poison_transfer test = new(env, 0);
+        return test;
+      end
+      "ecc_poison_writeback": begin
+        test_ecc_poison_transfer test = new(env, 1);
+        return test;
+      end
+      "ecc_poison_fill": begin
+        test_ecc_poison_fill test = new(env);
+        return test;
+      end
+      "ecc_store_clears_poison": begin
+        test_ecc_store_clears_poison test = new(env);
+        return test;
+      end
+      "ecc_inject_register": begin
+        test_ecc_inject_register test = new(env);
+        return test;
+      end
+      "ecc_log_overflow": begin
+        test_ecc_log_overflow test = new(env);
+        return test;
+      end
+      "ecc_reset_first_access": begin
+        test_ecc_reset_first_access test = new(env);
+        return test;
+      end
+      "ecc_dirty_line_kept": begin
+        test_ecc_dirty_line_kept test = new(env);
+        return test;
+      end
+      "ecc_tag_flip": begin
+        test_ecc_tag_flip test = new(env);
+        return test;
+      end
+      "ecc_flip_coherence_random": begin
+        test_coherence_random test = new(env);
+        return test;
+      end
+      "ecc_flip_tx_random": begin
+        test_tx_random test = new(env, 0);
         return test;
       end
       "coherence_random": begin

@@ -208,7 +208,7 @@ endclass
 // per-thread counts at the edges of the fairness window
 class ewh_thread_counts;
   int unsigned     commits;
-  int unsigned     aborts        [8];
+  int unsigned     aborts          [8];
   longint unsigned aborted_cycles;
   int unsigned     given;
   int unsigned     received;
@@ -220,22 +220,22 @@ endclass
 
 // eight threads increment 8 shared counters, one counter or all 8 per transaction
 class test_fairness_older_wins extends ewh_older_wins_test;
-  int unsigned      budget;
-  bit               every_counter;
-  bit               requester_wins;
-  longint           warmup;
-  longint           window;
-  int unsigned      think_max = 20;
-  int unsigned      chunk = 8;
-  paddr_t           counters     [8];
-  logic      [63:0] start_values [8];
-  ewh_thread_counts opening      [Agents];
-  ewh_thread_counts closing      [Agents];
+  int unsigned             budget;
+  bit                      every_counter;
+  bit                      requester_wins;
+  longint                  warmup;
+  longint                  window;
+  int unsigned             think_max                = 20;
+  int unsigned             chunk                    = 8;
+  paddr_t                  counters       [     8];
+  logic             [63:0] start_values   [     8];
+  ewh_thread_counts        opening        [Agents];
+  ewh_thread_counts        closing        [Agents];
 
   function new(ewh_env env);
     super.new(env);
     if (!$value$plusargs("budget=%d", budget)) budget = 16;
-    every_counter = $test$plusargs("every_counter");
+    every_counter  = $test$plusargs("every_counter");
     requester_wins = $test$plusargs("requester_wins");
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 5000;
     if (!$value$plusargs("window=%d", window)) window = every_counter ? 200000 : 60000;
@@ -265,7 +265,7 @@ class test_fairness_older_wins extends ewh_older_wins_test;
 
   function ewh_thread_counts counts_of(int agent);
     ewh_thread_counts counts = new();
-    ewh_core_driver core = env.cores[agent/2];
+    ewh_core_driver   core = env.cores[agent/2];
     counts.commits = core.thread_commits[agent%2];
     foreach (counts.aborts[cause]) counts.aborts[cause] = core.thread_aborts[agent%2][cause];
     counts.aborted_cycles = core.aborted_cycles[agent%2];
@@ -295,8 +295,9 @@ class test_fairness_older_wins extends ewh_older_wins_test;
       for (int cause = 1; cause < 8; cause++) begin
         abort_cause_e named = abort_cause_e'(cause);
         if (last.aborts[cause] != first.aborts[cause])
-          causes = {causes, $sformatf(" %s %0d", named.name(),
-                                      last.aborts[cause] - first.aborts[cause])};
+          causes = {
+            causes, $sformatf(" %s %0d", named.name(), last.aborts[cause] - first.aborts[cause])
+          };
       end
       if (causes == "") causes = " none";
       $display(
@@ -310,15 +311,25 @@ class test_fairness_older_wins extends ewh_older_wins_test;
       if (last.commits - first.commits < low) low = last.commits - first.commits;
       if (last.commits - first.commits > high) high = last.commits - first.commits;
     end
-    env.note($sformatf("%s, predictor %s, %s, commits in %0d cycles after %0d of warm-up: lowest %0d, highest %0d",
-                       requester_wins ? "requester wins" : $sformatf("older wins budget %0d", budget),
-                       cfg.predictor ? "on" : "off",
-                       every_counter ? "all 8 counters per transaction" : "one counter per transaction",
-                       window, warmup, low, high));
+    env.note($sformatf(
+             "%s, predictor %s (K %0d, cap %0d), %s, commits in %0d cycles after %0d of warm-up: lowest %0d, highest %0d",
+             requester_wins ? "requester wins" : $sformatf(
+                 "older wins budget %0d", budget
+             ),
+             cfg.predictor ? "on" : "off",
+             cfg.backoff_limit,
+             cfg.hold_cap,
+             every_counter ? "all 8 counters per transaction" : "one counter per transaction",
+             window,
+             warmup,
+             low,
+             high
+             ));
     if (low < 200)
       env.error("test", $sformatf(
                 "lowest thread committed %0d transactions in the window, fewer than the 200 the measurement needs",
-                low));
+                low
+                ));
     if (requester_wins) measured("lowest over highest commit count", real'(low) / real'(high));
     else figure("lowest over highest commit count", real'(low) / real'(high), 0.8, 1);
   endfunction
@@ -332,7 +343,7 @@ class test_fairness_older_wins extends ewh_older_wins_test;
       @(env.cycle_done);
       if (env.reset_active) continue;
       for (int agent = 0; agent < Agents; agent++) begin
-        ewh_core_driver core = env.cores[agent/2];
+        ewh_core_driver  core = env.cores[agent/2];
         ewh_thread_state st = core.threads[agent%2];
         if (st.state == ThreadActive && state_seen[agent] != ThreadActive)
           $display("trace: %0d agent %0d begin age %0d", env.cycle, agent, st.age_time);
@@ -369,7 +380,7 @@ class test_fairness_older_wins extends ewh_older_wins_test;
       if (env.model.committed[i].writes[w].chunk == chunk_of(counters[k])) increments[k]++;
     end
     for (int k = 0; k < 8; k++) begin
-      logic [63:0] value = env.home.line_data(line_of(counters[k]))[64*counters[k][5:3]+:64];
+      logic [63:0] value = env.home.line_data(line_of(counters[k])) [64*counters[k][5:3]+:64];
       if (value != start_values[k] + 64'(increments[k]))
         env.error("test", $sformatf(
                   "counter %0d at %h holds %0d increments, %0d were committed",
@@ -379,18 +390,21 @@ class test_fairness_older_wins extends ewh_older_wins_test;
                   increments[k]
                   ));
     end
-    env.note($sformatf("counters checked against %0d committed transactions",
-                       env.model.committed.size()));
+    env.note($sformatf(
+             "counters checked against %0d committed transactions", env.model.committed.size()));
   endfunction
 
   virtual task body();
     int worst;
     int unsigned hold_cap;
+    int unsigned backoff_limit;
     for (int k = 0; k < 8; k++)
-    start_values[k] = env.home.line_data(line_of(counters[k]))[64*counters[k][5:3]+:64];
+      start_values[k] = env.home.line_data(line_of(counters[k])) [64*counters[k][5:3]+:64];
     if (requester_wins) set_modes(0, 0, 0);
     else older_wins(budget);
     if ($value$plusargs("hold_cap=%d", hold_cap)) set_hold_cap(hold_cap);
+    if ($value$plusargs("backoff_limit=%d", backoff_limit))
+      set_predictor_fields(backoff_limit, cfg.fallback_run);
     if ($test$plusargs("fairness_trace"))
       fork
         trace_threads();
@@ -408,7 +422,10 @@ class test_fairness_older_wins extends ewh_older_wins_test;
     else figure("conflict aborts of one transaction", real'(worst), 16.0, 0);
     env.note($sformatf(
              "refusal tracker: %0d local refusals (longest episode %0d cycles), %0d snoop takes",
-             env.refusal.local_refusals, env.refusal.longest_local, env.refusal.remote_takes));
+             env.refusal.local_refusals,
+             env.refusal.longest_local,
+             env.refusal.remote_takes
+             ));
     if (!requester_wins) refusals_figure();
   endtask
 endclass

@@ -10,7 +10,7 @@ class test_apb_registers extends ewh_test;
     for (int t = 0; t < 2; t++) begin
       logic [11:0] base = 12'h040 + 12'(32 * t);
       apb.read_expect(base, driver.thread_commits[t]);
-      for (int cause = 1; cause <= 6; cause++)
+      for (int cause = 1; cause <= 7; cause++)
       apb.read_expect(base + 12'(4 * cause), driver.thread_aborts[t][cause]);
     end
     apb.read_expect(12'h018, {16'(driver.threads[1].consecutive), 16'(driver.threads[0].consecutive)
@@ -23,10 +23,9 @@ class test_apb_registers extends ewh_test;
         12'h034,
         12'h038,
         12'h03C,
-        12'h05C,
-        12'h07C,
-        12'h080,
-        12'h0A0,
+        12'h0A8,
+        12'h0AC,
+        12'h0FC,
         12'h100,
         12'h800,
         12'hFFC,
@@ -59,27 +58,44 @@ class test_apb_registers extends ewh_test;
         12'h06C,
         12'h070,
         12'h074,
-        12'h078
+        12'h078,
+        12'h05C,
+        12'h07C,
+        12'h094,
+        12'h098,
+        12'h09C,
+        12'h0A0
     };
 
     // reset values on every core
     for (int c = 0; c < Cores; c++) begin
       env.apb[c].read_expect(12'h000, 32'h4557_4801);
-      env.apb[c].read_expect(12'h004, 32'h0000_0100);
+      env.apb[c].read_expect(12'h004, 32'h0000_0101);
       env.apb[c].read_expect(12'h008, 32'h0);
       env.apb[c].read_expect(12'h00C, 32'd256);
       env.apb[c].read_expect(12'h010, 32'h0000_FFFF);
       env.apb[c].read_expect(12'h014, 32'h0);
       env.apb[c].read_expect(12'h018, 32'h0);
-      env.apb[c].read_expect(12'h01C, 32'h0000_1005);
-      env.apb[c].read_expect(12'h020, 32'h0000_1000);
+      env.apb[c].read_expect(12'h01C, 32'h0000_1004);
+      env.apb[c].read_expect(12'h020, 32'h0000_0200);
       for (int t = 0; t < 2; t++) begin
         env.apb[c].read_expect(12'h024 + 12'(8 * t), 32'h0);
         env.apb[c].read_expect(12'h028 + 12'(8 * t), 32'h0);
       end
       for (int t = 0; t < 2; t++)
-      for (int r = 0; r < 7; r++) env.apb[c].read_expect(12'h040 + 12'(32 * t + 4 * r), 32'h0);
+      for (int r = 0; r < 8; r++) env.apb[c].read_expect(12'h040 + 12'(32 * t + 4 * r), 32'h0);
+      for (logic [11:0] offset = 12'h080; offset <= 12'h0A4; offset += 4)
+      env.apb[c].read_expect(offset, 32'h0);
     end
+
+    // error registers: enables read back, status and log bits written with 1 on a clear state
+    apb.write_expect(12'h084, 32'hFFFF_FFFF, 0);
+    apb.read_expect(12'h084, 32'h0000_001F);
+    apb.write_expect(12'h084, 32'h0, 0);
+    apb.write_expect(12'h080, 32'hFFFF_FFFF, 0);
+    apb.read_expect(12'h080, 32'h0);
+    apb.write_expect(12'h088, 32'hFFFF_FFFF, 0);
+    apb.read_expect(12'h088, 32'h0);
 
     // read-only registers refuse writes and keep their value
     foreach (read_only[i]) begin
@@ -104,21 +120,20 @@ class test_apb_registers extends ewh_test;
     apb.write_expect(12'h008, 32'h0000_0007, 0);
     apb.read_expect(12'h008, 32'h7);
     apb.write_expect(12'h008, 32'h0000_0000, 0);
-    apb.write_expect(12'h01C, 32'h0000_1001, 1);
     apb.write_expect(12'h01C, 32'h0000_1007, 1);
     apb.write_expect(12'h01C, 32'h0000_1000, 1);
     apb.write_expect(12'h01C, 32'h0000_0005, 1);
-    apb.read_expect(12'h01C, 32'h0000_1005);
-    apb.write_expect(12'h01C, 32'h0000_0102, 0);
-    apb.read_expect(12'h01C, 32'h0000_0102);
+    apb.read_expect(12'h01C, 32'h0000_1004);
+    apb.write_expect(12'h01C, 32'h0000_0101, 0);
+    apb.read_expect(12'h01C, 32'h0000_0101);
     apb.write_expect(12'h01C, 32'hFFFF_FFFE, 0);
     apb.read_expect(12'h01C, 32'h0000_FF06);
-    apb.write_expect(12'h01C, 32'h0000_1005, 0);
+    apb.write_expect(12'h01C, 32'h0000_1004, 0);
     apb.write_expect(12'h020, 32'hFFFF_0000, 0);
     apb.read_expect(12'h020, 32'h0);
     apb.write_expect(12'h020, 32'h1234_FFFF, 0);
     apb.read_expect(12'h020, 32'h0000_FFFF);
-    apb.write_expect(12'h020, 32'h0000_1000, 0);
+    apb.write_expect(12'h020, 32'h0000_0200, 0);
     apb.write_expect(12'h00C, 32'd16, 0);
     apb.read_expect(12'h00C, 32'd16);
     apb.write_expect(12'h00C, 32'd1024, 0);
@@ -162,8 +177,8 @@ class test_apb_registers extends ewh_test;
       apb.write_expect(12'h010, 32'h0000_0F0F, 1);
       apb.write_expect(12'h01C, 32'h0000_0803, 1);
       apb.write_expect(12'h020, 32'h0000_0100, 1);
-      apb.read_expect(12'h01C, 32'h0000_1005);
-      apb.read_expect(12'h020, 32'h0000_1000);
+      apb.read_expect(12'h01C, 32'h0000_1004);
+      apb.read_expect(12'h020, 32'h0000_0200);
       apb.read_expect(12'h008, 32'h0);
       apb.read_expect(12'h00C, 32'h100);
       env.wait_cycles(150);
