@@ -34,12 +34,12 @@ GATE_NETLIST ?= $(call RESULTS,$(GATE_UNIT))/6_final.v
 GATE_DIR = $(BUILD)/gate/$(GATE_UNIT)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
-             $(SYN_DIR)/fakeram_256x128.sv $(SYN_DIR)/fakeregfile_128x64.sv
+             $(SYN_DIR)/fakeram_256x128.sv $(SYN_DIR)/fakeram7_256x32.sv \
+             $(SYN_DIR)/fakeregfile_128x64.sv
 IVERILOG ?= iverilog
 VVP ?= vvp
 VERILATOR ?= verilator
 BUILD_JOBS ?= 2
-JOBS ?= 2
 ROOT := $(abspath $(SYN_DIR)/..)
 
 # payload outputs that may be X while their valid is low (Interface, section Conventions);
@@ -55,16 +55,11 @@ GATE_PAYLOADS = $(GATE_PAYLOADS_$(GATE_UNIT))
 GATE_VFLAGS = --binary --timing -Wno-fatal -Wno-lint -Wno-style --build-jobs $(BUILD_JOBS) \
               --output-groups 0 --output-split 20000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-# top-level tests with every ewh_l1d replaced by the netlist, or with GATE_ONE=1 only that of
-# core 0; REDUCED=1 builds the testbench and RTL to match a reduced netlist
-GATE_TESTS ?= smoke
-GATE_ONE ?= 0
-GATE_DEFINES = $(if $(filter 1,$(REDUCED)),-DEWH_REDUCED) $(if $(filter 1,$(GATE_ONE)),-DEWH_GATE_ONE)
-GATE_RTL = $(addprefix $(ROOT)/,$(filter-out rtl/ewh_pkg.sv rtl/$(TOP).sv,$(filter %.sv,$(shell cat $(ROOT)/rtl/$(TOP).f))))
-GATE_DUT = $(if $(filter 1,$(GATE_ONE)),$(GATE_RTL) $(addprefix $(GATE_DIR)/top/,$(TOP)_rtl.sv $(TOP)_pick.sv gate_netlist.v),$(GATE_NETLIST))
-GATE_TEST_SECONDS ?= 14400
-GATE_TB_FILES := $(ROOT)/dv/tb/ewh_tb_if.sv $(ROOT)/dv/tb/ewh_tb_pkg.sv \
-                 $(ROOT)/dv/tests/ewh_tests_pkg.sv $(ROOT)/dv/tb/ewh_tb_top.sv
+# the directed smoke program on one ewh_l1d, as netlist under Icarus or as RTL under Verilator;
+# REDUCED=1 builds the RTL to match a reduced netlist
+GATE_SMOKE_DIR = $(BUILD)/gate/smoke
+GATE_SMOKE_TB := $(SYN_DIR)/gate_smoke_tb.sv
+GATE_SMOKE_RTL = $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(ROOT)/rtl/$(TOP).f)))
 
 # unit testbenches that run on a netlist of their unit: top, then sources besides the package
 GATE_TEST_ewh_apb_regs := tb_regs $(ROOT)/rtl/ewh_age_fair.sv $(ROOT)/dv/unit/regs/tb_regs.sv
@@ -72,7 +67,7 @@ GATE_TEST_ewh_store_buffer := tb_store_buffer $(ROOT)/dv/unit/store_buffer/tb_st
 GATE_TEST_ewh_tx_mgr := tb_tx_mgr $(ROOT)/dv/unit/tx_mgr/tb_tx_mgr.sv
 GATE_TEST = $(GATE_TEST_$(GATE_UNIT))
 
-.PHONY: synth cells pnr layouts gate gate-test gate-smoke
+.PHONY: synth cells pnr layouts gate gate-test gate-smoke gate-smoke-rtl
 
 # synthesis of the full block, then timing of its netlist at the slow corner
 synth:
@@ -121,22 +116,27 @@ gate:
 	@grep -q 'every output known after reset' $(GATE_DIR)/reset.log
 	$(if $(GATE_TEST),$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) gate-test)
 
-# the tests of GATE_TESTS with the seeds of tests.list
+# the smoke program on the netlist of ewh_l1d, from X under Icarus
 gate-smoke:
 	@[ $(GATE_UNIT) = $(TOP) ] || { echo "gate-smoke: GATE_UNIT must be $(TOP)"; exit 1; }
-	@mkdir -p $(GATE_DIR)/top
-	for test in $(GATE_TESTS); do grep -E "^$$test " $(ROOT)/dv/tests/tests.list || exit 1; done \
-	  > $(GATE_DIR)/top/tests.list
-	$(if $(filter 1,$(GATE_ONE)),python3 $(SYN_DIR)/gate_one.py --top $(TOP) --netlist $(GATE_NETLIST) \
-	  --rtl-top $(ROOT)/rtl/$(TOP).sv --out $(GATE_DIR)/top)
-	$(VERILATOR) $(GATE_VFLAGS) --assert --x-assign unique --x-initial unique \
-	  -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-	  -DEWH_GATE $(GATE_DEFINES) --top-module ewh_tb_top -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
-	  -Mdir $(GATE_DIR)/top/obj -o ewh_tb_top \
-	  $(ROOT)/rtl/ewh_pkg.sv $(GATE_DUT) $(GATE_CELLS) $(GATE_TB_FILES) \
-	  > $(GATE_DIR)/top/build.log 2>&1 || { tail -40 $(GATE_DIR)/top/build.log; exit 1; }
-	JOBS=$(JOBS) TEST_SECONDS=$(GATE_TEST_SECONDS) $(ROOT)/dv/tests/run_tests.sh $(GATE_DIR)/top/obj/ewh_tb_top $(GATE_DIR)/top/tests.list \
-	  /dev/null $(GATE_DIR)/top/logs | tee $(GATE_DIR)/top/result.txt
+	@mkdir -p $(GATE_SMOKE_DIR)
+	$(TIME) -v -o $(GATE_SMOKE_DIR)/build_time.txt \
+	  $(IVERILOG) -g2012 -s gate_smoke_tb -o $(GATE_SMOKE_DIR)/smoke.vvp \
+	  $(GATE_SMOKE_TB) $(GATE_NETLIST) $(GATE_CELLS)
+	$(TIME) -v -o $(GATE_SMOKE_DIR)/run_time.txt $(VVP) -n $(GATE_SMOKE_DIR)/smoke.vvp | tee $(GATE_SMOKE_DIR)/smoke.log
+	@grep -hE 'Elapsed|Maximum resident' $(GATE_SMOKE_DIR)/build_time.txt $(GATE_SMOKE_DIR)/run_time.txt
+	@grep -q '^gate smoke: PASS' $(GATE_SMOKE_DIR)/smoke.log
+
+# the same program on the RTL, two-state under Verilator
+gate-smoke-rtl:
+	@mkdir -p $(GATE_SMOKE_DIR)/rtl
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+	  --build-jobs $(BUILD_JOBS) $(if $(filter 1,$(REDUCED)),-DEWH_REDUCED) \
+	  --top-module gate_smoke_tb -Mdir $(GATE_SMOKE_DIR)/rtl -o smoke \
+	  $(GATE_SMOKE_RTL) $(GATE_SMOKE_TB) \
+	  > $(GATE_SMOKE_DIR)/rtl/build.log 2>&1 || { tail -40 $(GATE_SMOKE_DIR)/rtl/build.log; exit 1; }
+	$(GATE_SMOKE_DIR)/rtl/smoke | tee $(GATE_SMOKE_DIR)/rtl/smoke.log
+	@grep -q '^gate smoke: PASS' $(GATE_SMOKE_DIR)/rtl/smoke.log
 
 # the unit's own testbench on its netlist, two-state under Verilator
 gate-test:

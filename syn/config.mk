@@ -23,8 +23,10 @@ export ADDER_MAP_FILE :=
 
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
@@ -39,6 +41,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ewh_fabric has 2,500 ports, more than the 2,428 pin positions on the edge of a die at 40 %
 ifeq ($(DESIGN_NAME),ewh_fabric)
   export CORE_UTILIZATION ?= 30
+endif
+# the store buffer's forwarding compares left about 10,000 router violations at 40 %
+ifeq ($(DESIGN_NAME),ewh_store_buffer)
+  export CORE_UTILIZATION ?= 28
+  export PLACE_DENSITY ?= 0.45
 endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
