@@ -49,9 +49,10 @@ unit:
 dv:
 	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) test
 
-# five-seed fairness runs with the retry predictor on, and the contrast seeds without it, outside CI
+# five-seed fairness runs with the retry predictor on, and the contrast seeds without it, outside CI.
+# The every-counter runs with the predictor take far longer than the 900 s that one test is given.
 fairness:
-	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) TESTS=$(CURDIR)/dv/tests/fairness.list test
+	TEST_SECONDS=10800 $(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) TESTS=$(CURDIR)/dv/tests/fairness.list test
 
 coverage:
 	$(MAKE) --no-print-directory -C dv/coverage BUILD=$(BUILD)/coverage all

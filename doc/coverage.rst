@@ -90,6 +90,8 @@ signature_cover      11    a spill insert, a snoop query hit and a drain query h
 hold_cover           9     the retry hold of either thread: its start, and its end by
                            expiry, interrupt, the predictor turned off, an ACK with
                            abandon or reset, and a hold that lasted HOLD_CAP cycles
+error_cover          2     a fill beat that carries a poisoned word, and an abort of
+                           cause error
 ===================  ====  ==========================================================
 
 The hold is the transaction manager's ``begin_hold_i`` of each thread. Its
@@ -213,33 +215,34 @@ This is the case for the macro branch under ``EWH_ASAP7_MACROS`` in
 Results
 -------
 
-The figures below were measured with ``make coverage`` on the test list of
-116 tests. The 5 known failures among them (the seed-61 every-counter
-fairness runs with the retry predictor off and on, and their requester-wins
-contrast) are run as well and are not counted as failures.
+The figures below were measured with ``make coverage`` on commit 12b57d9,
+on the test list of 133 tests. The 3 known failures among them (the seed-61
+every-counter fairness runs with the retry predictor off, and their
+requester-wins contrast) are run as well and are not counted as failures.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
-Line              572      582    98.3     pass
-Branch            739      748    98.8     pass
-Cover-point bins  110      110    100.0    pass, 1 unreachable
+Line              644      655    98.3     pass
+Branch            817      828    98.7     pass
+Cover-point bins  112      112    100.0    pass, 1 unreachable
 ================  =======  =====  =======  ==================
 
 ===================  ====  =====
 Group                Hit   Total
 ===================  ====  =====
+abort_cover          48    48
 conflict_cover       18    18
 drain_retry_cover    2     2
-abort_cover          48    48
+error_cover          2     2
+hold_cover           9     9
 merge_cover          4     4
 merge_refused_cover  2     2
 mshr_full_cover      2     2
-store_full_cover     2     2
-wb_full_cover        1     1
-victim_cover         11    11
 signature_cover      11    11
-hold_cover           9     9
+store_full_cover     2     2
+victim_cover         11    11
+wb_full_cover        1     1
 ===================  ====  =====
 
 ``full.drain_push_held`` is excluded as unreachable and was not hit
@@ -247,16 +250,18 @@ hold_cover           9     9
 
 The least covered files, lines and branches together:
 
-=========================  =======  =====  =======
-File                       Covered  Total  Percent
-=========================  =======  =====  =======
-``ewh_mshr_respond.sv``    24       29     82.8
-``ewh_wb_buffer.sv``       60       64     93.8
-``ewh_load_pipe.sv``       61       65     93.8
-``ewh_tx_mgr.sv``          84       86     97.7
-``ewh_drain.sv``           128      130    98.5
-``ewh_age_fair.sv``        108      109    99.1
-``ewh_mshr.sv``            135      136    99.3
-=========================  =======  =====  =======
+=============================  =======  =====  =======
+File                           Covered  Total  Percent
+=============================  =======  =====  =======
+``ewh_mshr_respond.sv``        34       39     87.2
+``ewh_wb_buffer.sv``           60       64     93.8
+``ewh_lsu.sv``                 17       18     94.4
+``ewh_load_pipe.sv``           78       82     95.1
+``ewh_mshr_request.sv``        22       23     95.7
+``ewh_tx_mgr.sv``              86       88     97.7
+``ewh_drain.sv``               92       94     97.9
+``ewh_apb_regs.sv``            117      119    98.3
+``ewh_age_fair.sv``            108      109    99.1
+=============================  =======  =====  =======
 
 Every other file under ``rtl/`` is covered in full.

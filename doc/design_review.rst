@@ -357,7 +357,7 @@ hold on the outer BEGIN that follows a conflict abort.
        stays in the aborted state for the whole hold. A hold of 255 units of
        4,096 cycles froze the thread for 3.3 ms.
      - Commands in the aborted state are answered at once and only an outer
-       BEGIN after the ACK is held. K is 2 to 6, the unit at most 1,024
+       BEGIN after the ACK is held. K is 1 to 6, the unit at most 1,024
        cycles, and HOLD_CAP caps the hold.
      - predictor_before_ack; the hold bound on every outer BEGIN after a
        conflict abort
@@ -397,3 +397,91 @@ hold on the outer BEGIN that follows a conflict abort.
        case kept_lines and the drain unit testbench; assertions in
        ewh_fill, ewh_drain and ewh_load_pipe that one operation aborts a
        holder at most once.
+
+Error protection and the capture effect
+---------------------------------------
+
+The error-protection plan and the capture-effect rule of the retry predictor
+were reviewed in the same way, by one reviewer given only the requirements
+and the plan. Rows marked not built describe parts of
+the fix that this release does not contain; the README lists them as known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 34 16
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-35
+     - critical
+     - Thread 0 stores to line L outside a transaction, so L is M and the
+       home node holds older data. A transaction loads L and sets R. A
+       double-bit error in one word of L aborts the transaction and
+       invalidates L, so the store and seven good words are lost and another
+       core later reads the home node's stale copy without poison.
+     - R and W decide which transactions abort, and where the data lives
+       decides the line's fate. A dirty line without W of an active
+       transaction keeps its place with the word poisoned. A lost tag of
+       such a way raises the fatal bit (not built).
+     - ecc_dirty_line_kept, ecc_uncorrected_tx, ecc_poison_writeback
+   * - DR-36
+     - critical
+     - A stuck bit in a tag copy of a valid way makes every lookup of its
+       set report a correctable error for ever, so snoops are retried, fills
+       never install and loads replay without end.
+     - A way or row whose error recurs after its scrub is flushed,
+       invalidated and entered in an 8-entry retired-way table that victim
+       selection excludes (not built).
+     - not built
+   * - DR-37
+     - critical
+     - Four data scrubs of one set fill the scrub queue, each looks its line
+       up by tag and is retried on a tag error in another way of the set,
+       and the tag scrub that would clear it cannot be queued. A data scrub
+       of a macro that loads claim every cycle never gets its slots.
+     - Data scrubs address their row by set and way and ignore tag errors,
+       one queue entry is kept for tag scrubs, and a waiting scrub reserves
+       its macros (not built).
+     - not built
+   * - DR-38
+     - critical
+     - A tag scrub reads a way's old tag before a fill's tag write to that way
+       and writes it back after, so the new line sits under the old tag.
+     - An install drops the pending scrubs of its way and is interlocked with
+       a scrub in flight on the same set and way (not built).
+     - not built
+   * - DR-39
+     - major
+     - A double-bit error in the control copy's tag of an M way is taken as a
+       lost address although both load-port copies are intact.
+     - The tag scrub takes the way from a load port's copy when the control
+       copy is uncorrectable (not built).
+     - not built
+   * - DR-40
+     - minor
+     - A data scrub run as a partial store meets the drain's conflict check
+       and aborts or is refused, and on an S line issues a ReadUnique.
+     - The scrub runs no ownership or conflict check (not built).
+     - not built
+   * - DR-41
+     - minor
+     - A transaction stores all 8 bytes of a poisoned word and commits, but
+       the word stays poisoned and a later load gets status error.
+     - Any store, plain or transactional, that covers all 8 bytes of a
+       poisoned word clears its poison.
+     - ecc_store_clears_poison (plain, committed and aborted stores); drain
+       unit testbench
+   * - DR-42
+     - minor
+     - The capture-effect rule set the hold cap in units, but the cap field
+       counts cycles and the unit ranges from 16 to 1,024 cycles, so "a few
+       units" has no single reset value.
+     - The cap's reset value is given in cycles (512, about two and a half
+       units of the every-counter workload), and K's reset value (4) sets
+       how often a draw falls below it.
+     - fairness_all_predictor_16_1 to _5 and fairness_all_predictor_1024_1
+       to _5 at the reset values (make fairness)

@@ -30,8 +30,8 @@ value, X included in a gate-level simulation. This holds for each element of
 ``tx_rsp_valid_o`` is low, for ``fab_req_o``, ``fab_rsp_out_o`` and
 ``fab_dat_out_o`` while their valid is low, and for ``apb_prdata_o`` outside
 the access phase of a read. Every other output (every valid and ready,
-``apb_pslverr_o`` and ``store_buffer_empty_o``) is known in every cycle from
-the end of reset.
+``apb_pslverr_o``, ``store_buffer_empty_o`` and ``err_irq_o``) is known in
+every cycle from the end of reset.
 
 The address of a line splits into the following fields.
 
@@ -164,6 +164,10 @@ threads (2).
      - in
      - logic [T-1:0]
      - an interrupt is pending for thread t (level)
+   * - ``err_irq_o``
+     - out
+     - logic
+     - error interrupt, a level (section Error registers)
    * - ``apb_psel_i``
      - in
      - logic
@@ -335,7 +339,8 @@ Loads
        no meaning for a replay
    * - ``status``
      - ``load_status_e``
-     - ``LoadOk`` 0, ``LoadReplay`` 1 (the core must reissue the load)
+     - ``LoadOk`` 0, ``LoadReplay`` 1 (the core must reissue the load),
+       ``LoadError`` 2 (the data is lost, section Data errors)
 
 Load IDs are per thread. The core must not reuse a load ID of a thread while
 a load of that thread with that ID awaits its response. A load whose address
@@ -345,13 +350,16 @@ A load accepted in cycle t is answered in one of three ways:
 
 * A hit answers with ``LoadOk`` in cycle t+4 on the port that accepted it. A
   load hits when its line is valid in the cache (S, E or M) or when its own
-  thread's store buffer covers all its bytes.
+  thread's store buffer covers all its bytes. A plain hit that reads a lost
+  word answers with ``LoadError`` instead (section Data errors).
 * A replay answers with ``LoadReplay`` in cycle t+4 on the port that accepted
   it. The cases are listed below.
 * A miss is answered later with ``LoadOk`` on either response port, in any
   order against other misses and hits, and matched by thread and load ID.
 
-Hits and replays are never answered earlier or later than that. A response
+Hits and replays are never answered earlier or later than that, with one
+exception: a transactional miss whose fill brings a poisoned word of the load
+is answered with ``LoadReplay`` when the fill arrives (section Poison). A response
 port carries at most one response a cycle. Miss responses use cycles in which the port has no hit
 or replay due.
 
@@ -373,7 +381,9 @@ A load is replayed when:
   into that way or evicts it, a store write or an ownership change), or a
   fill installs the load's line into its set;
 * it is a device load and its own thread's store buffer holds a store to any
-  of its bytes.
+  of its bytes;
+* it is a transactional hit that reads a lost word, which also aborts its
+  thread (section Data errors).
 
 The case of a state write in cycle t+2 is the only one that depends on
 internal timing. A testbench that cannot see it must accept a replay of a
@@ -475,6 +485,69 @@ is discarded) and rises in the cycle after the last entry has been written
 into the cache or, for a device store, acknowledged. When it is high, every
 store of t accepted before that cycle is visible to every other thread and
 core. It serves as the fence.
+
+Data errors
+~~~~~~~~~~~
+
+Every 64-bit word of the data array is stored with a poison bit and 8 check
+bits of a SECDED code over both. A poisoned word holds data known to be lost.
+It carries a clean code with its poison bit set, so a later single-bit error
+in it is still corrected. A word is lost to a load or a store when it is
+poisoned or has an uncorrectable (double-bit) error. A single-bit error is
+corrected wherever the word is used, and a load that reads a corrected word
+answers with the corrected data in cycle t+4, like any other hit.
+
+A load uses the one word that holds its bytes, unless its own thread's store
+buffer supplies all of them. A load whose bytes all come from the store
+buffer uses no word of the cache and never meets an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Load that uses a lost word
+     - Outcome
+   * - plain
+     - ``LoadError`` with data zero in cycle t+4, also when the store buffer
+       supplies some of its bytes
+   * - transactional
+     - ``LoadReplay`` in cycle t+4, and the thread aborts with
+       ``CauseError`` and the load's line, so the abort cycle is t+4 and the
+       abort is answered in t+5. The replayed load belongs to the aborted
+       state and need not be sent again.
+
+Stores are written with these rules when the store drain writes them into
+the cache.
+
+* A store that covers all 8 bytes of a word clears the word's poison, whether
+  it is plain or transactional.
+* A store that covers part of a word leaves its poison as it was.
+* A store of a partial chunk reads both words of the chunk, corrects them
+  and merges the store into them. A word that had an uncorrectable error and
+  that the store does not cover completely is written back poisoned, so it
+  counts as lost from then on.
+* A store of a whole chunk writes both words unpoisoned without a read.
+
+The WriteClean copy of a line that was dirty before BEGIN corrects every word
+and sends each lost word poisoned (section Fabric interface).
+
+Each load port and the store drain report every error they use, corrected or
+not, to the error registers, one report a cycle from each. The drain reports
+the lowest word of the chunk or line in error. A poisoned word with a clean
+code is data and is not reported.
+
+Not yet built:
+
+* No scrub writes a corrected word back. The error stays in the array and is
+  corrected, and reported, at every use until a store write or a fill
+  rewrites the word.
+* A clean line (S, or E without W) with an uncorrectable word is neither
+  invalidated nor fetched again. A plain load of that word answers with
+  ``LoadError``, and a transactional load aborts its thread again at each
+  retry until the line leaves the cache.
+* When a load finds a lost word, only the load's own thread aborts. Other
+  active transactions with R or W on the line are not aborted.
+* A way or row whose error recurs is not retired.
 
 Transaction commands
 ~~~~~~~~~~~~~~~~~~~~
@@ -684,30 +757,34 @@ abort wins and only causes decided in one cycle rank against each other.
      - Decided by
      - Extra field
    * - 1
+     - ``CauseError`` 7
+     - a transactional load that reads a lost word, in the load pipe's C3
+     - line
+   * - 2
      - ``CauseConflict`` 1
      - a snoop or the other thread's access that the holder loses, decided
        in the C2 stage of the snoop unit, a load pipe, the store drain or
        the fill path, or a Cancel of the thread's miss in the cycle it
        arrives
      - line
-   * - 2
+   * - 3
      - ``CauseCapacity`` 2
      - a fill that finds no evictable way, or the eviction of a read-set line
        with overflow mode abort, in the fill path's C2
      - line
-   * - 3
+   * - 4
      - ``CauseExplicit`` 3
      - the ABORT command in its effect cycle
      - code
-   * - 4
+   * - 5
      - ``CauseInterrupt`` 4
      - ``interrupt_i`` high while the thread is active
      - none
-   * - 5
+   * - 6
      - ``CauseNesting`` 5
      - the eighth nested BEGIN in its effect cycle
      - none
-   * - 6
+   * - 7
      - ``CauseDisallowed`` 6
      - a device load of an active thread in a load pipe's C2, or a device
        store at its acceptance
@@ -735,6 +812,8 @@ Measured from the cause, the latencies are as follows.
    * - conflict or capacity of the snoop unit, a load pipe, the store drain
        or the fill path, device load
      - two cycles after the C2 decision
+   * - error of a load pipe
+     - two cycles after the load's C3, one cycle after its ``LoadReplay``
    * - Cancel
      - two cycles after the Cancel is accepted
    * - device store
@@ -1097,6 +1176,10 @@ node.
      - logic [31:0]
      - valid bytes, all ones for line data, the store's byte enables for a
        WriteDevice
+   * - ``poison``
+     - logic [3:0]
+     - bit w marks word w of the beat (bits 64w+63:64w) as poisoned, for
+       line data; zero for a WriteDevice
 
 .. list-table:: ``fab_dat_in_t``
    :header-rows: 1
@@ -1118,6 +1201,9 @@ node.
    * - ``data``
      - logic [255:0]
      - the 32 bytes of the beat
+   * - ``poison``
+     - logic [3:0]
+     - bit w marks word w of the beat as poisoned, as for outgoing data
 
 ``mesi_e`` encodes ``MesiI`` 0, ``MesiS`` 1, ``MesiE`` 2 and ``MesiM`` 3.
 
@@ -1222,6 +1308,51 @@ The L1 accepts WbAck, DeviceAck and Cancel in every cycle after reset. It
 may hold off a fill beat while its fill buffers are full and accepts it once
 a fill has been installed, which needs nothing from the home node except
 obligation 8.
+
+Poison
+~~~~~~
+
+A poisoned word is a 64-bit word whose data is known to be lost. Line data
+carries one poison bit per word in both directions, so a lost word stays
+marked as it moves between caches and memory. The data bits of a poisoned
+word have no meaning.
+
+Fills install each word with the poison bit of its beat. A load that misses
+and reads a poisoned word of its fill is answered as a hit on a lost word
+(section Data errors): a plain load gets ``LoadError`` with data zero, and a
+transactional load gets ``LoadReplay``, on the response ports like a miss
+response, while its thread aborts with ``CauseError`` and the line address.
+The same holds for a ReadDevice beat
+with a poison bit set on the word of the load.
+
+Every line that leaves the cache with data (WriteBack of a dirty victim,
+WriteClean copy, SnpAckData from the cache or from the write-back buffer) is
+read with each word corrected. A word with a single-bit error is sent
+corrected and unpoisoned. A word that was poisoned, or that has an
+uncorrectable error, is sent with its poison bit set. The write-back buffer
+keeps the poison bits of each entry with its data.
+
+The fill path and the snoop unit report the errors of the lines they send,
+one report per unit and cycle (section Error registers). The report names the
+lowest word of the line with a nonzero syndrome, with its set, way, syndrome
+and line address, and is raised in the cycle after the line is read. Only a
+dirty line that is written back or sent is checked. An eviction of a clean
+line sends nothing and a snoop of a clean line answers without data, so
+neither reads the line's words, and an error in them is not seen.
+
+The home node must keep the poison bits with the data it stores, and return
+them with the fill of every later request. It must clear a word's poison only
+when that word is written unpoisoned.
+
+Not yet built:
+
+* A snoop, eviction or WriteClean copy that finds an uncorrectable word
+  aborts no transaction. Active transactions with R or W on the line are not
+  aborted with ``CauseError``.
+* A clean line with an uncorrectable word is not invalidated. A snoop of it
+  answers as for an invalid line (no data) because clean data is never sent,
+  but the line keeps its state in this cache.
+* No scrub is queued for a corrected word of an evicted or snooped line.
 
 Snoop answers
 ~~~~~~~~~~~~~
@@ -1626,6 +1757,242 @@ cycles, and HELD_BEGINS of t counts the held cycles whose previous cycle was
 not a held cycle of t (one for each BEGIN held, when the core keeps its BEGIN
 presented until it is accepted).
 
+Error protection
+----------------
+
+Tags and data are protected by SECDED codes of the Hsiao type. The state,
+R and W bits, PLRU bits, signatures and every buffer are flops and carry no
+code.
+
+Codes and storage
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 12 52
+
+   * - Code
+     - Payload
+     - Check bits
+     - Stored in
+   * - data
+     - a 64-bit word and its poison bit, 65 bits
+     - 8
+     - the words in the 16 data macros (fakeram_256x128), and the check bits
+       and poison of both words of a row in a check macro
+       (fakeram7_256x32) beside each data macro, at the same row
+   * - tag
+     - the tag, 27 bits (29 in the reduced build)
+     - 7
+     - the tags in the 12 tag register files (fakeregfile_128x64), and the
+       check bits of the 8 ways of a set in one more register file of each
+       of the three copies
+
+Column j of the parity-check matrix is the j-th value of odd weight 3 or
+more over the check width, taken by weight and then by value
+(``DataCodeColumns`` and ``TagCodeColumns`` in ``ewh_pkg``). The check bits
+are the XOR of the columns of the payload bits that are set. A syndrome of
+zero is a clean read, a syndrome equal to one column or to one check bit is a
+single error and is corrected, and every other syndrome is uncorrectable.
+
+A check macro row holds ``chunk_meta_t``, 18 of its 32 bits, with word 0
+(chunk bits 63:0) in bits 8:0 and word 1 in bits 17:9. In each 9-bit field
+bit 8 is the poison bit and bits 7:0 are the check bits. Bits 31:18 are
+written as zero and never read. A tag-check row holds way w's check bits in
+bits 7w+6:7w, and bits 63:56 are unused.
+
+The codeword bit order below is used by ERR_INJECT and by the testbench
+backdoor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 28 58
+
+   * - Code
+     - Codeword bit
+     - Holds
+   * - data
+     - 0 to 63
+     - data bits 0 to 63 of the word
+   * - data
+     - 64
+     - the poison bit
+   * - data
+     - 65 to 72
+     - check bits 0 to 7
+   * - tag
+     - 0 to 26 (0 to 28 reduced)
+     - tag bits
+   * - tag
+     - 27 to 33 (29 to 35 reduced)
+     - check bits 0 to 6
+
+Every data write carries the check bits and poison of the rows it writes,
+encoded by its writer. Every tag write is encoded once in the tag array and
+the same codeword goes to all three copies, under the way mask of the tag.
+Neither the macros nor the check RAMs are reset, so a way or word holds
+anything until it is written.
+
+Tag checks
+~~~~~~~~~~
+
+Each lookup port decodes the tag of every way of its set in C2, beside the
+raw compare. A way counts only when its state is not invalid. The port
+reports the lowest such way with a nonzero syndrome, one report per port and
+cycle, in the cycle after C2 (``ecc_report_t`` with ``tag`` set, ``copy``
+the port, ``set``, ``way``, the syndrome in ``syndrome[6:0]``, and
+``line_known`` set with the line address of the lookup).
+
+A lookup that finds a tag error in any counted way of its set is not used,
+because the way in error may be the one that holds the line
+(``tag_error`` of ``lookup_result_t``). The operation behind it is repeated
+after the way has been scrubbed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operation with a tag error
+     - Outcome
+   * - load, either port
+     - ``LoadReplay`` in cycle t+4, with no R bit set, no PLRU touch, no miss
+       and no abort; the core sends the load again
+   * - store drain (ownership lookup, store write, read-merge-write,
+       WriteClean copy)
+     - no state change and no data write; the operation is retried
+   * - fill install
+     - no install; the line waits in its fill buffer and tries again
+   * - snoop
+     - SnpRetry with no state change; this is not a refusal and uses no
+       budget
+
+Every tag error queues a tag scrub of its way (section Scrubbing). A load
+or snoop that retries on a tag error therefore completes once the scrub has
+rewritten the way, or once the way has been retired. The bound is given in
+section Scrubbing.
+
+Injection
+~~~~~~~~~
+
+An armed injection with TAG clear flips codeword bit FIRST, and bit SECOND
+as well when TWO is set, of word 0 of the lowest-numbered data macro written
+in the first cycle with a data write. Word 0 is bits 63:0 of the chunk that
+the macro holds, so the word flipped is word 2b of the line written to bank
+b. An armed injection with TAG set flips the same bits of the codeword of
+the next tag write, in all three copies. The flip is applied to what is
+stored, so the writer's own value is unchanged. Each array signals the
+injection in the cycle of that write, and the register then clears.
+
+Scrubbing
+~~~~~~~~~
+
+A scrub rewrites a way's tag, or one row of a way's data, with its
+corrected value. The scrub queue takes error reports and holds up to 4
+scrubs, one of them kept for tag scrubs, so that at most 3 are data scrubs.
+It takes at most one report a cycle, tag reports first (control copy, load
+port 0, load port 1), then data reports by reporter index. A report for a
+set, way (and row, for data) already queued is merged with the queued scrub.
+A report that finds no free entry of its kind is counted and logged as usual
+but not queued, because the next read of the word or tag finds the error
+again.
+
+========================  ====================================================
+Report                    Scrub queued
+========================  ====================================================
+tag error, any copy       tag scrub of the set and way
+data error                data scrub of the set, way and row (chunk) of the
+                          word
+========================  ====================================================
+
+Scrubs are operations of the control port and go ahead of the snoop unit,
+the fill path and the store drain when they can proceed. A scrub that cannot
+proceed holds nothing else back, and one that has waited ``ReserveWait``
+cycles reserves its macros like any other agent.
+
+A tag scrub reads the way's tag and check bits from the control copy and
+writes the corrected codeword to all three copies. When the control copy is
+uncorrectable, the scrub reads the way from load port 0's copy, and then
+from load port 1's, taking that port's lookup for one cycle (its
+``load_ready_o`` is low in that cycle). A scrub of a way that is invalid by
+then writes nothing.
+
+A data scrub addresses its row by set and way, not by tag. It reads the
+state flops of the way directly, ignores tag errors and makes no ownership
+or conflict check, so it never aborts a transaction for a conflict, never
+sends a request and never meets a refusal. It reads both words of the row,
+corrects them and writes them back, as a read-merge-write with no store
+data. A scrub of an invalid way writes nothing. A scrub that finds an
+uncorrectable word follows the rules of section Uncorrectable errors.
+
+A fill install writes the tags of all three copies and the data rows of its
+way, so it drops every queued scrub of that set and way. A scrub already
+granted on the same set and way is ordered with the install by the control
+port, so that it never writes back a value read before the install.
+
+Way retirement
+~~~~~~~~~~~~~~
+
+The queue remembers the set, way and row of the last 4 scrubs it has
+completed. An error found again in a way whose tag was scrubbed, or in a row
+that was scrubbed, is taken as a stuck bit, and the way is retired instead
+of being scrubbed again. The retire operation reads the way's tag (corrected
+as for a tag scrub) and the line's 8 words (corrected). A line in M is
+written back with a WriteBack under its corrected tag, each lost word
+poisoned. Every active transaction with an R or W bit on the line aborts
+with ``CauseError`` and the line address. The way is invalidated and its set
+and way enter the retired-way table of 8 entries.
+
+Victim selection never picks a retired way, and the way masks of the
+capacity mode exclude it. A retired way never holds a line again, so its
+tag and data syndromes no longer count. The table is cleared by reset only.
+When the table is full, ERR_STATUS.RETIRE_FULL is set, and a recurring error
+is then scrubbed again, counted and logged, but its way is not retired.
+
+Uncorrectable errors
+~~~~~~~~~~~~~~~~~~~~
+
+The R and W bits of a line decide which transactions abort, and where the
+line's data lives decides what becomes of the line. A transactional load
+that reads a lost word aborts its own thread at once (section Data errors).
+A data scrub that finds an uncorrectable word applies these rules, in the
+cycle after its read, on the state of the way in that cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line state
+     - Outcome
+   * - S, or E without a W bit
+     - every active transaction with R on the line aborts with
+       ``CauseError`` and the line address, and the line is invalidated;
+       the next load refetches it from the home node, so no data is lost
+   * - W of an active transaction
+     - that transaction aborts with ``CauseError``, which invalidates the
+       line, and any other transaction with R on it aborts too; the home
+       node holds the data from before the transaction (WriteClean rule)
+   * - M without W of an active transaction (also W of a committed
+       transaction that is still draining)
+     - the line keeps its place, the lost word is written back poisoned
+       with a clean code and the other word corrected; every active
+       transaction with R on the line aborts with ``CauseError``
+   * - invalid
+     - nothing
+
+A plain load of an uncorrectable word of a clean line is answered with
+``LoadReplay`` instead of ``LoadError``, because the scrub invalidates the
+line and the replayed load refetches it. A plain load of a poisoned word, or
+of an uncorrectable word of a line in M, is answered with ``LoadError``.
+
+A tag whose three copies are all uncorrectable has lost its line address.
+The tag scrub then invalidates the way and aborts every active transaction
+with R or W on it with ``CauseError`` and the address of the access that
+found the error. A clean way loses nothing, because the home node keeps the
+cache on its sharer list as after a silent eviction. A way in M without W of
+an active transaction (or with W of a committed transaction) also sets
+ERR_STATUS.FATAL, because the home node still records the cache as the
+owner of a line whose data is lost.
+
 Registers
 ---------
 
@@ -1653,8 +2020,8 @@ ignore writes.
    * - 0x004
      - VERSION
      - RO
-     - 0x0000_0100
-     - [15:8] major release, [7:0] minor release (release 1.0)
+     - 0x0000_0101
+     - [15:8] major release, [7:0] minor release (release 1.1)
    * - 0x008
      - CONTROL
      - RW
@@ -1687,13 +2054,13 @@ ignore writes.
    * - 0x01C
      - PREDICTOR
      - RW
-     - 0x0000_1005
-     - [2:0] back-off limit K, 2 to 6, [15:8] fall-back threshold of the
+     - 0x0000_1004
+     - [2:0] back-off limit K, 1 to 6, [15:8] fall-back threshold of the
        run, 1 to 255
    * - 0x020
      - HOLD_CAP
      - RW
-     - 0x0000_1000
+     - 0x0000_0200
      - [15:0] longest hold in cycles, 0 to 65,535 (0 holds nothing)
    * - 0x024 + 0x8*t
      - HELD_BEGINS
@@ -1740,31 +2107,185 @@ ignore writes.
      - RO
      - 0
      - with cause disallowed access
+   * - 0x05C + 0x20*t
+     - ABORTS_ERROR
+     - RO
+     - 0
+     - with cause error
+   * - 0x080
+     - ERR_STATUS
+     - W1C
+     - 0
+     - [0] CORRECTED, [1] UNCORRECTED, [2] FATAL, [3] LOG_OVERFLOW,
+       [4] RETIRE_FULL
+   * - 0x084
+     - ERR_IRQ_ENABLE
+     - RW
+     - 0
+     - interrupt enable of each ERR_STATUS bit, at the same position
+   * - 0x088
+     - ERR_LOG
+     - RO, [31] W1C
+     - 0
+     - [0] TAG, [2:1] COPY, [3] UNCORRECTABLE, [4] LINE_KNOWN, [11:5] SET,
+       [14:12] WAY, [17:15] WORD, [25:18] SYNDROME, [31] VALID
+   * - 0x08C
+     - ERR_LOG_LINE
+     - RO
+     - 0
+     - bits [31:0] of the logged line address
+   * - 0x090
+     - ERR_LOG_LINE_HI
+     - RO
+     - 0
+     - [1:0] bits [33:32] of the logged line address
+   * - 0x094
+     - ERR_TAG_CORRECTED
+     - RO
+     - 0
+     - correctable tag errors, saturating
+   * - 0x098
+     - ERR_TAG_UNCORRECTED
+     - RO
+     - 0
+     - uncorrectable tag errors, saturating
+   * - 0x09C
+     - ERR_DATA_CORRECTED
+     - RO
+     - 0
+     - correctable data errors, saturating
+   * - 0x0A0
+     - ERR_DATA_UNCORRECTED
+     - RO
+     - 0
+     - uncorrectable data errors, saturating
+   * - 0x0A4
+     - ERR_INJECT
+     - RW
+     - 0
+     - [0] ARMED, [1] TAG, [2] TWO, [14:8] FIRST, [22:16] SECOND
 
-The counters are 32 bits and wrap. A commit counts at its commit point and an
-abort at its abort cycle. The held counters count in the held cycle (section
-Retry predictor). They sit at 0x024 to 0x030 rather than in the per-thread
-blocks at 0x040, whose one free slot per thread cannot hold both. The STATUS fields of a thread follow its state
-(section Transaction commands), with active and aborted never both set.
+The commit, abort and held counters are 32 bits and wrap. A commit counts at
+its commit point and an abort at its abort cycle. The held counters count in
+the held cycle (section Retry predictor). They sit at 0x024 to 0x030, outside
+the per-thread blocks at 0x040, which are full. The STATUS fields of a thread
+follow its state (section Transaction commands), with active and aborted never
+both set.
 
 An access is answered with PSLVERR, and changes nothing, in these cases:
 
 * a write to a read-only register;
 * a read or write of an offset not in the table, which includes every offset
-  with bits [1:0] nonzero and the gaps at 0x034 to 0x03C, 0x05C and 0x07C
-  to 0xFFC;
+  with bits [1:0] nonzero and the gaps at 0x034 to 0x03C and 0x0A8 to
+  0xFFC;
 * a write to CONTROL, BUDGET, WAY_MASK, PREDICTOR or HOLD_CAP while either
   thread is active;
 * a write to BUDGET whose bits [10:0] are below 16 or above 1,024;
 * a write to WAY_MASK with bits [7:0] or bits [15:8] zero;
-* a write to PREDICTOR whose bits [2:0] are below 2 or above 6, or whose
-  bits [15:8] are zero.
+* a write to PREDICTOR whose bits [2:0] are zero or above 6, or whose
+  bits [15:8] are zero;
+* a write to ERR_INJECT whose FIRST, or whose SECOND with TWO set, is not
+  below the codeword width of the array that TAG chooses (section Error
+  registers).
 
 A read answered with PSLVERR returns zero. Whether a thread is active is
 taken from its state at the start of the access cycle. A write to CONTROL,
 BUDGET, WAY_MASK, PREDICTOR or HOLD_CAP that takes effect is a mode write, and no outer BEGIN
 takes effect in its access cycle (section Transaction commands). A mode write
-therefore always sees both threads outside transactions.
+therefore always sees both threads outside transactions. The error registers
+are not modes. They take writes at any time, also while a thread is active,
+and a write to them is not a mode write.
+
+Error registers
+~~~~~~~~~~~~~~~
+
+Errors found by the SECDED checks of the tag and data arrays are counted and
+logged in the registers at 0x080 to 0x0A4, and can raise ``err_irq_o``. Each
+error is reported by the unit that uses the value, at most once per unit and
+cycle, and one report is one error. Several units can report in one cycle.
+They are ranked as follows, and the log takes the report of the lowest index.
+
+=====  ============================================
+Index  Reporter
+=====  ============================================
+0      load port 0
+1      load port 1
+2      tag lookup of the copy of load port 0
+3      tag lookup of the copy of load port 1
+4      tag lookup of the control-port copy
+5      store drain
+6      fill path
+7      snoop unit
+=====  ============================================
+
+A report raised in cycle n is taken into the counters, ERR_STATUS and ERR_LOG
+at the end of cycle n+1, so a read whose access phase is cycle n+2 or later
+sees it. A write whose access phase is cycle n+1 meets the report in the same
+update, as described below.
+
+Each error counter adds every report of its kind in a cycle, up to eight at
+once. The error counters stop at 2^32-1 and are cleared by reset only.
+
+ERR_STATUS bits are set by reports and cleared by writing 1 to them. A report
+sets CORRECTED when it is correctable and UNCORRECTED when it is not. Every
+report that is not logged sets LOG_OVERFLOW, whether it meets VALID set or
+comes beside the logged report of its cycle. When a write clears a bit in the
+cycle in which a report sets it, the bit stays set. FATAL and RETIRE_FULL are
+not yet built and read zero, because the loss of all three copies of a tag and
+the retired-way table are not part of this release.
+
+``err_irq_o`` is a registered level. It is high in a cycle exactly when
+ERR_STATUS AND ERR_IRQ_ENABLE was nonzero in the previous cycle, and low from
+reset until then. A report in cycle n therefore raises it in cycle n+3 when
+its bit is enabled, and a write of ERR_STATUS or ERR_IRQ_ENABLE in access
+cycle m changes it in cycle m+2. Software clears the interrupt by clearing the
+status bits.
+
+ERR_LOG holds one error while VALID is set. With VALID clear, the first cycle
+with a report loads the fields from the report of the lowest index and sets
+VALID. Writing 1 to bit 31 clears VALID and re-arms the log, and a report
+taken in the cycle of that write is logged, without LOG_OVERFLOW. Writes to
+the other bits of ERR_LOG are ignored. The fields keep their values after
+VALID is cleared.
+
+=============  ===============================================================
+Field          Value
+=============  ===============================================================
+TAG            1 for a tag error, 0 for a data error
+COPY           tag errors: the copy that was read (0 load port 0, 1 load port
+               1, 2 control port); zero for data errors
+UNCORRECTABLE  1 when the error could not be corrected
+LINE_KNOWN     1 when ERR_LOG_LINE and ERR_LOG_LINE_HI hold the line address
+               of the error; with 0 both read zero
+SET, WAY       set and way of the line or tag
+WORD           data errors: the word of the line, 0 to 7 (bits [5:3] of the
+               byte offset); zero for tag errors
+SYNDROME       data errors: the 8-bit syndrome; tag errors: the 7-bit
+               syndrome in [24:18], with bit 25 zero
+=============  ===============================================================
+
+ERR_INJECT flips one or two bits of a codeword as it is written, to test the
+checks. A write with ARMED set arms it. TAG chooses the array (0 data, 1 tag),
+FIRST is the bit flipped, and with TWO set SECOND is flipped as well. Codeword
+bits are numbered from the payload up, then the check bits:
+
+=====  ================================================================
+Array  Codeword bits
+=====  ================================================================
+data   0 to 63 the word, 64 its poison bit, 65 to 72 the check bits
+       (width 73)
+tag    0 to 26 the tag, 27 to 33 the check bits (width 34); in the
+       reduced build of 32 sets 0 to 28 and 29 to 35 (width 36)
+=====  ================================================================
+
+The data array applies an armed injection in the first cycle with a data
+write, to word 0 of the lowest-numbered macro written in that cycle. The tag
+array applies it to the next tag write, in the codeword of the written way in
+all three copies. ARMED reads 1 until the chosen array has applied the
+injection, and clears itself at the end of that cycle. A write with ARMED
+clear withdraws an injection that has not been applied. A write in the cycle
+in which the injection is applied replaces the register. SECOND is stored
+but not checked when TWO is clear.
 
 Performance targets
 -------------------
@@ -1787,10 +2308,12 @@ every counter    each of the 8 counters, in a random order, is loaded and
 Both shapes run under older wins with budgets of 16 and 1,024 cycles,
 against the testbench's home node with fabric latencies of 2 to 10 cycles.
 Commit counts are compared over a fixed window that follows a warm-up of
-5,000 cycles. The window is 60,000 cycles for one counter and 200,000 cycles
-for every counter, and a run in which the lowest thread commits fewer than
-200 transactions in it is not a measurement. Each combination runs on five
-seeds, and its figure is that of the worst seed. The targets are met when,
+5,000 cycles. The window is 60,000 cycles for one counter. Every-counter
+transactions run one at a time, so their window is 1,000,000 cycles at a
+budget of 16 and 1,500,000 cycles at 1,024, and a run in which the lowest
+thread commits fewer than 200 transactions in its window is not a
+measurement. Each combination runs on five seeds, and its figure is that of
+the worst seed. The targets are met when,
 in every run, the lowest thread's commit count is at least 80% of the
 highest and no transaction takes more than 16 conflict aborts. At the end of
 a run every counter holds its starting value plus the number of committed

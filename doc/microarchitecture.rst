@@ -19,24 +19,30 @@ Units
    * - Module
      - Role
    * - ewh_lsu
-     - the two load pipes (ewh_load_pipe) and the macro scheduler
-       (ewh_macro_sched), which accepts loads and grants the control port
-       and the data macros
+     - the two load pipes (ewh_load_pipe, each correcting its word in
+       ewh_load_check) and the macro scheduler (ewh_macro_sched), which
+       accepts loads and grants the control port and the data macros
    * - ewh_tag_array
      - tag macros, state flops, flash commit, abort and release, victim
        selection with tree-PLRU (ewh_plru)
    * - ewh_data_array
-     - the 16 data macros
+     - the 16 data macros and their 16 check macros
    * - ewh_mshr
-     - 16 miss entries, allocation and merging, fabric requests, fill
-       buffers, target responses and CompAck, with the install path
-       (ewh_fill)
+     - 16 miss entries with their targets (ewh_mshr_entries), allocation
+       and merging (ewh_mshr_alloc), fabric requests (ewh_mshr_request),
+       fill buffers (ewh_mshr_fill_buffer), target responses
+       (ewh_mshr_respond) and CompAck (ewh_mshr_comp_ack), with the install
+       path (ewh_fill)
    * - ewh_store_buffer
      - one per thread, 16 entries of one chunk each, merging, forwarding,
        ownership marks, transactional and committed marks
    * - ewh_drain
      - ownership lookups, store writes and WriteClean copies for both store
-       buffers, with the device writes (ewh_device_write)
+       buffers, with the request pick (ewh_drain_pick), the pending copies
+       (ewh_drain_copy), the kept lines (ewh_drain_keep), stage C3
+       (ewh_drain_late, with the correction and encoding of the data it
+       reads and writes in ewh_drain_check) and the device writes
+       (ewh_device_write)
    * - ewh_wb_buffer
      - 8 line entries for WriteBack and WriteClean, snoop lookup
    * - ewh_snoop
@@ -58,6 +64,8 @@ Units
      - mode registers, status and event counters
 
 Shared primitives are ewh_fifo, ewh_rr_arb, ewh_rst_sync and ewh_h3_hash.
+ewh_line_check decodes and corrects the eight words of a line read for the
+fill path and the snoop unit.
 
 Arrays
 ------
@@ -84,6 +92,14 @@ A whole line is read or written in one cycle on the four macros of its
 set[1:0]. A macro's read data appears in the cycle after the read. The
 macros have no byte enables, so a store of a partial chunk is read, merged
 and written back.
+
+Each data macro has a check macro of 256 rows by 32 bits (fakeram7_256x32)
+beside it. The check macro takes the request, write enable and row of its
+data macro, so claims, slots and conflicts are those of the data macros
+alone. Its row holds the check bits and poison of the two words of the data
+row (``chunk_meta_t``). The scheduler multiplexes an agent's meta
+(``line_access_t.meta``) onto ``macro_wmeta`` exactly as it multiplexes the
+data, and the read meta (``macro_rmeta``) appears with the read data.
 
 Tags and state
 ~~~~~~~~~~~~~~
@@ -116,6 +132,18 @@ abort          clears every R bit of t, invalidates every line with W of t
 release        clears every W bit of t after a committed drain
 =============  ========================================================
 
+Each copy has one more register file that holds the 7 check bits of each of
+the 8 ways of a set in bits 55:0 of the set's row. It is read with the tags
+and written on every tag write under the mask of the written way. The tag is
+encoded once, in the cycle of the control update, and all three copies take
+the same codeword. A lookup port decodes the tag and check bits of all 8
+ways where the register files' outputs appear in C2, with the tag written
+in the C1 cycle taken, with its check bits, from the registered update as
+for the compare. The C2 stage thus has one error bit per way. The port's
+report (``report_o``, in the order load port 0, load port 1, control) is
+registered and leaves the array in the cycle after C2. The raw tags still
+drive the compare, so the decoders add no logic to the hit path.
+
 Each set has 7 tree-PLRU bits. Load hits and fill installs touch the way
 they use. For a fill the tree bits of the set are read at the C1 lookup and
 the touches of that cycle are applied in C2. The fill path gives the mask of
@@ -125,6 +153,62 @@ every subtree without one. With no evictable way the victim is reported
 invalid. Beside the victim the array reports, per thread, whether the thread
 holds a W bit in a candidate way (``candidate_write_o``), which the fill
 path needs for the capacity rule.
+
+Error injection and backdoor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both arrays take the injection register's request (``ecc_inject_t``) and
+answer with a done pulse in the cycle they apply it. The data array applies
+a request with ``tag`` clear in the first cycle in which any macro is
+written. It isolates the lowest written macro with a lowest-set-bit mask of
+the write enables and XORs the chosen codeword bits into bits 63:0 of the
+write data, the poison bit and the check bits of word 0 of that row. The
+tag array applies a request with ``tag`` set to the next tag write and XORs
+the chosen bits into the codeword after the encoder, ahead of the write data
+of all three copies and of the registered bypass. The decoded bit masks come
+from the register fields alone, so only an AND and an XOR sit on the write
+data path.
+
+The behavioural models behind ``ewh_sram_1rw`` and ``ewh_regfile_1r1w``
+have backdoor functions for the testbench, outside synthesis:
+``backdoor_flip``, ``backdoor_stick`` (the bit keeps its value through
+every write until ``backdoor_release``) and ``backdoor_read``, each by row
+and bit. ``dv/tb/ewh_backdoor.svh`` is included in the testbench top and
+maps calls by meaning onto the models: ``backdoor_data_flip``,
+``backdoor_data_stick`` and ``backdoor_data_release`` by core, set, way,
+word of the line and codeword bit, ``backdoor_line_flip`` and
+``backdoor_line_stick`` by core and line address, ``backdoor_tag_flip``,
+``backdoor_tag_stick`` and ``backdoor_tag_release`` by core, copy, set, way
+and codeword bit, and ``backdoor_data_code`` and ``backdoor_tag_code`` to
+read a whole codeword. The tests call them as ``ewh_tb_top.backdoor_*``.
+
+Code proofs
+~~~~~~~~~~~
+
+SymbiYosys proves each code at its full width (``formal/secded_data.sby``,
+``formal/secded_tag.sby`` and ``formal/secded_tag_reduced.sby``, run by
+``make formal``). The payload and two distinct codeword bit positions are
+left free, and each proof is unbounded, by k-induction of depth 2. The
+encoder's codeword decodes with a zero syndrome, the payload unchanged and
+neither flag set. Every single flip is corrected (payload
+restored, corrected set, uncorrectable clear), and every double flip is
+detected (uncorrectable set, corrected clear). The properties are the same
+in the Verilator run (``sim_secded``), which draws random payloads and bit
+pairs of all three codes. The unit test ``dv/unit/secded`` checks every
+single and double flip of 203 data and 202 tag payloads against a code that
+it builds itself, at the full and at the reduced tag width.
+
+The run times below were measured once each with ``formal/run.sh`` on the
+8-core build machine while it was shared with other jobs, at a load average
+of about 40. The sby time limit is 1,200 s.
+
+===========================  ==========  ============  ==============
+Proof                        Codeword    Solver        Wall-clock time
+===========================  ==========  ============  ==============
+secded_data                  65 + 8      bitwuzla      23 s
+secded_tag                   27 + 7      bitwuzla      5 s
+secded_tag_reduced           29 + 7      bitwuzla      5 s
+===========================  ==========  ============  ==============
 
 Load pipeline
 -------------
@@ -142,16 +226,18 @@ C1       tag-copy read for the set (not for device loads), store-buffer
 C2       tag compare on the live state, update clash and local conflict
          decision, R bit set for a transactional hit, PLRU touch, macro
          read, refusal take or release
-C3       macro output, alignment, forwarding merge, miss request to the
-         MSHR file (accepted or refused in the same cycle)
+C3       macro output, correction of the load's word, alignment,
+         forwarding merge, miss request to the MSHR file (accepted or
+         refused in the same cycle)
 C4       registered response (data, replay, or a miss response)
 =======  ==============================================================
 
 The macro scheduler computes ready at C0 from both ports' addresses. A
 precedence flop toggles every cycle, and the port without precedence yields
 when both ports would be accepted on one macro with different chunks. A
-macro that a waiting agent reserves for this cycle, or that was granted last
-cycle for an agent's second slot, drops the ready of a load that needs it.
+macro that a waiting agent has reserved, or that was granted last cycle for
+an agent's second slot, drops the ready of a load that needs it. Both come
+from flops, so ready depends on no agent's request of the same cycle.
 A macro claimed at C0 is used at C2, so an accepted load never loses its
 data slot.
 
@@ -164,6 +250,22 @@ thread (section Kept lines). In each case it neither sets R nor returns
 data. Every transactional load carries its thread's abort epoch, and
 a load whose thread aborts, or whose epoch is no longer current, is dropped
 at the next stage.
+
+In C3, ewh_load_check selects the load's word (address bit 3) from the
+macro's chunk and its poison and check bits from the companion check macro,
+decodes it and aligns the corrected word. Only that word is decoded, so the
+path from the macro output to the response flops gains one decoder and no
+more. The word is used when the load returns data from a hit and its own
+store buffer does not supply all its bytes. A used word that is poisoned or
+uncorrectable turns a plain load's response into ``LoadError`` with data
+zero, and a transactional load's into ``LoadReplay`` with an abort request
+of cause error for its own thread. That request is registered with the C2
+decisions of the same cycle, so it reaches the transaction manager in C4,
+and it replaces a C2 abort of the same thread because error ranks first.
+``ewh_lsu`` merges the two ports' requests with the same rank. A used word
+with a nonzero syndrome is reported from a register in C4 on the port's
+``ecc_report_o`` (``ReportLoad0`` and ``ReportLoad1`` of ``ecc_reports`` in
+ewh_l1d), with the set, way, word of the line, syndrome and line address.
 
 A miss response from the MSHR file is taken in a cycle in which the port's
 C3 holds nothing that answers, and is driven in the next cycle. A load in C3
@@ -234,7 +336,12 @@ cycle. Without a reservation the snoop unit goes first, then the fill path,
 then the drain. An agent that has waited ``ReserveWait`` cycles reserves its
 first-slot macros, which holds off loads to them and grants to the other
 agents until it is served. When several agents have waited, the same order
-applies. Agents drive zero outside their granted stages and the top level
+applies. The reservation is registered at the end of the cycle in which the
+wait reaches ``ReserveWait``, with the macros the agent asked for in that
+cycle. An agent whose request changes macros while it waits can miss one
+more grant, and its new macros are reserved from the next cycle. A
+reservation whose agent has withdrawn its request still holds off loads for
+that cycle but no other agent's grant. Agents drive zero outside their granted stages and the top level
 ORs them, with assertions that at most one agent drives at a time.
 
 Every state, R and W update of the control port is made in C2, and only one
@@ -277,8 +384,9 @@ ownership lookup   tag port only, for the oldest entry neither owned nor
                    C3 (section Ownership misses).
 store write        for the head entry once its line is owned. The line
                    becomes M. A full chunk is written in C2. A partial chunk
-                   is read in C2, merged and written in C3. A line that was
-                   lost since the lookup sends the entry back to a lookup.
+                   is read in C2, corrected, merged and written in C3. A
+                   line that was lost since the lookup sends the entry back
+                   to a lookup.
 copy               claims the four macros of the line in its first slot. In
                    C2 an M line without the thread's W bit is read, becomes
                    E and gets W, and the read data is pushed to the
@@ -296,6 +404,21 @@ W and signature. A transactional store write needs no check, because the W
 bit already keeps the other thread out. Every operation carries its
 thread's abort epoch, and a write of an older epoch or in an abort cycle is
 dropped.
+
+The drain encodes every chunk it writes. The two words of a full chunk are
+encoded in C2 with poison clear. In C3, ewh_drain_check in ewh_drain_late
+decodes the eight words of the line from the four macros of its set[1:0],
+which serves both the read-merge-write and the WriteClean push. A read-merge-write takes the
+two corrected words of its chunk, merges the store's bytes and encodes both
+words again. A word whose 8 bytes the store covers is written unpoisoned,
+and any other keeps its poison, an uncorrectable word counting as poisoned.
+The push carries the eight corrected words and their poison, an
+uncorrectable word again counting as poisoned. Only one operation is in C3
+in a cycle, so the drain raises at most one report a cycle, for the lowest
+word of the chunk or line with a nonzero syndrome. It leaves from a register
+in the next cycle on ``ecc_report_o`` (``ReportDrain``). The C3 path of a
+read-merge-write now runs from the macro output through a decoder, the
+merge and an encoder to the macro's write data, and has not been timed.
 
 Device stores leave the head of a buffer through ewh_device_write, one at
 a time, as a WriteDevice with ID 24 plus the thread and one data beat, and
@@ -461,7 +584,30 @@ C2          hit way or victim, conflict check of a transactional ReadUnique
             install, state update, dirty victim read, signature insert in
             spill mode
 C3          fill write, WriteBack push of a dirty victim, aborts raised
+C4          error report of the victim read
 ==========  ==============================================================
+
+Each fill buffer keeps the poison bits of its beats beside the data. The
+fill write encodes all eight words of the line in C3, from the buffer's flops,
+and writes each word's poison and check bits into the check macros with it.
+The dirty victim read in C2 returns in C3, where ewh_line_check decodes the
+eight words in parallel. The corrected data and the poison bits (the stored
+poison, or an uncorrectable word) go straight into the WriteBack push. The
+lowest word with a nonzero syndrome is reported from a register in C4 with
+the victim's set, way and line. A clean victim is not read, so it is not
+checked.
+
+The decoders sit between the macro outputs and the write-back buffer's entry
+flops. The same path also reaches the snoop unit's data register when a snoop
+of the victim line meets the push in that cycle, so it is one of the longer
+paths of C3.
+
+A response register takes the poison bit of the word that its target reads.
+A target that reads a poisoned word gets no data. A plain target is answered
+``LoadError``, and a transactional one ``LoadReplay``. In the latter case the
+thread's abort with cause error and the entry's line leaves from a register
+beside the response, with the entry's epoch. It ranks ahead of a Cancel and
+of the fill path's aborts of the same thread in the same cycle.
 
 The installed line takes the granted state, R for live transactional load
 targets and W for a live transactional ownership target. Targets are then
@@ -520,6 +666,10 @@ answers from a valid cache line it raises ``wb_cached_o``, and every entry of
 the line is marked stale. A stale entry never supplies data, but every entry
 is still sent.
 
+Each entry keeps the eight poison bits of its line beside the data, pushed
+already corrected by the fill path or the drain. The beats of an entry and a
+snoop lookup carry them unchanged.
+
 Snoop pipeline
 --------------
 
@@ -575,6 +725,10 @@ The decision in C2 is made in this order.
 * A line whose losing holder had W is treated as invalid. A valid M line is
   answered with its data, taken from the macros in C3, and an invalid line
   with the write-back buffer's data when it has an entry.
+* The M line's words are corrected in C3 by ewh_line_check before the data
+  register, and a word that was poisoned or is uncorrectable is sent with its
+  poison bit set. The lowest word with a nonzero syndrome is reported from a
+  register in C4. An S or E line sends no data and is not checked.
 * SnpUnique invalidates the line and clears its R and W bits. SnpShared
   makes E and M lines S.
 
@@ -624,8 +778,10 @@ ABORT and of the eighth BEGIN in the same way. The abort pulse is the OR of
 the requests of an active thread whose epoch equals the thread's, so it
 comes from flops through one 3-bit compare, and the flash clear, the
 store-buffer discard, the kills in the pipes and the MSHR dead marks all
-follow it. The requests are ranked by cause code, the first source winning
-a tie, in parallel with the pulse. ``abort_winner_tx_o`` follows the winner
+follow it. The requests are ranked in parallel with the pulse, cause error
+first and then by cause code, the first source winning a tie. An error
+abort keeps its line address, like conflict, capacity and disallowed
+access. ``abort_winner_tx_o`` follows the winner
 flag of the reported conflict. A command accepted in the abort cycle, or
 acting in it, is answered with the abort. After an ABORT or eighth BEGIN has
 acted the command ready stays low for one cycle, so the abort cycle answers
@@ -648,7 +804,8 @@ The decision and abort cycles of each source can be found on these signals
    * - ``u_snoop.abort_o[t].valid``
      - snoop decision + 1 (the snoop's C3)
    * - ``u_lsu.g_port[p].u_load_pipe.abort_o[t].valid``
-     - load decision + 1 (the load's C3), ``u_lsu.abort_o`` merges both ports
+     - load decision + 1 (the load's C3), or the load's C4 for cause error,
+       ``u_lsu.abort_o`` merges both ports
    * - ``u_drain.abort_o[t].valid``
      - drain decision + 1 (the operation's C3)
    * - ``u_mshr.u_fill.abort_o[t].valid``
@@ -919,6 +1076,16 @@ interrupt, a predictor mode of 0 or an abandoning ACK clears the units and
 the cap. ``begin_hold_o`` is the hold masked by the mode and by
 ``interrupt_i`` of the same cycle, so an interrupt lets the BEGIN through in
 the cycle it is raised.
+
+The reset values of the back-off limit (K of 4) and of the cap (512 cycles)
+keep a hold near the length of one competing transaction, because a thread
+that has lost often already carries the oldest timestamp and will win once
+it begins again. A hold that grows with the run instead lets the thread that
+has just committed run unopposed while every loser waits, and the same
+thread keeps winning. With the unit of the every-counter workload, about 200
+cycles, most draws after the second abort of a run reach the cap. A smaller
+K lets more draws fall short of the winner's transaction, which adds
+conflict aborts at a budget of 16.
 
 Held cycles and held BEGINs are single-cycle pulses to ewh_apb_regs, which
 counts them beside the commit and abort counters. The module's assertions

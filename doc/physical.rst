@@ -3,9 +3,11 @@ Physical design
 
 ewh_l1d is synthesized and laid out with the OpenROAD flow scripts on the
 ASAP7 PDK, at one clock of 320 MHz. The 16 data RAMs map to fakeram_256x128
-macros and the 12 tag register files to fakeregfile_128x64 macros. The RAM
-wrappers select the macros when ``EWH_ASAP7_MACROS`` is defined, so every
-other build keeps the behavioural models. Synthesis and layout use one flow
+macros, their 16 check RAMs to fakeram7_256x32 macros, and the 12 tag
+register files and 3 tag-check register files to fakeregfile_128x64 macros,
+47 macros in all. The RAM wrappers select the macros when
+``EWH_ASAP7_MACROS`` is defined, so every other build keeps the behavioural
+models. Synthesis and layout use one flow
 configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``).
 
@@ -14,8 +16,8 @@ Running the flow
 
 make synth and make pnr run the flow's own makefile with its work folders
 under ``BUILD`` (``build/syn`` by default). ``FLOW_HOME`` must point to the
-flow. make cells, make layouts, make gate and make gate-smoke are targets of
-``syn/Makefile`` only, so they are run as, for example, ``make -C syn gate``.
+flow. make cells, make layouts, make gate, make gate-smoke and make
+gate-smoke-rtl are targets of ``syn/Makefile`` only, so they are run as, for example, ``make -C syn gate``.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +28,7 @@ flow. make cells, make layouts, make gate and make gate-smoke are targets of
    * - make synth
      - Yosys synthesis of the full-size ewh_l1d with the macros, then
        OpenSTA on the synthesized netlist at the slow corner (WC Liberty
-       files and the two macro Liberty files). The timing report is
+       files and the three macro Liberty files). The timing report is
        ``ewh_l1d_synth_wc.rpt`` in ``BUILD``. It lists the worst paths, the
        worst and total negative slack, and the failing endpoints counted by
        unit. make synth ends with make cells.
@@ -53,8 +55,10 @@ flow. make cells, make layouts, make gate and make gate-smoke are targets of
    * - make gate
      - the reset check of one netlist under Icarus (Gate-level check, below)
    * - make gate-smoke
-     - top-level tests with the ewh_l1d netlist in the testbench
-       (Gate-level check, below)
+     - a directed program on the ewh_l1d netlist under Icarus (Gate-level
+       check, below)
+   * - make gate-smoke-rtl
+     - the same program on the RTL under Verilator
 
 A single unit is laid out with, for example,
 ``make pnr PNR_UNITS=ewh_store_buffer``.
@@ -85,7 +89,7 @@ Flow configuration
      - ``-DEWH_ASAP7_MACROS -DSYNTHESIS``, and ``-DEWH_REDUCED`` with
        ``REDUCED=1``
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - fakeram_256x128 and fakeregfile_128x64
+     - fakeram_256x128, fakeram7_256x32 and fakeregfile_128x64
    * - ``CORNER``, ``CORNERS``
      - WC, then WC and BC, each with the NLDM standard-cell files and the
        macro Liberty files
@@ -153,10 +157,10 @@ block can also be built with 32 sets and 8 MSHR entries. Defining
 package. Every other size and every port width is unchanged, and the tag
 field grows to 29 bits.
 
-The reduced data RAMs have 64 rows and the reduced tag register files 32
-rows. With ``EWH_ASAP7_MACROS`` they still map to fakeram_256x128 and
-fakeregfile_128x64, with the upper rows unused, so the macro count is that of
-the full-size block.
+The reduced data and check RAMs have 64 rows and the reduced tag and
+tag-check register files 32 rows. With ``EWH_ASAP7_MACROS`` they still map to
+fakeram_256x128, fakeram7_256x32 and fakeregfile_128x64, with the upper rows
+unused, so the macro count is that of the full-size block.
 
 The make variable ``REDUCED=1`` selects the reduced build. It is passed on by
 the top-level makefile, and the results are placed in build folders of their
@@ -617,6 +621,41 @@ predate the command register of ewh_tx_mgr.
        buffering, 14bc6f1
      - -28.2 (1 failing endpoint)
      - make synth
+   * - ewh_l1d cells after synthesis, 26b8bb2
+     - 382,196
+     - make synth
+   * - ewh_l1d cell area after synthesis, 26b8bb2
+     - 72,301.2
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 26b8bb2
+     - 1 h 7 min 1 s and 1.64 GB, beside test builds, equivalence runs and
+       layouts of other work
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       26b8bb2
+     - -20,004.6 (8,494 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 26b8bb2
+     - +111.9 (no failing endpoint)
+     - make synth
+   * - ewh_l1d cells after synthesis, with error protection, ee67f5d
+     - 419,824
+     - make synth
+   * - ewh_l1d cell area after synthesis, with error protection, ee67f5d
+     - 83,250.7
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, ee67f5d
+     - 27 min 31 s and 1.77 GB, beside test runs and a layout
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       ee67f5d
+     - -22,503.9 (8,662 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, ee67f5d
+     - +153.8 (no failing endpoint)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -733,6 +772,16 @@ layout of 9afa7e3 ran with the flow's default of 8 threads, the others with
      - no violation after global routing
      - 12,615 violations after the first detailed-routing iteration
      - stopped by hand (Misses, below)
+   * - ewh_store_buffer
+     - 8473b24
+     - 32,454
+     - 4,150 at 28 % utilization after placement
+     - +5.0 at WC after global routing
+     - no violation after global routing
+     - no overflow in global routing, 0 violations at 20 % of the first
+       detailed-routing iteration
+     - not finished, detailed router killed by the kernel at 10.0 GB
+       (Misses, below)
    * - ewh_wb_buffer
      - f900bf8
      - 39,563
@@ -777,10 +826,12 @@ unbuffered reset net are left to the layout and are not reported.
 Timing closure
 --------------
 
-The block does not meet 320 MHz. The first synthesis ran on the RTL before
-the changes below (flat mapping had not finished, so it used the
-hierarchical setting). Its netlist, timed with the buffering step that make
-synth now runs, gave a worst slack of -1,760.0 and a total of -13,180,489.6
+After pre-placement buffering the block meets 320 MHz at the slow corner on
+commit 26b8bb2 (end of this section). It is not placed or routed as a whole,
+so wire delay after placement is not measured. The first synthesis ran on
+the RTL before the changes below (flat mapping had not finished, so it used
+the hierarchical setting). Its netlist, timed with the buffering step that
+make synth now runs, gave a worst slack of -1,760.0 and a total of -13,180,489.6
 over 21,490 endpoints. Every unit's
 worst path started in the snoop unit's C2 stage and ran through the H3 hash
 of the signature lookup, the abort ranking of ewh_tx_mgr and the abort's
@@ -938,22 +989,44 @@ that of an earlier tree, no endpoint fails either. The worst path, +84.1,
 runs from the drain's C2 thread register through the kept-line compare to
 the drain's C1 register.
 
-On commit 14bc6f1, the RTL of this tree, the drain keeps its line until the
-store is written, an older entry can take a kept line over, and a drain
-operation makes no decision in a holder's abort cycle. One endpoint fails
-after pre-placement buffering, load_req_ready_o[0] at -28.2. The path starts
-at the drain's C2 thread register, passes through the store buffer of that
-thread and back into the drain's write decision, and ends in the macro
-scheduler's ready for load port 0, an output with 625 of output delay. It is
-not fixed in this tree.
+On commit 14bc6f1 the drain keeps its line until the store is written, an
+older entry can take a kept line over, and a drain operation makes no
+decision in a holder's abort cycle. One endpoint fails after pre-placement
+buffering, load_req_ready_o[0] at -28.2. The path starts at the drain's C2
+thread register, which selects the line that the store buffer of that thread
+skips for its next ownership lookup. It returns into the drain's choice
+between a head write and a lookup, and the chosen write's macro reached the
+macro scheduler's reservation and the ready of load port 0, an output with
+625 of output delay.
+
+The scheduler now registers its reservation, with the first-slot macros that
+the waiting agent asked for in the cycle its wait reached ``ReserveWait``
+(Microarchitecture, section Control port). The load-port ready then depends
+only on flops, the load addresses and the holds of waiting miss responses,
+and no drain operation takes an extra cycle. On commit 26b8bb2 no endpoint
+fails after pre-placement buffering (make synth). The worst path, +111.9,
+runs from a load pipe's registered abort to the requested flags of the
+store buffer of thread 0. A timing run of the same netlist after the same
+buffering, asked for the two load-port ready outputs, gives +1,480.6 for
+load_req_ready_o[0] and +1,506.7 for load_req_ready_o[1], both from the load
+address inputs.
+
+Commit ee67f5d adds the SECDED checks: the load ports correct the word of a
+load in C3, the drain corrects the row of a read-merge-write between its read
+and its write, the fill path and the snoop unit correct each word of a line
+they send, and each tag lookup port decodes the tags of its set. Its make
+synth leaves no failing endpoint after pre-placement buffering (+153.8). The
+worst path runs from a load pipe's registered abort to the target flops of
+the MSHR entries. The check macros and tag-check register files add 19
+macros, and the block grows by 37,628 cells to 419,824.
 
 Gate-level check
 ----------------
 
 The gate-level targets simulate one netlist with the platform's RVT cell
-models, its empty filler and tap models, and behavioural models of the two
-macros with the macro port names (``syn/fakeram_256x128.sv`` and
-``syn/fakeregfile_128x64.sv``). ``GATE_UNIT`` names the unit and
+models, its empty filler and tap models, and behavioural models of the three
+macros with the macro port names (``syn/fakeram_256x128.sv``,
+``syn/fakeram7_256x32.sv`` and ``syn/fakeregfile_128x64.sv``). ``GATE_UNIT`` names the unit and
 ``GATE_NETLIST`` the netlist, by default the unit's routed ``6_final.v``.
 The targets are outside CI. The platform's own Verilog model of
 fakeregfile_128x64 has the ports of the one-port RAM, so it cannot be used.
@@ -973,31 +1046,88 @@ are load_rsp_o, tx_rsp_o, fab_req_o, fab_rsp_out_o, fab_dat_out_o and
 apb_prdata_o (checked during the access phase of a read). For ewh_apb_regs
 (with ewh_age_fair in RTL), ewh_store_buffer and ewh_tx_mgr, make gate then
 runs make gate-test, which builds the unit testbench with the netlist under
-Verilator and requires every test to pass.
-
-make gate-smoke runs top-level tests (``GATE_TESTS``, by default smoke, with
-the seed of ``dv/tests/tests.list``) with every ewh_l1d of the testbench
-replaced by the netlist, and needs ``GATE_UNIT=ewh_l1d``. The testbench is
-built with ``EWH_GATE`` defined, which leaves out the refusal-tracker
-checks, the cover points and the probes of the hazard tests, because they
-read signals inside the RTL hierarchy. Every other check of the testbench
-runs. Verilator is two-state, so these runs check function only, and each X
-of a macro model becomes a random value. The C++ of a netlist is compiled
+Verilator and requires every test to pass. The C++ of a netlist is compiled
 without optimization, because the optimized build of the ewh_l1d netlist
-does not finish within hours.
+did not finish within hours.
 
-With ``GATE_ONE=1`` only core 0 runs the netlist and the other three cores
-run the RTL. ``syn/gate_one.py`` gives every module of the netlist the
-prefix ``gate_``, renames the RTL top to ``ewh_l1d_rtl`` and writes a
-wrapper named ewh_l1d with the netlist's ports, which instantiates one of
-the two by its parameter ``Gate``. The testbench sets ``Gate`` for core 0
-when ``EWH_GATE_ONE`` is defined. The same checks are left out as with
-every core on the netlist. ``REDUCED=1`` builds the RTL and the testbench
-with ``EWH_REDUCED``, which a netlist of the reduced build needs.
+make gate-smoke runs a directed program on the ewh_l1d netlist under Icarus,
+from X, and needs ``GATE_UNIT=ewh_l1d``. The testbench
+(``syn/gate_smoke_tb.sv``) drives the core ports of one ewh_l1d and plays
+the home node for exactly the messages that the program causes. Its expected
+values are written in the program and follow from the Interface chapter.
+Everything runs on thread 0, with core ID 5 and a time base that counts
+cycles from zero. Until a line is written back or snooped, the home node's
+memory holds at each byte address the exclusive or of address bits [7:0]
+and [15:8].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Step
+     - Program and checks
+   * - registers
+     - ID and VERSION are read. CONTROL is written with way masks on and
+       WAY_MASK with 0xFE01, and both are read back. Thread 0 then fills
+       way 0 only, so each of its fills replaces the line of its set.
+   * - miss, hit
+     - A load of line 0x1000 sends ReadShared, is filled with E, sends
+       CompAck and returns the home node's bytes. Two loads of the line then
+       hit on the port that accepted them, 4 cycles after acceptance.
+   * - partial store
+     - A store of bytes 4 to 7 of the first chunk, with the other 12 data
+       bytes not enabled, is written without a fabric message, and a hit
+       returns the merged bytes.
+   * - eviction
+     - A load of line 0x3000, in the same set, is filled with S and evicts
+       the dirty line. Its WriteBack carries a write-back buffer ID and two
+       beats with the stored bytes and is answered with WbAck. A load of
+       line 0x1000 then misses and reads the written-back bytes from the home
+       node.
+   * - snoop
+     - A second store makes the line M, and SnpUnique is answered
+       SnpAckData with two snoop beats that hold both stores. A load of the
+       line then misses and reads the snooped bytes.
+   * - commit
+     - BEGIN is answered after 2 cycles at depth 1. A store to the absent
+       line 0x2040 sends a transactional ReadUnique with the timestamp of the
+       BEGIN's effect cycle. A load of the stored bytes is forwarded from the
+       store buffer as a hit, COMMIT is answered at depth 0, and a hit after
+       the drain returns the committed bytes.
+   * - abort
+     - BEGIN, a store to the absent line 0x4080 and its ReadUnique, then
+       ABORT with code 0x5A, answered 3 cycles after acceptance with
+       TxAborted, cause explicit, the code and one consecutive abort. ACK is
+       answered TxOk, the store buffer is empty, and a load of the line
+       misses and reads the home node's bytes.
+   * - counters
+     - COMMITS and ABORTS_EXPLICIT of thread 0 read 1, and ABORTS_CONFLICT
+       of thread 0, COMMITS of thread 1 and STATUS read 0.
+
+Every check prints its expected and seen value. From 4 cycles after reset
+every valid and ready output must be known, and when the program ends it
+must have taken every message of the block. A watchdog fails the test when
+the program has not ended within 3,000 cycles. The last line is ``gate
+smoke: PASS`` or ``gate smoke: FAIL``, and a failure ends vvp with a
+non-zero exit status. make gate-smoke prints the wall-clock time and peak
+memory of the Icarus compile and of the run. Icarus runs the cell models
+without delays, so the run checks function and the X of the macro models
+and of flops without reset, not timing.
+
+make gate-smoke-rtl runs the same program on the RTL under Verilator, with
+``EWH_REDUCED`` when ``REDUCED=1``, so that the program and its expected
+values are known to pass before a netlist is simulated.
+
+The top-level testbench of dv is not run on a netlist. Its Verilator build
+with the reduced netlist in place of one core did not finish on this
+machine. On the 9afa7e3 netlist it was still in verilation after 40 minutes
+at 8.1 GB, and on the 021d6db netlist it was stopped twice at 3.1 GB when
+the available memory fell below 4 GB. The build with the full-size netlist
+in every core was stopped after 25 minutes at 7.3 GB.
 
 The netlist and the testbench must come from one commit, because the ports
-follow the package. The runs below were made in a checkout of the commit
-that was synthesized, with the gate-level targets of this revision.
+follow the package. The runs below were made with the gate-level targets of
+this revision, on netlists of the commit named.
 
 .. list-table::
    :header-rows: 1
@@ -1029,13 +1159,6 @@ that was synthesized, with the gate-level targets of this revision.
        fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
        port, all with their valid at 0. tx_rsp_o and apb_prdata_o are
        known.
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
-     - the same
-     - not finished: the Verilator build was stopped after 25 minutes of
-       verilation at 7.3 GB, still before the C++ compile, because two
-       layout runs on the same machine left less than 1 GB free. The
-       build of the ewh_store_buffer netlist (32,447 cells) takes 4
-       minutes, and the ewh_l1d netlist is 11 times larger.
    * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
      - ewh_l1d of make synth REDUCED=1, 296,583 cells with the 28 macros,
        commit 021d6db
@@ -1047,29 +1170,54 @@ that was synthesized, with the gate-level targets of this revision.
      - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
        fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
        port, all with their valid at 0
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_ONE=1 REDUCED=1 GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
-     - the same, core 0 only, built against the RTL and tests of 021d6db
-       with the gate-level targets and testbench of 9afa7e3
-     - not finished: started twice, and both Verilator builds were
-       stopped in verilation, at 3.1 GB and with no error, after 27 and
-       9 minutes, when the available memory of the shared machine fell
-       below 4 GB
    * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
      - ewh_l1d of make synth REDUCED=1, 301,409 cells with the 28 macros,
        commit 9afa7e3
      - passed: every output other than the six payloads known 4 cycles
        after reset, and no payload field X while its valid is high (3 min
        8 s and 3.4 GB under Icarus)
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_ONE=1 REDUCED=1 GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v BUILD_JOBS=2 JOBS=2``
-     - the same, core 0 only
-     - not finished: the Verilator build was still in verilation after
-       40 minutes, at 8.1 GB, when this was written (Misses, below)
-
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth REDUCED=1, 301,659 cells with the 28 macros,
+       commit 8473b24
+     - passed: every output other than the six payloads known 4 cycles
+       after reset, and no payload field X while its valid is high (1 min
+       4 s under Icarus)
+   * - ``make -C syn gate-smoke-rtl REDUCED=1``
+     - none, the reduced RTL of 8473b24 under Verilator
+     - passed: 210 checks in 293 cycles
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth REDUCED=1, 301,659 cells with the 28 macros,
+       area 62,713.9, commit 8473b24 (synthesis 23 min 14 s)
+     - passed: 210 checks in 293 cycles, each step in the same cycle as on
+       the RTL. The Icarus compile took 37 s at 3.4 GB and the run 1 min
+       15 s at 1.2 GB. With other jobs loading the machine (load average
+       above 40 on 8 cores), earlier runs on this netlist took up to
+       11 min 21 s to compile and 3 min 17 s to run.
+   * - the same, on a copy of that netlist with one cell changed by sed
+     - the inverter that drives bit 0 of the response depth in the
+       ewh_tx_mgr of thread 0 (cell ``_1963_``) replaced by BUFx2
+     - failed as required: the five depth checks of BEGIN, COMMIT, ABORT
+       and ACK mismatch (5 errors in 210 checks), exit status 1
+   * - the same
+     - the AO22x1 that drives bit 3 of the response register in the load
+       pipe of port 0 (cell ``_16747_``) replaced by AOI22xp5
+     - failed as required: bit 2 of byte 0 is inverted in the data of the
+       7 loads answered on port 0, hits and misses (7 errors in 210
+       checks), exit status 1
 Misses
 ------
 
-ewh_store_buffer is recorded as a miss after two attempts and is not laid
-out again. Both attempts were stopped by hand in detailed routing to free
+ewh_store_buffer was laid out a third time on 8473b24, at 28 % utilization
+and a placement density of 0.45 (syn/config.mk). Global routing used 19 % of
+the routing resources (37 % on M2, 36 % on M3) with no overflow, and setup
+and hold were met after its timing repair (+5.0 at WC). The detailed router
+reported no violation at 10 % and 20 % of its first iteration, against
+12,239 after the whole first iteration at 40 %, but it had reached 8.5 GB
+after 4.4 minutes and was killed by the kernel's out-of-memory handler at
+10.0 GB, 17 minutes into the step, while test builds and a synthesis ran on
+the same machine. So this run gives no routed result either.
+
+The two earlier attempts are recorded as a miss. Both attempts were stopped by hand in detailed routing to free
 memory for test runs, so the timing log that make layouts reads was never
 written. The layout of 021d6db ran with ``NUM_CORES=4`` on a machine shared
 with test and synthesis runs (load average about 24 on 8 cores). Global
@@ -1145,11 +1293,7 @@ the same cause as the 3,098 hold endpoints that ewh_store_buffer showed
 under the ideal clock, which are gone with the reference flop, but the unit
 has not been laid out with the reference flop.
 
-make gate-smoke has not passed on any netlist, so the requirement that the
-synthesized netlist passes one top-level test is not met yet. The Verilator
-build of the reduced netlist with core 0 only holds about 3.1 GB for the
-first 30 minutes of verilation on a shared machine and then grows (8.1 GB
-after 40 minutes on the 9afa7e3 netlist). It is stopped when the available
-memory falls below 4 GB, so that it cannot starve the layout and test runs.
-None of the builds reached the C++ compile, so whether the GATE_ONE option
-builds without error is not known. No laid-out netlist has been simulated.
+The netlist has passed one directed program only (make gate-smoke on the
+reduced netlist of 8473b24). The top-level tests of dv have not run on any
+netlist, the full-size netlist has not run the program, and no laid-out
+netlist has been simulated.
