@@ -531,6 +531,67 @@ the cache.
 The WriteClean copy of a line that was dirty before BEGIN corrects every word
 and sends each lost word poisoned (section Fabric interface).
 
+An uncorrectable word in a valid line also aborts the transactions that hold
+the line. A word counts where one of these operations uses it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Operation
+     - Words used
+     - Abort cycle
+   * - load hit accepted in cycle t, either port, answered with data,
+       ``LoadError`` or the ``LoadReplay`` of a lost word
+     - the load's word, unless its own store buffer supplies all its bytes
+     - t+4
+   * - read-merge-write of a partial store by the store drain
+     - both words of the chunk
+     - r+2
+   * - WriteClean copy
+     - the 8 words of the line
+     - r+2
+   * - eviction of a dirty line
+     - the 8 words of the line
+     - r+2
+   * - snoop answered with data from the cache (line in M)
+     - the 8 words of the line
+     - r+2
+
+Cycle r is the cycle of the operation's macro read, its C2 on the control
+port. For a load it is t+2, and for a snoop it is at the earliest four
+cycles after the snoop's acceptance on ``fab_snp_valid_i``, so the abort
+cycle comes six cycles after that acceptance at the earliest, in the cycle
+in which the snoop's answer can first leave. A load that replays for another
+reason (a local conflict, a state write in its cycle t+2, a kept line) uses
+no word.
+
+Every thread whose transaction has its R or W bit on the line aborts with
+``CauseError`` and the line address, under both conflict policies, so one
+word can abort both threads in the same abort cycle. The bits are those of
+the way in the operation's lookup in cycle r, together with the bits that the
+operation sets itself: the R bit of a transactional load hit and the W bit
+that a WriteClean copy or a transactional store write gives its own thread.
+A read-set line held only in a signature does not count. The operation is
+not retried for the error and keeps no line. The load is answered as in the
+table above, the store is written with the word poisoned and a line that
+leaves is sent with the word poisoned.
+
+The abort follows the rules of section Aborts with cycle r+1, in which the
+word is checked, as its decision cycle. A thread whose outer COMMIT reaches
+its commit point in cycle r+1 or earlier counts as committed and does not
+abort. A cause decided in cycle r+1 lands in the same abort cycle and ranks
+behind ``CauseError``, and a transaction that an earlier decision has already
+aborted keeps that cause. This covers the decisions of the operation itself
+in cycle r: a SnpUnique that meets a transaction's R bit aborts it with
+``CauseConflict``, and the eviction of a read-set line under overflow mode
+abort aborts it with ``CauseCapacity``, in both cases one cycle before the
+error would.
+
+A poisoned word with a clean code is data and not an error. It aborts only
+the thread of a transactional load that uses it (the table of loads above)
+and of a transactional miss whose fill brings it (section Poison).
+
 Each load port and the store drain report every error they use, corrected or
 not, to the error registers, one report a cycle from each. The drain reports
 the lowest word of the chunk or line in error. A poisoned word with a clean
@@ -545,8 +606,6 @@ Not yet built:
   invalidated nor fetched again. A plain load of that word answers with
   ``LoadError``, and a transactional load aborts its thread again at each
   retry until the line leaves the cache.
-* When a load finds a lost word, only the load's own thread aborts. Other
-  active transactions with R or W on the line are not aborted.
 * A way or row whose error recurs is not retired.
 
 Transaction commands
@@ -758,7 +817,10 @@ abort wins and only causes decided in one cycle rank against each other.
      - Extra field
    * - 1
      - ``CauseError`` 7
-     - a transactional load that reads a lost word, in the load pipe's C3
+     - a transactional load that reads a lost word, in the load pipe's C3,
+       or an uncorrectable word of a valid line, in the C3 of a load pipe,
+       the store drain, the fill path or the snoop unit (section Data
+       errors)
      - line
    * - 2
      - ``CauseConflict`` 1
@@ -794,7 +856,8 @@ The line of a capacity abort is the line being filled when no way is
 evictable, and the evicted line when a read-set line leaves the cache. When
 one cause comes from several places in one cycle, the line and the winner
 flag are taken from the first of the snoop unit, the load pipes, the store
-drain, the MSHR file (Cancel, then the fill path) and the store port. A
+drain, the MSHR file (a poisoned fill, then the fill path for an error, and
+Cancel, then the fill path for a conflict) and the store port. A
 Cancel carries the epoch its MSHR entry was allocated in, and a
 transactional entry dies when its transaction commits or aborts, so a Cancel
 that arrives later raises nothing, also when the thread has begun a new
@@ -812,8 +875,11 @@ Measured from the cause, the latencies are as follows.
    * - conflict or capacity of the snoop unit, a load pipe, the store drain
        or the fill path, device load
      - two cycles after the C2 decision
-   * - error of a load pipe
-     - two cycles after the load's C3, one cycle after its ``LoadReplay``
+   * - error of a load pipe, the store drain, the fill path or the snoop
+       unit
+     - two cycles after the C3 that checks the word, so one cycle after a
+       load's ``LoadReplay`` or ``LoadError``, and seven cycles after a
+       snoop's acceptance at the earliest
    * - Cancel
      - two cycles after the Cancel is accepted
    * - device store
@@ -1338,7 +1404,12 @@ lowest word of the line with a nonzero syndrome, with its set, way, syndrome
 and line address, and is raised in the cycle after the line is read. Only a
 dirty line that is written back or sent is checked. An eviction of a clean
 line sends nothing and a snoop of a clean line answers without data, so
-neither reads the line's words, and an error in them is not seen.
+neither reads the line's words, and an error in them is not seen. A snoop
+of a clean line with an uncorrectable word is therefore answered SnpAck
+without data, the answer of an invalid line with no write-back entry, and
+its state changes as the table of section Snoop answers gives. An
+uncorrectable word of a dirty line that is written back or sent aborts the
+transactions that hold the line (section Data errors).
 
 The home node must keep the poison bits with the data it stores, and return
 them with the fill of every later request. It must clear a word's poison only
@@ -1346,9 +1417,6 @@ when that word is written unpoisoned.
 
 Not yet built:
 
-* A snoop, eviction or WriteClean copy that finds an uncorrectable word
-  aborts no transaction. Active transactions with R or W on the line are not
-  aborted with ``CauseError``.
 * A clean line with an uncorrectable word is not invalidated. A snoop of it
   answers as for an invalid line (no data) because clean data is never sent,
   but the line keeps its state in this cache.
