@@ -416,7 +416,12 @@ The push carries the eight corrected words and their poison, an
 uncorrectable word again counting as poisoned. Only one operation is in C3
 in a cycle, so the drain raises at most one report a cycle, for the lowest
 word of the chunk or line with a nonzero syndrome. It leaves from a register
-in the next cycle on ``ecc_report_o`` (``ReportDrain``). The C3 path of a
+in the next cycle on ``ecc_report_o`` (``ReportDrain``). Each operation
+carries into C3 the R and W bits of its line from C2, with the W bit that it
+sets there itself. An uncorrectable word that C3 uses raises an abort of
+cause error for each of those threads that is active in C3, with its current
+epoch. The request is registered with the C2 decisions of the same cycle,
+replaces a C2 abort of the same thread and leaves in C4. The C3 path of a
 read-merge-write now runs from the macro output through a decoder, the
 merge and an encoder to the macro's write data, and has not been timed.
 
@@ -595,7 +600,12 @@ eight words in parallel. The corrected data and the poison bits (the stored
 poison, or an uncorrectable word) go straight into the WriteBack push. The
 lowest word with a nonzero syndrome is reported from a register in C4 with
 the victim's set, way and line. A clean victim is not read, so it is not
-checked.
+checked. An uncorrectable word of the victim aborts, with cause error and
+the victim's line, each active thread whose R bit the victim had in C2. The
+request leaves the fill path's abort register in C4, which holds no C2
+decision then because one operation is in flight from grant to fill write.
+In the MSHR file's merge it ranks behind a response register's error abort
+and ahead of a Cancel.
 
 The decoders sit between the macro outputs and the write-back buffer's entry
 flops. The same path also reaches the snoop unit's data register when a snoop
@@ -728,7 +738,11 @@ The decision in C2 is made in this order.
 * The M line's words are corrected in C3 by ewh_line_check before the data
   register, and a word that was poisoned or is uncorrectable is sent with its
   poison bit set. The lowest word with a nonzero syndrome is reported from a
-  register in C4. An S or E line sends no data and is not checked.
+  register in C4. An S or E line sends no data and is not checked. An
+  uncorrectable word aborts, with cause error, each thread active in C3 whose
+  R or W bit was on the line in C2 and that did not lose there. The request
+  is registered in C3 beside the next snoop's C2 aborts, replaces that
+  snoop's abort of the same thread and leaves in C4.
 * SnpUnique invalidates the line and clears its R and W bits. SnpShared
   makes E and M lines S.
 
@@ -802,14 +816,17 @@ The decision and abort cycles of each source can be found on these signals
    * - Signal
      - Cycle
    * - ``u_snoop.abort_o[t].valid``
-     - snoop decision + 1 (the snoop's C3)
+     - snoop decision + 1 (the snoop's C3), or the snoop's C4 for cause
+       error
    * - ``u_lsu.g_port[p].u_load_pipe.abort_o[t].valid``
      - load decision + 1 (the load's C3), or the load's C4 for cause error,
        ``u_lsu.abort_o`` merges both ports
    * - ``u_drain.abort_o[t].valid``
-     - drain decision + 1 (the operation's C3)
+     - drain decision + 1 (the operation's C3), or the operation's C4 for
+       cause error
    * - ``u_mshr.u_fill.abort_o[t].valid``
-     - fill decision + 1 (the install's C3)
+     - fill decision + 1 (the install's C3), or the install's C4 for cause
+       error
    * - ``u_mshr.abort_o[t].valid``
      - Cancel acceptance + 1, or the fill's request
    * - ``g_thread[t].u_store_buffer.abort_o.valid``

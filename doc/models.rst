@@ -704,6 +704,9 @@ Left out
   access) and Cancel, the ranking of causes of one cycle, and the abort
   response and its latency. The interrupt stands for every cause that is
   not decided against a line.
+* Data errors. The abort of cause error that an uncorrectable word raises,
+  in the C3 of a load pipe, the store drain, the fill path or the snoop
+  unit, for every thread with R or W on the line is not modelled.
 * Two loads accepted in one cycle, and a load accepted together with a
   drain write of the other thread's transaction. Such a drain write needs
   W, which the load sees on the live flops.

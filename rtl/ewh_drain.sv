@@ -113,6 +113,7 @@ module ewh_drain
     logic push;
     logic miss;
     logic release_due;
+    logic [NumThreads-1:0] holders;
   } late_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -417,11 +418,31 @@ module ewh_drain
     end
   end
 
+  // An uncorrectable word that C3 uses aborts every active holder of the line. It ranks ahead
+  // of a C2 decision of the same cycle, and both carry the current epoch.
+  logic lost3;
+  abort_req_t [NumThreads-1:0] lost_abort;
+  abort_req_t [NumThreads-1:0] abort_next;
+
+  always_comb begin
+    lost_abort = '0;
+    abort_next = abort_d;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (lost3 && c3_q.holders[thread] && tx_state_i[thread].active) begin
+        lost_abort[thread].valid = 1'b1;
+        lost_abort[thread].cause = CauseError;
+        lost_abort[thread].line = op_line(c3_q.op);
+        lost_abort[thread].epoch = tx_state_i[thread].epoch;
+        abort_next[thread] = lost_abort[thread];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_q <= '0;
     end else begin
-      abort_q <= abort_d;
+      abort_q <= abort_next;
     end
   end
 
@@ -577,6 +598,10 @@ module ewh_drain
       early_access = '0;
     end
 
+    // holders of the line after this operation, for an uncorrectable word found in C3
+    late_next.holders = ctrl_result_i.hit ?
+        (ctrl_result_i.read | ctrl_result_i.write | update.write_set) : '0;
+
     late_next.release_due = older_wins && checked && performed;
     late_next.op.valid = late_next.mark || late_next.merge || late_next.push ||
         late_next.miss || late_next.release_due;
@@ -665,7 +690,8 @@ module ewh_drain
       .wb_push_valid_o(wb_push_valid_o),
       .wb_push_o(wb_push_o),
       .sb_mark_o(sb_mark_o),
-      .ecc_report_o(ecc_report_o)
+      .ecc_report_o(ecc_report_o),
+      .lost_o(lost3)
   );
 
   assign access_o = late_access.valid ? late_access : early_access;
@@ -752,6 +778,15 @@ module ewh_drain
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {abort_d[0].valid, abort_d[1].valid}
   ));
+
+  // an uncorrectable word aborts every active holder of the line in the next cycle
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_lost_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lost3 && c3_q.holders[thread] && tx_state_i[thread].active |=>
+                     abort_o[thread].valid && abort_o[thread].cause == CauseError &&
+                     abort_o[thread].line == $past(line3));
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lost3 |=> abort_o == $past(abort_d));
 
   // a decided abort leaves the conflicting operation for a retry
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -26,7 +26,8 @@ module ewh_drain_check
 
     input  line_addr_t  line_i,
     input  way_t        way_i,
-    output ecc_report_t report_o
+    output ecc_report_t report_o,
+    output logic        lost_o
 );
 
   localparam int unsigned WordBytes = WordWidth / 8;
@@ -162,6 +163,7 @@ module ewh_drain_check
   end
 
   assign report_o = report_q;
+  assign lost_o = |(used & uncorrectable);
 
   if (WordsPerChunk * ChunksPerLine != WordsPerLine) begin : g_word_check
     $error("a line holds whole chunks of whole words");
@@ -171,6 +173,7 @@ module ewh_drain_check
   // one operation in C3 at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(merge_i && push_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) report_d.valid |-> merge_i || push_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost_o |-> report_d.valid);
   for (genvar lane = 0; lane < WordsPerChunk; lane++) begin : g_poison_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      store_mask_i[WordBytes*lane+:WordBytes] == '1 |-> !merged_meta_o[lane].poison);

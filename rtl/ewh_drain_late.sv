@@ -49,7 +49,8 @@ module ewh_drain_late
 
     output sb_mark_t [NumThreads-1:0] sb_mark_o,
 
-    output ecc_report_t ecc_report_o
+    output ecc_report_t ecc_report_o,
+    output logic        lost_o
 );
 
   localparam int unsigned ChunkOffset = $clog2(ChunkBytes);
@@ -122,7 +123,8 @@ module ewh_drain_late
       .line_poison_o(line_poison),
       .line_i(line),
       .way_i(way_i),
-      .report_o(ecc_report_o)
+      .report_o(ecc_report_o),
+      .lost_o(lost_o)
   );
 
   always_comb begin

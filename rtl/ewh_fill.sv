@@ -101,6 +101,7 @@ module ewh_fill
     line_addr_t            victim_line;
     logic [NumThreads-1:0] own_grant;
     logic                  retry;
+    logic [NumThreads-1:0] victim_read;
   } result_t;
 
   // fill that aborted a holder and waits for its retry, by aborted thread
@@ -375,6 +376,7 @@ module ewh_fill
   logic [WordsPerLine-1:0] victim_poison;
   logic victim_error;
   logic victim_uncorrectable;
+  logic victim_lost;
   logic [WordIndexWidth-1:0] victim_word;
   logic [MaxCheckWidth-1:0] victim_syndrome;
 
@@ -392,6 +394,7 @@ module ewh_fill
       .poison_o(victim_poison),
       .error_o(victim_error),
       .uncorrectable_o(victim_uncorrectable),
+      .lost_o(victim_lost),
       .word_o(victim_word),
       .syndrome_o(victim_syndrome)
   );
@@ -496,11 +499,20 @@ module ewh_fill
         c3_q.victim_line <= c2_victim_line;
         c3_q.own_grant <= c2_own_grant;
         c3_q.retry <= !c2_install && !c2_drop;
+        c3_q.victim_read <= c2_dirty ? victim_i.read : '0;
       end
 
+      // One op is in flight from grant to fill write, so the C3 error never meets a C2 decision.
+      // The victim's R holders abort for an uncorrectable word of a written-back line.
       for (int thread = 0; thread < NumThreads; thread++) begin
         abort_q[thread] <= '0;
-        if (c2_keep[thread] || (c2_q.valid && c2_install && c2_lost &&
+        if (wb_push_valid_o && victim_lost && c3_q.victim_read[thread] &&
+            tx_state_i[thread].active) begin
+          abort_q[thread].valid <= 1'b1;
+          abort_q[thread].cause <= CauseError;
+          abort_q[thread].line  <= c3_q.victim_line;
+          abort_q[thread].epoch <= tx_state_i[thread].epoch;
+        end else if (c2_keep[thread] || (c2_q.valid && c2_install && c2_lost &&
                                 c2_q.thread == thread_t'(thread))) begin
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseConflict;
@@ -554,6 +566,16 @@ module ewh_fill
   // a plain fill with no evictable way finds a W line in every candidate way
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_q.valid && !c2_way_found && !c2_q.tx |-> candidate_write_i != '0);
+
+  // an uncorrectable word of a written-back victim aborts its active readers in the next cycle
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_lost_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wb_push_valid_o && victim_lost && c3_q.victim_read[thread] && tx_state_i[thread].active
+        |=> abort_o[thread].valid && abort_o[thread].cause == CauseError &&
+            abort_o[thread].line == $past(c3_q.victim_line));
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_lost && wb_push_valid_o |->
+      victim_error);
 
   // one fill aborts a holder at most once
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_win_check

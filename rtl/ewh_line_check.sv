@@ -7,6 +7,7 @@ module ewh_line_check
     output logic        [  WordsPerLine-1:0] poison_o,
     output logic                             error_o,
     output logic                             uncorrectable_o,
+    output logic                             lost_o,
     output logic        [WordIndexWidth-1:0] word_o,
     output logic        [ MaxCheckWidth-1:0] syndrome_o
 );
@@ -40,6 +41,8 @@ module ewh_line_check
     assign poison_o[word] = payload[WordWidth] || word_uncorrectable[word];
     assign word_error[word] = corrected || word_uncorrectable[word];
   end
+
+  assign lost_o = |word_uncorrectable;
 
   // lowest word in error
   always_comb begin

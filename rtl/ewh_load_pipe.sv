@@ -161,6 +161,7 @@ module ewh_load_pipe
   load_mask_t c3_forward_mask_q;
   logic c3_forward_all_q;
   way_t c3_way_q;
+  logic [NumThreads-1:0] c3_holders_q;
 
   // c4
   logic rsp_valid_q;
@@ -389,6 +390,7 @@ module ewh_load_pipe
   logic c3_word_used;
   logic c3_error;
   logic c3_error_abort;
+  logic [NumThreads-1:0] c3_lost_abort;
   logic fill_take;
   load_rsp_t rsp_d;
   abort_req_t [NumThreads-1:0] abort_d;
@@ -416,8 +418,26 @@ module ewh_load_pipe
   assign c3_error = c3_word_used && c3_poisoned;
   assign c3_error_abort = c3_error && c3_tx_q;
 
+  // An uncorrectable word also aborts every holder of the line, as the hit saw it in C2. A
+  // poisoned word with a clean code is data and aborts only a transactional reader.
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      c3_lost_abort[thread] = c3_word_used && c3_uncorrectable && c3_holders_q[thread] &&
+          tx_state_i[thread].active;
+    end
+  end
+
   always_comb begin
     abort_d = c2_abort;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (c3_lost_abort[thread]) begin
+        abort_d[thread] = '0;
+        abort_d[thread].valid = 1'b1;
+        abort_d[thread].cause = CauseError;
+        abort_d[thread].line = line_of(c3_req_q.addr);
+        abort_d[thread].epoch = tx_state_i[thread].epoch;
+      end
+    end
     if (c3_error_abort) begin
       abort_d[c3_req_q.thread] = '0;
       abort_d[c3_req_q.thread].valid = 1'b1;
@@ -599,6 +619,7 @@ module ewh_load_pipe
     c3_forward_mask_q <= c2_forward_mask_q;
     c3_forward_all_q <= c2_forward_all_q;
     c3_way_q <= tag_result_i.way;
+    c3_holders_q <= tag_result_i.read | tag_result_i.write;
     rsp_q <= rsp_d;
   end
 
@@ -656,6 +677,17 @@ module ewh_load_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c3_error && !c3_tx_q |=> rsp_o.status == LoadError);
   assert property (@(posedge clk_i) disable iff (!rst_ni) report_d.valid |-> c3_respond);
+
+  // an uncorrectable word aborts every active holder of the line, a clean poisoned one no other
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_lost_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c3_word_used && c3_uncorrectable && c3_holders_q[thread] && tx_state_i[thread].active
+        |=> abort_o[thread].valid && abort_o[thread].cause == CauseError &&
+            abort_o[thread].line == line_of($past(c3_req_q.addr)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c3_word_used && !c3_uncorrectable && c3_req_q.thread != thread_t'(thread)
+        |-> abort_d[thread] == c2_abort[thread]);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c3_respond && fill_take));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tag_read_set_o |-> c2_epoch_q == tx_state_i[tag_thread_o].epoch

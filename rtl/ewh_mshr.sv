@@ -389,6 +389,8 @@ module ewh_mshr
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (respond_abort[thread].valid) begin
         abort_o[thread] = respond_abort[thread];
+      end else if (fill_abort[thread].valid && fill_abort[thread].cause == CauseError) begin
+        abort_o[thread] = fill_abort[thread];
       end else if (cancel_abort_q[thread].valid) begin
         abort_o[thread] = cancel_abort_q[thread];
       end else begin

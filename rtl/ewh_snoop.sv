@@ -318,16 +318,37 @@ module ewh_snoop
   end
 
   // Aborts leave from flops in C3, each with the epoch it was decided in. The manager drops one
-  // whose thread another cause aborted in C2.
+  // whose thread another cause aborted in C2. An uncorrectable word of the previous snoop's line,
+  // found in this C3, aborts the line's other holders and ranks ahead.
   abort_req_t [NumThreads-1:0] abort_q;
+  logic [NumThreads-1:0] c3_holders_q;
+  logic [NumThreads-1:0] c3_lost;
+  logic cache_lost;
+  line_addr_t c3_line;
+
+  assign c3_line = line_q[c3_entry_q];
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      c3_lost[thread] = c3_from_cache_q && cache_lost && c3_holders_q[thread] &&
+          tx_state_i[thread].active;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_q <= '0;
+      c3_holders_q <= '0;
     end else begin
+      c3_holders_q <= (c2_valid_q && from_cache) ? (holds_read | holds_write) & ~loses : '0;
       for (int thread = 0; thread < NumThreads; thread++) begin
         abort_q[thread] <= '0;
-        if (c2_valid_q && loses[thread]) begin
+        if (c3_lost[thread]) begin
+          abort_q[thread].valid <= 1'b1;
+          abort_q[thread].cause <= CauseError;
+          abort_q[thread].line <= c3_line;
+          abort_q[thread].epoch <= tx_state_i[thread].epoch;
+        end else if (c2_valid_q && loses[thread]) begin
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseConflict;
           abort_q[thread].line <= c2_line;
@@ -398,6 +419,7 @@ module ewh_snoop
       .poison_o(cache_poison),
       .error_o(cache_error),
       .uncorrectable_o(cache_uncorrectable),
+      .lost_o(cache_lost),
       .word_o(cache_word),
       .syndrome_o(cache_syndrome)
   );
@@ -693,8 +715,15 @@ module ewh_snoop
 
     // the registered abort names the thread's transaction of its decision
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        abort_o[thread].valid |-> $past(c2_valid_q && loses[thread] && tx_state_i[thread].active) &&
+        abort_o[thread].valid |->
+        ($past(c2_valid_q && loses[thread] && tx_state_i[thread].active) ||
+         $past(c3_lost[thread])) &&
         (abort_o[thread].epoch == $past(tx_state_i[thread].epoch)));
+
+    // an uncorrectable word sent from the cache aborts the line's active holders, with its line
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c3_lost[thread] |=> abort_o[thread].valid && abort_o[thread].cause == CauseError &&
+        abort_o[thread].line == $past(c3_line));
   end
 `endif
 
