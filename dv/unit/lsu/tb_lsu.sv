@@ -319,6 +319,7 @@ module tb_lsu;
     expect_e rsp;
     bit word_used;
     way_t way;
+    logic [NumThreads-1:0] holders;
     ecc_report_t report;
   } load_rec_t;
 
@@ -341,6 +342,7 @@ module tb_lsu;
     rec.rsp = ExpNone;
     rec.word_used = 1'b0;
     rec.way = '0;
+    rec.holders = '0;
     rec.report = '0;
     return rec;
   endfunction
@@ -434,6 +436,8 @@ module tb_lsu;
     CovErrorPoisonCorrected,
     CovErrorOtherWord,
     CovErrorForwarded,
+    CovErrorHolder,
+    CovErrorPoisonHolder,
     CovCount
   } cov_e;
 
@@ -1711,6 +1715,7 @@ module tb_lsu;
               );
               rec.word_used = !forward_all;
               rec.way = result.way;
+              rec.holders = result.read | result.write;
               expect_read = rec.tx;
               expect_touch = 1'b1;
               cov[CovHit]++;
@@ -1914,6 +1919,22 @@ module tb_lsu;
       end
       if (poisoned && syndrome == '0) cov[CovErrorPoison]++;
       if (poisoned && syndrome != '0) cov[CovErrorPoisonCorrected]++;
+      // an uncorrectable word aborts every active holder of the line as the hit saw it; a
+      // poisoned one with a clean code aborts no other thread
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (!rec.holders[thread] || !tx_state[thread].active) continue;
+        if (uncorrectable) begin
+          abort_exp_t exp;
+          exp.due = cycle + 1;
+          exp.thread = thread;
+          exp.cause = CauseError;
+          exp.line = line;
+          abort_exp.push_back(exp);
+          if (thread != int'(rec.req.thread) || !rec.tx) cov[CovErrorHolder]++;
+        end else if (thread != int'(rec.req.thread)) begin
+          cov[CovErrorPoisonHolder]++;
+        end
+      end
     end else begin
       cov[CovErrorCorrected]++;
     end
