@@ -218,6 +218,8 @@ module tb_drain;
   int unsigned seen_merge_poison_cleared;
   int unsigned seen_copy_corrected;
   int unsigned seen_copy_poison;
+  int unsigned seen_lost_abort;
+  int unsigned seen_poison_holder;
 
   phase_e phase[T];
   epoch_t epoch[T];
@@ -631,6 +633,15 @@ module tb_drain;
           if (ctrl_update.state_write && ctrl_update.state == MesiE) seen_copy++;
         end
       end
+      c3_holders = c2_holders;
+      c2_holders = '0;
+      if (u_drain.c2_q.valid) begin
+        int i;
+        i = line_index(line_of({u_drain.c2_q.chunk, 4'h0}));
+        if (i >= 0 && present[i]) begin
+          for (int h = 0; h < T; h++) c2_holders[h] = read_bit[i][h] || write_bit[i][h];
+        end
+      end
       // a WriteClean push uses the room promised in the cycle before
       if (wb_push_valid) begin
         int i;
@@ -638,6 +649,17 @@ module tb_drain;
         if (!wb_ready_last || !wb_push.write_clean || i < 0) begin
           fail("write-back push");
         end else begin
+          begin
+            bit lost;
+            bit poisoned;
+            lost = 0;
+            poisoned = 0;
+            for (int word = 0; word < WordsPerLine; word++) begin
+              if ($countones(read_flip[{2'(word / 2), line_addr[i][1:0]}][word % 2]) == 2) lost = 1;
+              if (read_poison[{2'(word / 2), line_addr[i][1:0]}][word % 2]) poisoned = 1;
+            end
+            expect_lost(i, lost, poisoned);
+          end
           // every word corrected, a lost or poisoned word sent poisoned
           for (int word = WordsPerLine - 1; word >= 0; word--) begin
             logic [3:0] macro;
@@ -694,6 +716,11 @@ module tb_drain;
                   end
                 end
                 check_write_code(i, bank, macro);
+                if (u_drain.late_access.valid) begin
+                  expect_lost(i, $countones(read_flip[macro][0]) == 2 ||
+                              $countones(read_flip[macro][1]) == 2,
+                              read_poison[macro][0] || read_poison[macro][1]);
+                end
               end
               macro_data[macro][access.row] = access.data[bank];
               for (int word = 0; word < int'(WordsPerChunk); word++) begin
@@ -1110,6 +1137,24 @@ module tb_drain;
   abort_req_t [T-1:0] expect_abort_q = '0;
 
   // the C2 operation of the previous cycle, now in C3 with its miss request and release
+  // R and W holders of the line of the operation in C2, after its own update, and of the one in C3
+  bit [T-1:0] c2_holders = '0;
+  bit [T-1:0] c3_holders = '0;
+
+  // A word with two flipped bits used in C3 aborts every active holder of the line with cause
+  // error, in place of the C2 decision of the same cycle. A clean poisoned word aborts nobody.
+  task automatic expect_lost(int i, bit lost, bit poisoned);
+    for (int h = 0; h < T; h++) begin
+      if (!c3_holders[h] || phase[h] != PhaseActive) continue;
+      if (lost) begin
+        expect_abort_q[h] = '{1'b1, CauseError, line_addr[i], epoch[h], 1'b0};
+        seen_lost_abort++;
+      end else if (poisoned) begin
+        seen_poison_holder++;
+      end
+    end
+  endtask
+
   bit c3_valid = 0;
   bit c3_lookup = 0;
   bit c3_conflict = 0;
@@ -1504,7 +1549,9 @@ module tb_drain;
              seen_merge_poison_cleared);
     $display("covered: WriteClean corrected %0d poisoned %0d", seen_copy_corrected,
              seen_copy_poison);
-    if (seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
+    $display("covered: holders aborted for a lost word %0d, holders of a poisoned word %0d",
+             seen_lost_abort, seen_poison_holder);
+    if (seen_lost_abort == 0 || seen_poison_holder == 0 ||seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
         seen_release == 0 || seen_miss_release == 0 || seen_release_held == 0 ||
