@@ -502,8 +502,8 @@ module ewh_fill
         c3_q.victim_read <= c2_dirty ? victim_i.read : '0;
       end
 
-      // One op is in flight from grant to fill write, so the C3 error never meets a C2 decision.
-      // The victim's R holders abort for an uncorrectable word of a written-back line.
+      // An uncorrectable word of a written-back victim aborts the victim's readers. One op is in
+      // flight from grant to fill write, so this C3 abort never meets a C2 decision.
       for (int thread = 0; thread < NumThreads; thread++) begin
         abort_q[thread] <= '0;
         if (wb_push_valid_o && victim_lost && c3_q.victim_read[thread] &&

@@ -318,8 +318,8 @@ module ewh_snoop
   end
 
   // Aborts leave from flops in C3, each with the epoch it was decided in. The manager drops one
-  // whose thread another cause aborted in C2. An uncorrectable word of the previous snoop's line,
-  // found in this C3, aborts the line's other holders and ranks ahead.
+  // whose thread another cause aborted in C2. An uncorrectable word that the snoop in C3 sends
+  // aborts the line's holders that did not lose, ahead of the C2 decision of the next snoop.
   abort_req_t [NumThreads-1:0] abort_q;
   logic [NumThreads-1:0] c3_holders_q;
   logic [NumThreads-1:0] c3_lost;
