@@ -166,7 +166,24 @@ apply_row() {
 # Sequential equivalence of the mutated unit and the unchanged one; prints the outcome.
 # The file lists name their sources relative to the repository, so each side gets a list
 # with absolute paths into its own tree. The nets that the row changes are left unmatched,
-# because eqy would otherwise compare them by name and fail on them.
+# because eqy would otherwise compare them by name and fail on them. A net written +name is
+# kept matched but bound, so that the partitions reading it also hold its driver.
+#
+# No row changes the RAM and register-file wrappers, so both sides read the same empty
+# stub of each and eqy compares only the logic around them. The bits of a net form one
+# partition, to avoid thousands of runs on the unchanged logic. Every partition goes to abc
+# pdr, which proves without a depth bound and finds the invariant that an unmatched register
+# read only under a matched enable needs. Sat is left out because it does not return on the
+# largest partitions (the next state of every line), whatever its timeout.
+stub_wrappers() {
+  local list=$1 dir=$2 file wrapper
+  for file in rtl/ewh_regfile_1r1w.sv rtl/ewh_sram_1rw.sv; do
+    wrapper=$(basename "$file")
+    awk '{ print } /^\);/ { print "endmodule"; exit }' "$root/$file" > "$dir/$wrapper"
+    sed -i -E "s|^/.*/$file\$|$dir/$wrapper|" "$list"
+  done
+}
+
 prove_equivalent() {
   local tree=$1 file=$2 nets=$3 top dir net
   top=$(basename "$file" .sv)
@@ -176,34 +193,51 @@ prove_equivalent() {
     echo "not proved, the mutated file equals the unchanged one"
     return
   fi
+  case $file in
+    rtl/ewh_regfile_1r1w.sv | rtl/ewh_sram_1rw.sv)
+      echo "not proved, $file is a RAM wrapper that the proof replaces with a stub"
+      return
+      ;;
+  esac
   sed -E "s|^([^-+#/ ].*)$|$root/\1|" "$root/rtl/ewh_l1d.f" > "$dir/gold.f"
   sed -E "s|^([^-+#/ ].*)$|$tree/\1|" "$tree/rtl/ewh_l1d.f" > "$dir/gate.f"
+  mkdir -p "$dir/stub"
+  stub_wrappers "$dir/gold.f" "$dir/stub"
+  stub_wrappers "$dir/gate.f" "$dir/stub"
   cat > "$dir/row.eqy" <<EOT
 [gold]
-read_slang -DSYNTHESIS -f $dir/gold.f --top $top
+read_slang -DSYNTHESIS --empty-blackboxes -f $dir/gold.f --top $top
 prep -top $top
 async2sync
 
 [gate]
-read_slang -DSYNTHESIS -f $dir/gate.f --top $top
+read_slang -DSYNTHESIS --empty-blackboxes -f $dir/gate.f --top $top
 prep -top $top
 async2sync
 
 [match $top]
 EOT
   for net in ${nets//,/ }; do
-    [ "$net" = - ] || echo "gold-nomatch $net" >> "$dir/row.eqy"
+    case $net in
+      - | +*) ;;
+      *) echo "gold-nomatch $net" >> "$dir/row.eqy" ;;
+    esac
   done
   cat >> "$dir/row.eqy" <<EOT
 
-[strategy sat]
-use sat
-depth 5
+[collect $top]
+join *
+EOT
+  for net in ${nets//,/ }; do
+    case $net in
+      +*) echo "bind ${net#+}" >> "$dir/row.eqy" ;;
+    esac
+  done
+  cat >> "$dir/row.eqy" <<EOT
 
-[strategy sby]
+[strategy pdr]
 use sby
-depth 4
-engine smtbmc yices
+engine abc pdr
 EOT
   if ! grep -q "$tree/$file" "$dir/gate.f"; then
     echo "not proved, $file is not in the gate's file list"
