@@ -376,10 +376,11 @@ A load is replayed when:
   holder;
 * its line hits and the other thread is draining a committed transaction
   with the W bit on the line;
-* in cycle t+2 the snoop unit, the fill path or the store drain writes the
-  state of the set and way that the load hits (a snoop, a fill that installs
-  into that way or evicts it, a store write or an ownership change), or a
-  fill installs the load's line into its set;
+* in cycle t+2 the snoop unit, the fill path, the store drain or a data
+  scrub writes the state of the set and way that the load hits (a snoop, a
+  fill that installs into that way or evicts it, a store write, an ownership
+  change or the invalidation of a clean line by a scrub), or a fill installs
+  the load's line into its set;
 * it is a device load and its own thread's store buffer holds a store to any
   of its bytes;
 * it is a transactional hit that reads a lost word, which also aborts its
@@ -387,8 +388,8 @@ A load is replayed when:
 
 The case of a state write in cycle t+2 is the only one that depends on
 internal timing. A testbench that cannot see it must accept a replay of a
-load whose line is snooped, filled, evicted or written by a store drain
-within two cycles of the load's acceptance.
+load whose line is snooped, filled, evicted, written by a store drain or
+invalidated by a scrub within two cycles of the load's acceptance.
 
 No response is given for:
 
@@ -427,14 +428,14 @@ the same line share one read and are both accepted, whatever their threads.
 
 Either port may also have its ready low in a cycle because
 
-* the snoop unit, the fill path or the store drain has waited
-  ``ReserveWait`` cycles for the macro and reserves it,
+* the snoop unit, the fill path, the store drain or a data scrub has
+  waited ``ReserveWait`` cycles for the macro and reserves it,
 * an agent was granted the macro for its second access slot in the previous
   cycle, or
 * a miss response has waited ``ReserveWait`` cycles for that port, which
   holds off one load acceptance there.
 
-With no snoop, fill, eviction, store or miss response pending, ready follows
+With no snoop, fill, eviction, store, scrub or miss response pending, ready follows
 the precedence rule alone. Ready never depends on a thread's state, on the
 MSHR file or on the load's hit or miss, so one thread's misses never hold off
 the other thread's hits. Device loads claim their macro like any other load.
@@ -499,7 +500,10 @@ answers with the corrected data in cycle t+4, like any other hit.
 
 A load uses the one word that holds its bytes, unless its own thread's store
 buffer supplies all of them. A load whose bytes all come from the store
-buffer uses no word of the cache and never meets an error.
+buffer uses no word of the cache and never meets an error. The outcome of a
+load that uses a lost word depends on the word and, for a plain load, on the
+state of the line in cycle t+2. A line is clean when it is in S, or in E with
+no W bit of either thread.
 
 .. list-table::
    :header-rows: 1
@@ -507,9 +511,13 @@ buffer uses no word of the cache and never meets an error.
 
    * - Load that uses a lost word
      - Outcome
-   * - plain
+   * - plain, word poisoned, or uncorrectable in a line that is not clean
      - ``LoadError`` with data zero in cycle t+4, also when the store buffer
        supplies some of its bytes
+   * - plain, word uncorrectable and not poisoned, line clean
+     - ``LoadReplay`` in cycle t+4. The data scrub queued by the load
+       invalidates the line, so the load sent again misses and refetches the
+       line from the home node.
    * - transactional
      - ``LoadReplay`` in cycle t+4, and the thread aborts with
        ``CauseError`` and the load's line, so the abort cycle is t+4 and the
@@ -536,15 +544,84 @@ not, to the error registers, one report a cycle from each. The drain reports
 the lowest word of the chunk or line in error. A poisoned word with a clean
 code is data and is not reported.
 
+A data scrub rewrites one row of the data array, the 16-byte chunk of one
+way of a set, with its corrected value. It is queued by every data error
+report, correctable or not, of a load port, of a WriteClean copy (store
+drain) and of a snoop answer with data (snoop unit). The row is the chunk
+that holds the reported word, so a line read queues the row of its lowest
+word in error only. An eviction queues no scrub, because its line leaves the
+cache, and neither does a read-merge-write, which writes its chunk back
+corrected.
+
+The scrub queue holds 4 scrubs. One entry is kept for tag scrubs, so at most
+3 data scrubs are queued at a time. A report of a row that is already queued
+is merged with the queued scrub. The queue takes at most one new row a
+cycle, from load port 0, load port 1, the store drain and the snoop unit in
+that order. A report that is neither merged nor taken, because the data
+entries are full or another report was taken in its cycle, is counted and
+logged as usual and is not queued. The next use of the word finds the error
+again.
+
+A data scrub addresses its row by set and way, not by tag. It reads the
+state, R and W bits of that way directly, so a tag error in the set does not
+hold it back. It makes no ownership or conflict check, so it never aborts a
+transaction, is never refused, sends no request to the home node and never
+sets or clears an R or W bit, whatever the R and W bits of the line are. It
+reads both words of the row, corrects them and, when either had an error,
+writes them back with a clean code, unless the line's state calls for another
+outcome below. A scrub raises no error report of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - State of the way when the scrub reads it
+     - Correctable errors only
+     - An uncorrectable word in the row
+   * - invalid
+     - nothing
+     - nothing
+   * - clean (S, or E with no W bit)
+     - row corrected
+     - line invalidated with nothing written, once no thread holds an R
+       bit on it; the next load refetches the line from the home node, so
+       no data is lost
+   * - M with no W bit, or with the W bit of a thread that is draining a
+       committed transaction
+     - row corrected
+     - line kept in its state; the lost word is written back poisoned with
+       a clean code and the other word corrected
+   * - W bit of a thread whose transaction is active
+     - row corrected
+     - nothing is written and the scrub ends; the line is left to that
+       transaction (section Uncorrectable errors)
+
+When a scrub of a clean line finds an uncorrectable word that its reports
+did not show (a second bit failed after a correctable report), it writes
+nothing and stays queued, and its next pass invalidates the line. A clean
+line on which a thread holds an R bit is invalidated only after that bit has
+been cleared by the thread's commit or abort, and its scrub waits in the
+queue until then without delaying any other scrub.
+
+A fill that installs a line into a way drops every queued data scrub of that
+set and way, and the reports of the old line that are still on their way to
+the queue. A scrub that has been started on that way when the install is
+decided is cancelled before it reads the state, so a scrub never writes back
+data read before an install, and never applies an error of the old line to
+the new one.
+
+Scrubs are served one at a time, the queued rows in turn. A scrub waits for
+its data macro like the snoop unit, the fill path and the store drain, goes
+ahead of them, and once it has waited ``ReserveWait`` cycles reserves the
+macro (section Load port ready). For a report raised in cycle r (r = t+4 for
+a load accepted in cycle t), the row is rewritten, or the line invalidated,
+no later than cycle r+5+``ReserveWait`` when no other data scrub is queued,
+and no later than cycle r+15+3 × ``ReserveWait`` in any case, except for a
+scrub that waits for an R bit or needs a second pass. A load accepted after
+that cycle no longer finds the error.
+
 Not yet built:
 
-* No scrub writes a corrected word back. The error stays in the array and is
-  corrected, and reported, at every use until a store write or a fill
-  rewrites the word.
-* A clean line (S, or E without W) with an uncorrectable word is neither
-  invalidated nor fetched again. A plain load of that word answers with
-  ``LoadError``, and a transactional load aborts its thread again at each
-  retry until the line leaves the cache.
 * When a load finds a lost word, only the load's own thread aborts. Other
   active transactions with R or W on the line are not aborted.
 * A way or row whose error recurs is not retired.
@@ -1349,10 +1426,9 @@ Not yet built:
 * A snoop, eviction or WriteClean copy that finds an uncorrectable word
   aborts no transaction. Active transactions with R or W on the line are not
   aborted with ``CauseError``.
-* A clean line with an uncorrectable word is not invalidated. A snoop of it
-  answers as for an invalid line (no data) because clean data is never sent,
-  but the line keeps its state in this cache.
-* No scrub is queued for a corrected word of an evicted or snooped line.
+* A snoop of a clean line with an uncorrectable word answers as for an
+  invalid line (no data) because clean data is never sent, and the line
+  keeps its state in this cache until a load finds the word.
 
 Snoop answers
 ~~~~~~~~~~~~~
@@ -1887,47 +1963,22 @@ Scrubbing
 ~~~~~~~~~
 
 A scrub rewrites a way's tag, or one row of a way's data, with its
-corrected value. The scrub queue takes error reports and holds up to 4
-scrubs, one of them kept for tag scrubs, so that at most 3 are data scrubs.
-It takes at most one report a cycle, tag reports first (control copy, load
-port 0, load port 1), then data reports by reporter index. A report for a
-set, way (and row, for data) already queued is merged with the queued scrub.
-A report that finds no free entry of its kind is counted and logged as usual
-but not queued, because the next read of the word or tag finds the error
-again.
-
-========================  ====================================================
-Report                    Scrub queued
-========================  ====================================================
-tag error, any copy       tag scrub of the set and way
-data error                data scrub of the set, way and row (chunk) of the
-                          word
-========================  ====================================================
-
-Scrubs are operations of the control port and go ahead of the snoop unit,
-the fill path and the store drain when they can proceed. A scrub that cannot
-proceed holds nothing else back, and one that has waited ``ReserveWait``
-cycles reserves its macros like any other agent.
+corrected value. Data scrubs, their queue and their bound are specified in
+section Data errors. Of the 4 entries of the scrub queue, one is kept for
+tag scrubs, so a queue full of data scrubs never keeps a tag scrub out.
 
 A tag scrub reads the way's tag and check bits from the control copy and
 writes the corrected codeword to all three copies. When the control copy is
 uncorrectable, the scrub reads the way from load port 0's copy, and then
 from load port 1's, taking that port's lookup for one cycle (its
 ``load_ready_o`` is low in that cycle). A scrub of a way that is invalid by
-then writes nothing.
+then writes nothing. A fill install writes the tags of all three copies, so
+it drops a queued tag scrub of its set and way, and a tag scrub already
+started on that way is ordered with the install so that it never writes
+back a tag read before it.
 
-A data scrub addresses its row by set and way, not by tag. It reads the
-state flops of the way directly, ignores tag errors and makes no ownership
-or conflict check, so it never aborts a transaction for a conflict, never
-sends a request and never meets a refusal. It reads both words of the row,
-corrects them and writes them back, as a read-merge-write with no store
-data. A scrub of an invalid way writes nothing. A scrub that finds an
-uncorrectable word follows the rules of section Uncorrectable errors.
-
-A fill install writes the tags of all three copies and the data rows of its
-way, so it drops every queued scrub of that set and way. A scrub already
-granted on the same set and way is ordered with the install by the control
-port, so that it never writes back a value read before the install.
+Not yet built: tag errors queue no tag scrub, and the entry kept for tag
+scrubs stays empty.
 
 Way retirement
 ~~~~~~~~~~~~~~
@@ -1954,35 +2005,13 @@ Uncorrectable errors
 The R and W bits of a line decide which transactions abort, and where the
 line's data lives decides what becomes of the line. A transactional load
 that reads a lost word aborts its own thread at once (section Data errors).
-A data scrub that finds an uncorrectable word applies these rules, in the
-cycle after its read, on the state of the way in that cycle:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Line state
-     - Outcome
-   * - S, or E without a W bit
-     - every active transaction with R on the line aborts with
-       ``CauseError`` and the line address, and the line is invalidated;
-       the next load refetches it from the home node, so no data is lost
-   * - W of an active transaction
-     - that transaction aborts with ``CauseError``, which invalidates the
-       line, and any other transaction with R on it aborts too; the home
-       node holds the data from before the transaction (WriteClean rule)
-   * - M without W of an active transaction (also W of a committed
-       transaction that is still draining)
-     - the line keeps its place, the lost word is written back poisoned
-       with a clean code and the other word corrected; every active
-       transaction with R on the line aborts with ``CauseError``
-   * - invalid
-     - nothing
-
-A plain load of an uncorrectable word of a clean line is answered with
-``LoadReplay`` instead of ``LoadError``, because the scrub invalidates the
-line and the replayed load refetches it. A plain load of a poisoned word, or
-of an uncorrectable word of a line in M, is answered with ``LoadError``.
+The line's fate is decided by the data scrub that the error queues, with the
+outcomes of section Data errors: a clean line is invalidated and refetched,
+a dirty line without a W bit of an active transaction keeps its place with
+the lost word poisoned, and a line with a W bit of an active transaction is
+left to that transaction, whose abort invalidates it. The home node then
+holds the data from before the transaction (WriteClean rule). A data scrub
+aborts no transaction itself.
 
 A tag whose three copies are all uncorrectable has lost its line address.
 The tag scrub then invalidates the way and aborts every active transaction

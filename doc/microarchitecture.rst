@@ -47,6 +47,11 @@ Units
      - 8 line entries for WriteBack and WriteClean, snoop lookup
    * - ewh_snoop
      - the snoop queue and pipeline, conflict decision and snoop answers
+   * - ewh_scrub_queue
+     - the scrub queue, 3 data entries and one kept for tag scrubs
+   * - ewh_scrub
+     - the data scrub, a control-port agent that reads, corrects and writes
+       back one row
    * - ewh_tx_mgr
      - one per thread, nesting, commit point, abort, command responses
    * - ewh_age_fair
@@ -316,9 +321,10 @@ therefore never follows the tag compare in one cycle.
 Control port
 ------------
 
-The snoop unit, the fill path and the store drain share the control tag copy
-and use the data macros through the scheduler. An agent raises a request
-(``ctrl_req_t``) in cycle t and is granted in the same cycle.
+The snoop unit, the fill path, the store drain and the data scrub share the
+control port and use the data macros through the scheduler. An agent raises
+a request (``ctrl_req_t``) in cycle t and is granted in the same cycle. The
+scrub asks for no tag lookup.
 
 =========  =================================================================
 Cycle      Granted agent
@@ -332,8 +338,8 @@ C3 (t+3)   second macro slot
 
 One agent is granted a cycle. Its first-slot macros must be free of loads
 accepted in the same cycle and of the second slot granted in the previous
-cycle. Without a reservation the snoop unit goes first, then the fill path,
-then the drain. An agent that has waited ``ReserveWait`` cycles reserves its
+cycle. Without a reservation the scrub goes first, then the snoop unit, the
+fill path and the drain. An agent that has waited ``ReserveWait`` cycles reserves its
 first-slot macros, which holds off loads to them and grants to the other
 agents until it is served. When several agents have waited, the same order
 applies. The reservation is registered at the end of the cycle in which the
@@ -354,6 +360,102 @@ the line in M and takes the WriteClean copy, and the copy read, a later
 write of the chunk and a load of the chunk are all kept off the macro that
 C3 writes by the second-slot claim. A load of another chunk of the line in
 that cycle reads bytes that the write does not touch.
+
+Data scrub
+----------
+
+ewh_scrub_queue takes the data reports of load port 0, load port 1, the
+drain and the snoop unit (``ReportLoad0``, ``ReportLoad1``, ``ReportDrain``
+and ``ReportSnoop``). The drain's report is taken only when it comes from a
+WriteClean push, which the drain flags with a flop beside its report
+register. Every report leaves its unit from a register two cycles after the
+macro read, so a report is never older than that.
+
+Each of the 3 data entries holds the set, way, chunk, the line of the report
+and four flags: lost (an uncorrectable word is known), busy (handed to
+ewh_scrub), held (waiting for an R bit to clear) and stale (an install met
+the entry while it was busy). A report whose set, way and chunk match an
+entry is merged, and an uncorrectable report sets lost on an entry that is
+not busy. Of the reports that match no entry, the one of lowest index is
+written into the lowest free entry. Reports are compared with each other
+only through that one write, so a second new report of the same row in the
+same cycle is dropped. The fourth entry takes the tag-scrub input and
+presents it on the tag-scrub output, both tied off at the top.
+
+A fill install (a control update with ``tag_write`` set) drops every entry
+of its set and way that is not busy and marks a busy one stale. Reports of
+the old line can still arrive two cycles after the install, so the queue
+keeps the set and way of the installs of the last two cycles and drops
+matching reports as well. A commit or abort of either thread clears every
+held flag.
+
+The queue presents one entry at a time and keeps presenting it until the
+scrub is granted, so a reservation is made for the macro that is asked for.
+The next entry is chosen round-robin among the entries that are neither
+busy nor held, starting after the last one granted, so a queued row waits
+behind at most the two other data entries.
+
+ewh_scrub is the fourth control-port agent (``AgentScrub``). It has one
+operation in flight, from its grant until its C3, and asks again in the
+cycle after C3. Its request names the row's macro ({chunk, set[1:0]}) for
+both slots and no tag port.
+
+=========  =================================================================
+Cycle      Data scrub
+=========  =================================================================
+t          request, grant; the entry is marked busy. An install of the same
+           set and way in this cycle cancels the operation
+C1 (t+1)   no array access. An install of the same set and way in this
+           cycle cancels the operation
+C2 (t+2)   state, R and W bits of the way read from the state flops;
+           decision, invalidation of a clean line with a known lost word,
+           or macro read of the row (first slot)
+C3 (t+3)   both words decoded; the corrected row, with each uncorrectable
+           word poisoned, is written back in the second slot when the
+           decision of C2 allows it and a syndrome was nonzero; the outcome
+           goes to the queue
+=========  =================================================================
+
+The C2 decision takes the way's state through a direct read of the state
+flops by set and way (``probe_o`` of ewh_tag_array), with no tag compare and
+no use of the tag check. The way is clean in S, or in E with no W bit, kept
+in M, or with the W bit of a draining thread, and left with the W bit of a
+thread that is not draining.
+
+==========================  ==================  ============================
+State in C2                 Lost word known     Otherwise
+==========================  ==================  ============================
+invalid, or cancelled       done                done
+clean, no R bit             invalidate, done    read; in C3 write, or again
+                                                when a word is uncorrectable
+clean, an R bit             held                as above
+kept                        read; in C3 write   read; in C3 write
+left                        done                read; in C3 write, or done
+                                                when a word is uncorrectable
+==========================  ==================  ============================
+
+"Again" sets lost and returns the entry to the queue, whose next pass
+invalidates the line. The invalidation is a state update in C2 like any
+other agent's (state I, no R or W change), so the load pipes and the
+control lookups see it through the usual clash and bypass paths.
+
+The write in C3 cannot meet another writer of the row. A fill install writes
+its tag and state in its C2 and its data in C3 and claims all four macros of
+the set in both slots, so a fill granted in the cycle after the scrub cannot
+use the scrub's macro, and a fill granted in the cycle before the scrub
+keeps the scrub's first slot off its second. An install that is decided in
+the scrub's grant cycle or in its C1 lands before the scrub's C2 and cancels
+it, and one decided later writes after the scrub's C3. The same two slots
+keep every store write and every load off the row between the read and the
+write.
+
+The scrub goes first in the grant and the reservation order, so once it has
+waited ``ReserveWait`` cycles its macro is reserved at the end of that cycle
+and it is granted at most one cycle later, after the second slot of the
+previous grant. A report raised in cycle r is in the queue in r+1, and the
+scrub is granted by r+2+``ReserveWait`` and writes in C3, by
+r+5+``ReserveWait``. Each of the two other data entries can go first, each
+taking up to ``ReserveWait``+5 cycles from request to the next request.
 
 Store buffer and drain
 ----------------------
