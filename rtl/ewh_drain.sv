@@ -73,7 +73,8 @@ module ewh_drain
     input  logic                          device_ack_valid_i,
     input  logic         [TxnIdWidth-1:0] device_ack_txn_i,
 
-    output ecc_report_t ecc_report_o
+    output ecc_report_t ecc_report_o,
+    output logic        ecc_report_copy_o
 );
 
   localparam int unsigned ChunkOffset = $clog2(ChunkBytes);
@@ -669,6 +670,19 @@ module ewh_drain
   );
 
   assign access_o = late_access.valid ? late_access : early_access;
+
+  // the report of a WriteClean push leaves a cycle after it, beside the report register
+  logic report_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_copy_q <= 1'b0;
+    end else begin
+      report_copy_q <= wb_push_valid_o;
+    end
+  end
+
+  assign ecc_report_copy_o = report_copy_q;
 
   // device stores
   logic [NumThreads-1:0] device_pop;

@@ -39,5 +39,7 @@ rtl/ewh_age_fair.sv
 rtl/ewh_retry_pred.sv
 rtl/ewh_apb_regs.sv
 rtl/ewh_snoop.sv
+rtl/ewh_scrub_queue.sv
+rtl/ewh_scrub.sv
 rtl/ewh_fabric.sv
 rtl/ewh_l1d.sv

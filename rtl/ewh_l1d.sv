@@ -132,6 +132,9 @@ module ewh_l1d
   logic [Ways-1:0] victim_mask;
   victim_t victim;
   logic [NumThreads-1:0] candidate_write;
+  set_t scrub_probe_set;
+  way_t scrub_probe_way;
+  lookup_result_t scrub_probe;
 
   // control-port agents drive zero outside their own granted stages
   ctrl_req_t [CtrlAgents-1:0] ctrl_req;
@@ -155,6 +158,7 @@ module ewh_l1d
   ecc_report_t [EccReporters-1:0] ecc_reports;
   ecc_report_t [LoadPorts-1:0] ecc_report_load;
   ecc_report_t ecc_report_drain;
+  logic ecc_report_copy;
   ecc_inject_t data_inject;
   ecc_inject_t tag_inject;
   logic data_inject_done;
@@ -377,6 +381,9 @@ module ewh_l1d
       .victim_o(victim),
       .candidate_write_o(candidate_write),
       .ctrl_update_i(ctrl_update),
+      .probe_set_i(scrub_probe_set),
+      .probe_way_i(scrub_probe_way),
+      .probe_o(scrub_probe),
       .commit_i(tx_commit),
       .abort_i(tx_abort),
       .release_i(tx_release),
@@ -692,8 +699,72 @@ module ewh_l1d
       .device_dat_o(device_dat),
       .device_ack_valid_i(device_ack_valid),
       .device_ack_txn_i(device_ack_txn),
-      .ecc_report_o(ecc_report_drain)
+      .ecc_report_o(ecc_report_drain),
+      .ecc_report_copy_o(ecc_report_copy)
   );
+
+  // data scrub: loads, WriteClean copies and snoop data queue the rows they correct
+  ecc_report_t [ScrubSources-1:0] scrub_reports;
+  scrub_op_t scrub_op;
+  logic scrub_op_lost;
+  logic [ScrubEntryWidth-1:0] scrub_op_entry;
+  logic scrub_take;
+  scrub_done_t scrub_done;
+  // verilator lint_off UNUSEDSIGNAL
+  // tag scrubs are not built, so the kept entry stays empty
+  scrub_op_t scrub_tag;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    scrub_reports[0] = ecc_report_load[0];
+    scrub_reports[1] = ecc_report_load[1];
+    scrub_reports[2] = ecc_report_copy ? ecc_report_drain : '0;
+    scrub_reports[3] = ecc_reports[ReportSnoop];
+  end
+
+  ewh_scrub_queue #(
+      .Sources(ScrubSources)
+  ) u_scrub_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .report_i(scrub_reports),
+      .install_i(ctrl_update),
+      .release_i((tx_commit | tx_abort) != '0),
+      .op_o(scrub_op),
+      .op_lost_o(scrub_op_lost),
+      .op_entry_o(scrub_op_entry),
+      .take_i(scrub_take),
+      .done_i(scrub_done),
+      .tag_i('0),
+      .tag_o(scrub_tag),
+      .tag_take_i(1'b0),
+      .tag_done_i(1'b0)
+  );
+
+  ewh_scrub u_scrub (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .op_i(scrub_op),
+      .op_lost_i(scrub_op_lost),
+      .op_entry_i(scrub_op_entry),
+      .take_o(scrub_take),
+      .done_o(scrub_done),
+      .ctrl_req_o(ctrl_req[AgentScrub]),
+      .ctrl_gnt_i(ctrl_gnt[AgentScrub]),
+      .probe_set_o(scrub_probe_set),
+      .probe_way_o(scrub_probe_way),
+      .probe_i(scrub_probe),
+      .install_i(ctrl_update),
+      .tx_state_i(tx_state),
+      .ctrl_update_o(agent_update[AgentScrub]),
+      .access_o(agent_access[AgentScrub]),
+      .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta)
+  );
+
+  assign agent_lookup[AgentScrub] = 1'b0;
+  assign agent_set[AgentScrub] = '0;
+  assign agent_tag[AgentScrub] = '0;
 
   // snoop unit
   ewh_snoop #(

@@ -161,6 +161,7 @@ module ewh_load_pipe
   load_mask_t c3_forward_mask_q;
   logic c3_forward_all_q;
   way_t c3_way_q;
+  logic c3_clean_q;
 
   // c4
   logic rsp_valid_q;
@@ -513,6 +514,12 @@ module ewh_load_pipe
   assign fill_rsp_ready_o = running_q && !c3_due;
   assign fill_take = fill_rsp_valid_i && fill_rsp_ready_o;
 
+  // A plain load of an uncorrectable word of a clean line replays, because the scrub it queues
+  // drops the line and the load then refetches it.
+  logic c3_refetch;
+
+  assign c3_refetch = c3_error && !c3_tx_q && c3_uncorrectable && c3_clean_q;
+
   // the slot decides the payload, so the MSHR's acknowledge only reaches the valid flop
   always_comb begin
     if (c3_due) begin
@@ -520,7 +527,7 @@ module ewh_load_pipe
       rsp_d.thread = c3_req_q.thread;
       rsp_d.id = c3_req_q.id;
       if (c3_action_q == ActionData && c3_error) begin
-        rsp_d.status = c3_tx_q ? LoadReplay : LoadError;
+        rsp_d.status = (c3_tx_q || c3_refetch) ? LoadReplay : LoadError;
       end else if (c3_action_q == ActionData) begin
         rsp_d.data   = c3_data;
         rsp_d.status = LoadOk;
@@ -599,6 +606,8 @@ module ewh_load_pipe
     c3_forward_mask_q <= c2_forward_mask_q;
     c3_forward_all_q <= c2_forward_all_q;
     c3_way_q <= tag_result_i.way;
+    c3_clean_q <= tag_result_i.state == MesiS ||
+        (tag_result_i.state == MesiE && tag_result_i.write == '0);
     rsp_q <= rsp_d;
   end
 
@@ -654,7 +663,8 @@ module ewh_load_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c3_error_abort |=> rsp_o.status == LoadReplay && abort_o[rsp_o.thread].cause == CauseError);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c3_error && !c3_tx_q |=> rsp_o.status == LoadError);
+      c3_error && !c3_tx_q && !c3_refetch |=> rsp_o.status == LoadError);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c3_refetch |=> rsp_o.status == LoadReplay);
   assert property (@(posedge clk_i) disable iff (!rst_ni) report_d.valid |-> c3_respond);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c3_respond && fill_take));
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -36,6 +36,11 @@ module ewh_macro_sched
 
   typedef logic [$clog2(Macros)-1:0] macro_index_t;
 
+  // the data scrub goes first, then the other agents by index
+  function automatic int unsigned agent_at(int unsigned rank);
+    return rank == 0 ? CtrlAgents - 1 : rank - 1;
+  endfunction
+
   logic running_q;
   logic precedence_q;
   macro_mask_t claimed_q;
@@ -84,10 +89,10 @@ module ewh_macro_sched
   always_comb begin
     reserve_agent_d = '0;
     reserved_d = '0;
-    for (int agent = 0; agent < CtrlAgents; agent++) begin
-      if (wait_d[agent] >= WaitWidth'(Cfg.ReserveWait) && reserve_agent_d == '0) begin
-        reserve_agent_d[agent] = 1'b1;
-        reserved_d = ctrl_req_i[agent].macros_first;
+    for (int unsigned rank = 0; rank < CtrlAgents; rank++) begin
+      if (wait_d[agent_at(rank)] >= WaitWidth'(Cfg.ReserveWait) && reserve_agent_d == '0) begin
+        reserve_agent_d[agent_at(rank)] = 1'b1;
+        reserved_d = ctrl_req_i[agent_at(rank)].macros_first;
       end
     end
   end
@@ -100,6 +105,10 @@ module ewh_macro_sched
   end
 
   assign reserve_agent = reserve_agent_q & requesting;
+
+  if (int'(AgentScrub) != CtrlAgents - 1) begin : g_order_check
+    $error("the data scrub is the last agent index and the first in the grant order");
+  end
   assign reserve_valid = reserve_agent != '0;
 
   // load acceptance
@@ -143,8 +152,8 @@ module ewh_macro_sched
     if (reserve_valid) begin
       ctrl_gnt_o = reserve_agent & fits;
     end else begin
-      for (int agent = 0; agent < CtrlAgents; agent++) begin
-        if (fits[agent] && ctrl_gnt_o == '0) ctrl_gnt_o[agent] = 1'b1;
+      for (int unsigned rank = 0; rank < CtrlAgents; rank++) begin
+        if (fits[agent_at(rank)] && ctrl_gnt_o == '0) ctrl_gnt_o[agent_at(rank)] = 1'b1;
       end
     end
 

@@ -408,14 +408,15 @@ package ewh_pkg;
     logic               touch;
   } state_update_t;
 
-  // control-port agents: snoop unit, fill path, store drain
+  // control-port agents: snoop unit, fill path, store drain, data scrub
   typedef enum logic [1:0] {
     AgentSnoop = 2'd0,
     AgentFill  = 2'd1,
-    AgentDrain = 2'd2
+    AgentDrain = 2'd2,
+    AgentScrub = 2'd3
   } ctrl_agent_e;
 
-  localparam int unsigned CtrlAgents = 3;
+  localparam int unsigned CtrlAgents = 4;
 
   // abort sources of one thread, fed to its transaction manager
   typedef enum logic [2:0] {
@@ -625,6 +626,24 @@ package ewh_pkg;
     logic        line_known;
     line_addr_t  line;
   } scrub_op_t;
+
+  localparam int unsigned ScrubDataEntries = ScrubEntries - 1;
+  localparam int unsigned ScrubSources = 4;
+  localparam int unsigned ScrubEntryWidth = $clog2(ScrubDataEntries);
+
+  // end of a data scrub pass: free the entry, keep it with its word known lost, or hold it
+  // until an R bit clears
+  typedef enum logic [1:0] {
+    ScrubFree  = 2'd0,
+    ScrubAgain = 2'd1,
+    ScrubHold  = 2'd2
+  } scrub_outcome_e;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [ScrubEntryWidth-1:0] entry;
+    scrub_outcome_e             outcome;
+  } scrub_done_t;
 
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned EccReporters = 8;

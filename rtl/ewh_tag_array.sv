@@ -35,6 +35,9 @@ module ewh_tag_array
     output victim_t                         victim_o,
     output logic           [NumThreads-1:0] candidate_write_o,
     input  state_update_t                   ctrl_update_i,
+    input  set_t                            probe_set_i,
+    input  way_t                            probe_way_i,
+    output lookup_result_t                  probe_o,
 
     input logic [NumThreads-1:0] commit_i,
     input logic [NumThreads-1:0] abort_i,
@@ -206,6 +209,16 @@ module ewh_tag_array
     end else begin
       lines_q <= lines_d;
     end
+  end
+
+  // state of one way by set and way, for the data scrub
+  always_comb begin
+    probe_o = '0;
+    probe_o.hit = lines_q[probe_set_i][probe_way_i].state != MesiI;
+    probe_o.way = probe_way_i;
+    probe_o.state = lines_q[probe_set_i][probe_way_i].state;
+    probe_o.read = lines_q[probe_set_i][probe_way_i].read;
+    probe_o.write = lines_q[probe_set_i][probe_way_i].write;
   end
 
   // tag encode and injection, one codeword for all three copies

@@ -1,0 +1,316 @@
+module ewh_scrub_queue
+  import ewh_pkg::*;
+#(
+    parameter int unsigned Sources = 4,
+    localparam int unsigned DataEntries = ScrubDataEntries,
+    localparam int unsigned EntryWidth = ScrubEntryWidth,
+    localparam int unsigned InstallDelay = 2
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the asynchronous reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // verilator lint_off UNUSEDSIGNAL
+    // a report names its row, an install its set and way
+    input ecc_report_t [Sources-1:0] report_i,
+    input state_update_t             install_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                      release_i,
+
+    output scrub_op_t                  op_o,
+    output logic                       op_lost_o,
+    output logic      [EntryWidth-1:0] op_entry_o,
+    input  logic                       take_i,
+    input  scrub_done_t                done_i,
+
+    input  scrub_op_t tag_i,
+    output scrub_op_t tag_o,
+    input  logic      tag_take_i,
+    input  logic      tag_done_i
+);
+
+  typedef logic [DataEntries-1:0] entries_t;
+  typedef logic [EntryWidth-1:0] index_t;
+  typedef logic [$clog2(Sources)-1:0] source_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       lost;
+    logic       busy;
+    logic       held;
+    logic       stale;
+    set_t       set;
+    way_t       way;
+    logic [1:0] chunk;
+    line_addr_t line;
+  } entry_t;
+
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+  } install_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [1:0] chunk_of(ecc_report_t report);
+    return report.word[WordIndexWidth-1:WordIndexWidth-2];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic same_way(install_t install, set_t set, way_t way);
+    return install.valid && install.set == set && install.way == way;
+  endfunction
+
+  entry_t [DataEntries-1:0] entries_q;
+  entry_t [DataEntries-1:0] entries_d;
+  install_t [InstallDelay:0] installs;
+  install_t [InstallDelay-1:0] installs_q;
+  index_t pointer_q;
+  index_t pointer_d;
+  logic present_valid_q;
+  index_t present_q;
+
+  // installs of this cycle and of the cycles whose reports of the old line are still due
+  always_comb begin
+    installs[0].valid = install_i.valid && install_i.tag_write;
+    installs[0].set = install_i.set;
+    installs[0].way = install_i.way;
+    installs[InstallDelay:1] = installs_q;
+  end
+
+  // reports: merge into a matching entry, or take the first new one
+  logic [Sources-1:0] report_live;
+  logic [Sources-1:0] report_new;
+  logic [Sources-1:0][DataEntries-1:0] report_match;
+  entries_t free;
+  logic take_new;
+  source_t new_source;
+  index_t new_entry;
+
+  always_comb begin
+    for (int source = 0; source < Sources; source++) begin
+      report_live[source] = report_i[source].valid && !report_i[source].tag;
+      for (int stage = 0; stage <= InstallDelay; stage++) begin
+        if (same_way(installs[stage], report_i[source].set, report_i[source].way)) begin
+          report_live[source] = 1'b0;
+        end
+      end
+      for (int entry = 0; entry < DataEntries; entry++) begin
+        report_match[source][entry] = entries_q[entry].valid &&
+            entries_q[entry].set == report_i[source].set &&
+            entries_q[entry].way == report_i[source].way &&
+            entries_q[entry].chunk == chunk_of(report_i[source]);
+      end
+      report_new[source] = report_live[source] && report_match[source] == '0;
+    end
+
+    for (int entry = 0; entry < DataEntries; entry++) begin
+      free[entry] = !entries_q[entry].valid;
+    end
+
+    take_new = 1'b0;
+    new_source = '0;
+    for (int source = Sources - 1; source >= 0; source--) begin
+      if (report_new[source]) begin
+        take_new = 1'b1;
+        new_source = source_t'(source);
+      end
+    end
+    take_new = take_new && free != '0;
+
+    new_entry = '0;
+    for (int entry = DataEntries - 1; entry >= 0; entry--) begin
+      if (free[entry]) new_entry = index_t'(entry);
+    end
+  end
+
+  // entry presented to the scrub, kept until it is granted
+  entries_t waiting;
+  logic choice_valid;
+  index_t choice;
+  logic present_valid;
+  index_t present;
+
+  always_comb begin
+    for (int entry = 0; entry < DataEntries; entry++) begin
+      waiting[entry] = entries_q[entry].valid && !entries_q[entry].busy &&
+          !entries_q[entry].held;
+    end
+
+    choice_valid = 1'b0;
+    choice = '0;
+    for (int step = DataEntries - 1; step >= 0; step--) begin
+      index_t candidate;
+      candidate = index_t'((int'(pointer_q) + step) % DataEntries);
+      if (waiting[candidate]) begin
+        choice_valid = 1'b1;
+        choice = candidate;
+      end
+    end
+
+    if (present_valid_q && waiting[present_q]) begin
+      present_valid = 1'b1;
+      present = present_q;
+    end else begin
+      present_valid = choice_valid;
+      present = choice;
+    end
+  end
+
+  always_comb begin
+    op_o = '0;
+    op_lost_o = 1'b0;
+    op_entry_o = present;
+    if (present_valid) begin
+      op_o.valid = 1'b1;
+      op_o.kind = ScrubData;
+      op_o.set = entries_q[present].set;
+      op_o.way = entries_q[present].way;
+      op_o.chunk = entries_q[present].chunk;
+      op_o.line_known = 1'b1;
+      op_o.line = entries_q[present].line;
+      op_lost_o = entries_q[present].lost;
+    end
+  end
+
+  assign pointer_d = (take_i && present_valid) ?
+      index_t'((int'(present) + 1) % DataEntries) : pointer_q;
+
+  // entry updates: take, pass outcome, install, release, merge, then the new report
+  always_comb begin
+    entries_d = entries_q;
+
+    if (take_i && present_valid) begin
+      entries_d[present].busy = 1'b1;
+    end
+
+    if (done_i.valid) begin
+      entries_d[done_i.entry].busy = 1'b0;
+      case (done_i.outcome)
+        ScrubAgain: entries_d[done_i.entry].lost = 1'b1;
+        ScrubHold: entries_d[done_i.entry].held = 1'b1;
+        default: entries_d[done_i.entry].valid = 1'b0;
+      endcase
+      if (entries_q[done_i.entry].stale) begin
+        entries_d[done_i.entry] = '0;
+      end
+    end
+
+    for (int entry = 0; entry < DataEntries; entry++) begin
+      if (release_i) begin
+        entries_d[entry].held = 1'b0;
+      end
+      if (entries_q[entry].valid && same_way(installs[0], entries_q[entry].set,
+                                             entries_q[entry].way)) begin
+        if (entries_d[entry].busy) begin
+          entries_d[entry].stale = 1'b1;
+        end else begin
+          entries_d[entry] = '0;
+        end
+      end
+      for (int source = 0; source < Sources; source++) begin
+        if (report_live[source] && report_match[source][entry] && !entries_d[entry].busy &&
+            report_i[source].uncorrectable && entries_d[entry].valid) begin
+          entries_d[entry].lost = 1'b1;
+        end
+      end
+      if (!entries_d[entry].valid) begin
+        entries_d[entry] = '0;
+      end
+    end
+
+    if (take_new) begin
+      entries_d[new_entry].valid = 1'b1;
+      entries_d[new_entry].lost = report_i[new_source].uncorrectable;
+      entries_d[new_entry].set = report_i[new_source].set;
+      entries_d[new_entry].way = report_i[new_source].way;
+      entries_d[new_entry].chunk = chunk_of(report_i[new_source]);
+      entries_d[new_entry].line = report_i[new_source].line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q <= '0;
+      installs_q <= '0;
+      pointer_q <= '0;
+      present_valid_q <= 1'b0;
+      present_q <= '0;
+    end else begin
+      entries_q <= entries_d;
+      installs_q <= installs[InstallDelay-1:0];
+      pointer_q <= pointer_d;
+      present_valid_q <= present_valid && !take_i;
+      present_q <= present;
+    end
+  end
+
+  // entry kept for tag scrubs
+  scrub_op_t tag_q;
+  logic tag_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+      tag_busy_q <= 1'b0;
+    end else if (tag_done_i) begin
+      tag_q <= '0;
+      tag_busy_q <= 1'b0;
+    end else if (tag_q.valid && !tag_busy_q && same_way(installs[0], tag_q.set, tag_q.way)) begin
+      tag_q <= '0;
+    end else if (tag_q.valid) begin
+      tag_busy_q <= tag_busy_q || tag_take_i;
+    end else if (tag_i.valid && tag_i.kind == ScrubTag) begin
+      tag_q <= tag_i;
+    end
+  end
+
+  assign tag_o = (tag_q.valid && !tag_busy_q) ? tag_q : '0;
+
+  if (DataEntries < 2 || Sources < 2) begin : g_size_check
+    $error("the scrub queue needs two data entries and two sources");
+  end
+
+`ifndef SYNTHESIS
+  // no two data entries hold the same row
+  for (genvar first = 0; first < DataEntries; first++) begin : g_unique_check
+    for (genvar second = first + 1; second < DataEntries; second++) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(entries_q[first].valid && entries_q[second].valid &&
+                         entries_q[first].set == entries_q[second].set &&
+                         entries_q[first].way == entries_q[second].way &&
+                         entries_q[first].chunk == entries_q[second].chunk));
+    end
+  end
+
+  // a pass ends only for an entry handed out, one at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_i.valid |-> entries_q[done_i.entry].valid && entries_q[done_i.entry].busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> present_valid);
+  entries_t busy;
+
+  always_comb begin
+    for (int entry = 0; entry < DataEntries; entry++) begin
+      busy[entry] = entries_q[entry].busy;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(busy));
+
+  // a presented entry stays presented until it is taken, unless it leaves the queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_o.valid && !take_i ##1 waiting[$past(op_entry_o)] |->
+                   op_o.valid && op_entry_o == $past(op_entry_o));
+
+  // only stale or finished entries are freed while busy
+  for (genvar entry = 0; entry < DataEntries; entry++) begin : g_entry_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     entries_q[entry].stale |-> entries_q[entry].busy);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     entries_q[entry].busy |-> !entries_q[entry].held);
+  end
+`endif
+
+endmodule
