@@ -1,0 +1,431 @@
+module tb_scrub_queue;
+  import ewh_pkg::*;
+
+  localparam int unsigned Sources = ScrubSources;
+  localparam int unsigned Capacity = ScrubEntries - 1;
+  localparam int unsigned InstallWindow = 3;
+  localparam int unsigned PhaseCycles = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // stimulus
+  ecc_report_t [Sources-1:0] report;
+  state_update_t install;
+  logic release_pulse;
+  logic take;
+  scrub_done_t done;
+  scrub_op_t tag_in;
+  logic tag_take;
+  logic tag_done;
+
+  // design outputs
+  scrub_op_t op;
+  logic op_lost;
+  logic [ScrubEntryWidth-1:0] op_entry;
+  scrub_op_t tag_out;
+
+  ewh_scrub_queue #(
+      .Sources(Sources)
+  ) u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .report_i(report),
+      .install_i(install),
+      .release_i(release_pulse),
+      .op_o(op),
+      .op_lost_o(op_lost),
+      .op_entry_o(op_entry),
+      .take_i(take),
+      .done_i(done),
+      .tag_i(tag_in),
+      .tag_o(tag_out),
+      .tag_take_i(tag_take),
+      .tag_done_i(tag_done)
+  );
+
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR at %0t: %s", $time, message);
+    end
+  endtask
+
+  // Reference: queued rows by key {set, way, chunk}. A row is waiting when it is neither
+  // handed out nor held.
+  typedef struct {
+    bit         lost;
+    bit         busy;
+    bit         held;
+    bit         stale;
+    line_addr_t line;
+    int         passed_over;
+  } row_t;
+
+  row_t rows[int];
+  int installs_seen[$];
+  int last_key;
+  bit last_presented;
+  int busy_key;
+  int busy_entry;
+  int busy_left;
+  bit in_flight;
+
+  // the kept tag entry
+  bit tag_valid;
+  bit tag_busy;
+  int tag_key;
+
+  // phase settings, in percent
+  int unsigned report_chance;
+  int unsigned take_chance;
+  int unsigned install_chance;
+  int unsigned release_chance;
+  int unsigned lost_chance;
+
+  // coverage
+  int unsigned taken_new;
+  int unsigned dropped_full;
+  int unsigned dropped_install;
+  int unsigned merged;
+  int unsigned merged_lost;
+  int unsigned again;
+  int unsigned holds;
+  int unsigned stale_done;
+  int unsigned install_drops;
+  int unsigned most_waiting;
+  int unsigned tag_served;
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int key_of(set_t set, way_t way, logic [1:0] chunk);
+    return (int'(set) << 5) | (int'(way) << 2) | int'(chunk);
+  endfunction
+
+  function automatic int way_key(set_t set, way_t way);
+    return (int'(set) << 3) | int'(way);
+  endfunction
+
+  function automatic int row_way_key(int key);
+    return key >> 2;
+  endfunction
+
+  function automatic bit waiting(int key);
+    return rows.exists(key) && !rows[key].busy && !rows[key].held;
+  endfunction
+
+  // a small pool of sets and ways, so reports, installs and merges meet
+  function automatic set_t random_set();
+    return set_t'($urandom_range(3) * 37);
+  endfunction
+
+  function automatic ecc_report_t random_report();
+    ecc_report_t value;
+    value = '0;
+    value.valid = 1'b1;
+    value.tag = chance(5);
+    value.uncorrectable = chance(lost_chance);
+    value.set = random_set();
+    value.way = way_t'($urandom_range(1));
+    value.word = WordIndexWidth'($urandom_range(WordsPerLine - 1));
+    value.syndrome = MaxCheckWidth'($urandom_range(255, 1));
+    value.line_known = 1'b1;
+    value.line = {$urandom, $urandom};
+    return value;
+  endfunction
+
+  // outputs seen before the edge, against the reference of the same cycle
+  task automatic check_outputs();
+    int waiting_count;
+    waiting_count = 0;
+    foreach (rows[key]) if (waiting(key)) waiting_count++;
+    if (waiting_count > most_waiting) most_waiting = waiting_count;
+    if (rows.num() > Capacity) fail($sformatf("reference holds %0d rows", rows.num()));
+
+    if (op.valid !== (waiting_count > 0)) begin
+      fail($sformatf("op valid %b with %0d rows waiting", op.valid, waiting_count));
+    end else if (op.valid) begin
+      int key;
+      key = key_of(op.set, op.way, op.chunk);
+      if (!waiting(key)) begin
+        fail($sformatf("presented row set %0d way %0d chunk %0d is not waiting", op.set, op.way,
+                       op.chunk));
+      end else begin
+        if (op.kind != ScrubData || !op.line_known || op.line != rows[key].line)
+          fail($sformatf("presented row %0h: kind %0d line %h, expected line %h", key, op.kind,
+                         op.line, rows[key].line));
+        if (op_lost !== rows[key].lost)
+          fail($sformatf("presented row %0h lost %b, expected %b", key, op_lost, rows[key].lost));
+        if (last_presented && waiting(last_key) && key != last_key)
+          fail($sformatf("presented row changed from %0h to %0h before its grant", last_key, key));
+      end
+    end
+
+    if (tag_out.valid !== (tag_valid && !tag_busy))
+      fail($sformatf("tag op valid %b, expected %b", tag_out.valid, tag_valid && !tag_busy));
+    else if (tag_out.valid && key_of(tag_out.set, tag_out.way, '0) != tag_key)
+      fail("tag op names another way");
+  endtask
+
+  // inputs of this cycle and the reference after the coming edge
+  task automatic drive_and_update();
+    int prior[int];
+    int new_key;
+    int new_source;
+    bit install_now;
+    int install_way;
+    int outcome;
+
+    report = '0;
+    install = '0;
+    release_pulse = 1'b0;
+    take = 1'b0;
+    done = '0;
+    tag_in = '0;
+    tag_take = 1'b0;
+    tag_done = 1'b0;
+
+    // the scrub: one pass at a time, its outcome some cycles after the grant
+    if (in_flight) begin
+      busy_left--;
+      if (busy_left == 0) begin
+        outcome = $urandom_range(9);
+        done.valid = 1'b1;
+        done.entry = ScrubEntryWidth'(busy_entry);
+        done.outcome = outcome < 2 ? ScrubAgain : (outcome < 4 ? ScrubHold : ScrubFree);
+        in_flight = 1'b0;
+      end
+    end else if (op.valid && chance(take_chance)) begin
+      take = 1'b1;
+    end
+
+    for (int source = 0; source < Sources; source++) begin
+      if (chance(report_chance)) report[source] = random_report();
+    end
+    if (chance(install_chance)) begin
+      install.valid = 1'b1;
+      install.tag_write = !chance(10);
+      install.set = random_set();
+      install.way = way_t'($urandom_range(1));
+      install.state_write = 1'b1;
+    end
+    release_pulse = chance(release_chance);
+
+    // tag side
+    if (!tag_valid && chance(5)) begin
+      tag_in.valid = 1'b1;
+      tag_in.kind = ScrubTag;
+      tag_in.set = random_set();
+      tag_in.way = way_t'($urandom_range(1));
+    end else if (tag_valid && !tag_busy && chance(20)) begin
+      tag_take = 1'b1;
+    end else if (tag_valid && tag_busy && chance(20)) begin
+      tag_done = 1'b1;
+    end
+
+    // reference: rows as they stand before the edge
+    foreach (rows[key]) prior[key] = 1;
+
+    if (take) begin
+      int key;
+      key = key_of(op.set, op.way, op.chunk);
+      foreach (rows[other]) if (waiting(other) && other != key) rows[other].passed_over++;
+      rows[key].busy = 1'b1;
+      busy_key = key;
+      busy_entry = op_entry;
+      busy_left = $urandom_range(6, 1);
+      in_flight = 1'b1;
+    end
+    last_presented = op.valid && !take;
+    last_key = op.valid ? key_of(op.set, op.way, op.chunk) : -1;
+
+    if (done.valid) begin
+      if (!rows.exists(busy_key) || !rows[busy_key].busy) begin
+        fail("the reference has no row handed out");
+      end else if (rows[busy_key].stale) begin
+        rows.delete(busy_key);
+        stale_done++;
+      end else begin
+        rows[busy_key].busy = 1'b0;
+        rows[busy_key].passed_over = 0;
+        case (done.outcome)
+          ScrubAgain: begin
+            rows[busy_key].lost = 1'b1;
+            again++;
+          end
+          ScrubHold: begin
+            rows[busy_key].held = 1'b1;
+            holds++;
+          end
+          default: rows.delete(busy_key);
+        endcase
+      end
+    end
+
+    if (release_pulse) begin
+      foreach (rows[key]) begin
+        if (rows[key].held) rows[key].passed_over = 0;
+        rows[key].held = 1'b0;
+      end
+    end
+
+    install_now = install.valid && install.tag_write;
+    install_way = way_key(install.set, install.way);
+    if (install_now) begin
+      int gone[$];
+      foreach (rows[key]) begin
+        if (row_way_key(key) == install_way) begin
+          if (rows[key].busy) rows[key].stale = 1'b1;
+          else gone.push_back(key);
+        end
+      end
+      foreach (gone[i]) begin
+        rows.delete(gone[i]);
+        install_drops++;
+      end
+    end
+    installs_seen.push_front(install_now ? install_way : -1);
+    while (installs_seen.size() > InstallWindow) void'(installs_seen.pop_back());
+
+    // reports: merge, drop behind an install, or take the first new row if there was room
+    new_key = -1;
+    new_source = -1;
+    for (int source = 0; source < Sources; source++) begin
+      int key;
+      bit behind_install;
+      if (!report[source].valid || report[source].tag) continue;
+      key = key_of(report[source].set, report[source].way, report[source].word[2:1]);
+      behind_install = 0;
+      foreach (installs_seen[i])
+      if (installs_seen[i] == way_key(report[source].set, report[source].way)) behind_install = 1;
+      if (behind_install) begin
+        dropped_install++;
+      end else if (prior.exists(key)) begin
+        merged++;
+        if (rows.exists(key) && report[source].uncorrectable && !rows[key].busy) begin
+          if (!rows[key].lost) merged_lost++;
+          rows[key].lost = 1'b1;
+        end
+      end else if (new_source < 0) begin
+        new_source = source;
+        new_key = key;
+      end
+    end
+    if (new_source >= 0) begin
+      if (prior.num() < Capacity) begin
+        row_t row;
+        row.lost = report[new_source].uncorrectable;
+        row.busy = 0;
+        row.held = 0;
+        row.stale = 0;
+        row.line = report[new_source].line;
+        row.passed_over = 0;
+        rows[new_key] = row;
+        taken_new++;
+      end else begin
+        dropped_full++;
+      end
+    end
+
+    // a waiting row is handed out before the others are handed out twice each
+    foreach (rows[key])
+    if (waiting(key) && rows[key].passed_over > int'(Capacity) - 1)
+      fail($sformatf("row %0h passed over %0d times", key, rows[key].passed_over));
+
+    // the tag entry
+    if (tag_done) begin
+      tag_valid = 0;
+      tag_busy = 0;
+      tag_served++;
+    end else if (tag_valid && !tag_busy && install_now &&
+                 key_of(install.set, install.way, '0) == tag_key) begin
+      tag_valid = 0;
+    end else if (tag_valid) begin
+      tag_busy = tag_busy || tag_take;
+    end else if (tag_in.valid) begin
+      tag_valid = 1;
+      tag_key = key_of(tag_in.set, tag_in.way, '0);
+    end
+  endtask
+
+  task automatic run_phase(string name, int unsigned reports, int unsigned takes,
+                           int unsigned installs, int unsigned releases, int unsigned lost);
+    int unsigned errors_before;
+    errors_before = errors;
+    report_chance = reports;
+    take_chance = takes;
+    install_chance = installs;
+    release_chance = releases;
+    lost_chance = lost;
+    repeat (PhaseCycles) begin
+      @(negedge clk);
+      check_outputs();
+      drive_and_update();
+    end
+    if (errors == errors_before) begin
+      $display("PASS %s", name);
+      passed++;
+    end else begin
+      $display("FAIL %s: %0d errors", name, errors - errors_before);
+      failed++;
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    report = '0;
+    install = '0;
+    release_pulse = 1'b0;
+    take = 1'b0;
+    done = '0;
+    tag_in = '0;
+    tag_take = 1'b0;
+    tag_done = 1'b0;
+    in_flight = 1'b0;
+    last_presented = 1'b0;
+    last_key = -1;
+    tag_valid = 0;
+    tag_busy = 0;
+
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    if (op.valid !== 1'b0 || tag_out.valid !== 1'b0) begin
+      $display("FAIL reset: an op is presented");
+      failed++;
+    end else begin
+      passed++;
+    end
+    rst_n = 1'b1;
+
+    run_phase("sparse reports, prompt scrub", 10, 80, 3, 10, 30);
+    run_phase("dense reports, slow scrub", 60, 15, 5, 5, 30);
+    run_phase("dense reports and installs", 50, 50, 40, 20, 50);
+    run_phase("held rows, rare release", 30, 60, 2, 1, 80);
+
+    $display(
+        "covered: new %0d, full %0d, behind install %0d, merged %0d, merged lost %0d, again %0d, held %0d, stale %0d, install drops %0d, most waiting %0d, tag %0d",
+        taken_new, dropped_full, dropped_install, merged, merged_lost, again, holds, stale_done,
+        install_drops, most_waiting, tag_served);
+    if (taken_new == 0 || dropped_full == 0 || dropped_install == 0 || merged == 0 ||
+        merged_lost == 0 || again == 0 || holds == 0 || stale_done == 0 || install_drops == 0 ||
+        most_waiting < Capacity || tag_served == 0) begin
+      $display("FAIL coverage: a case was not reached");
+      failed++;
+    end else begin
+      passed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
