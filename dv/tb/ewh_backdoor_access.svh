@@ -24,6 +24,15 @@ class ewh_tb_backdoor extends ewh_array_backdoor;
     way = way_t'(found < 0 ? 0 : found);
     return found >= 0;
   endfunction
+
+  virtual function bit read_data(int core, line_addr_t line, int word,
+                                 output logic [DataCodeWidth-1:0] code);
+    int way = backdoor_way_of(core, line);
+    code = '0;
+    if (way < 0) return 0;
+    code = backdoor_data_code(core, int'(set_of(line)), way, word);
+    return 1;
+  endfunction
 endclass
 
 function automatic ewh_array_backdoor make_backdoor();

@@ -18,6 +18,15 @@ function automatic logic [MaxCheckWidth-1:0] flip_syndrome(int unsigned code_bit
   return MaxCheckWidth'(1) << (code_bit - payload);
 endfunction
 
+// syndrome of a stored data codeword: the columns of the payload bits set, and the check bits
+function automatic logic [MaxCheckWidth-1:0] data_syndrome(logic [DataCodeWidth-1:0] code);
+  logic [MaxCheckWidth-1:0] syndrome = '0;
+  for (int unsigned bit_index = 0; bit_index < DataPayloadWidth; bit_index++)
+  if (code[bit_index]) syndrome ^= reference_column(bit_index, DataCheckWidth);
+  syndrome ^= MaxCheckWidth'(code[DataCodeWidth-1:DataPayloadWidth]);
+  return syndrome;
+endfunction
+
 // Testbench access to the stored codewords. The concrete class lives in ewh_tb_top, which
 // can reach the macro models by hierarchical reference.
 virtual class ewh_array_backdoor;
@@ -27,6 +36,8 @@ virtual class ewh_array_backdoor;
                                        bit value);
   pure virtual function bit flip_tag(int core, tag_copy_e copy, set_t set, way_t way, int code_bit);
   pure virtual function bit find_way(int core, line_addr_t line, output way_t way);
+  pure virtual function bit read_data(int core, line_addr_t line, int word,
+                                      output logic [DataCodeWidth-1:0] code);
 endclass
 
 // a single flip in one data word of one core, kept until the end of the run

@@ -72,6 +72,22 @@ package ewh_tests_pkg;
         test_ecc_dirty_line_kept test = new(env);
         return test;
       end
+      "ecc_scrub_clean_refetch": begin
+        test_ecc_scrub_clean_refetch test = new(env);
+        return test;
+      end
+      "ecc_scrub_read_sets": begin
+        test_ecc_scrub_read_sets test = new(env, 0);
+        return test;
+      end
+      "ecc_scrub_read_sets_older": begin
+        test_ecc_scrub_read_sets test = new(env, 1);
+        return test;
+      end
+      "ecc_scrub_load_stream": begin
+        test_ecc_scrub_load_stream test = new(env);
+        return test;
+      end
       "ecc_tag_flip": begin
         test_ecc_tag_flip test = new(env);
         return test;

@@ -171,6 +171,30 @@ virtual class ewh_ecc_test extends ewh_test;
                 ));
   endfunction
 
+  // The stored codeword of a word after its scrub: a clean code, the poison bit, and the value
+  // unless the word is poisoned. The scrub is given the bound of a lone scrub first.
+  task expect_scrubbed(int core, line_addr_t line, int word, bit poisoned, logic [63:0] value);
+    logic [DataCodeWidth-1:0] code;
+    env.wait_cycles(12 + int'(DefaultCfg.ReserveWait));
+    if (env.backdoor == null || !env.backdoor.read_data(core, line, word, code)) begin
+      env.error("test", $sformatf("backdoor finds no way of line %h in core %0d", line, core));
+      return;
+    end
+    if (data_syndrome(code) != '0 || code[WordWidth] != poisoned ||
+        (!poisoned && code[WordWidth-1:0] != value))
+      env.error("test", $sformatf(
+                "core %0d line %h word %0d stored as %h (syndrome %h) after its scrub, expected %s",
+                core,
+                line,
+                word,
+                code,
+                data_syndrome(
+                    code
+                ),
+                poisoned ? "a poisoned word with a clean code" : $sformatf("%h with a clean code", value)
+                ));
+  endtask
+
   function void expect_hit(ewh_op op, int port);
     if (!op.answered || op.latency != HitLatency || op.answered_port != port)
       env.error("test", $sformatf(
@@ -223,7 +247,10 @@ class test_ecc_corrected_load extends ewh_ecc_test;
     expect_log(0, expected, DataOpen, line);
     expect_irq(0, 1, "after a corrected error with CORRECTED enabled");
 
-    // write 1 to clear, then the same word again: no scrub, so it is still flipped
+    // the load's scrub has written the word back corrected
+    expect_scrubbed(0, line, word, 0, word_value(line, word));
+
+    // write 1 to clear, then the same word again, which finds no error
     apb_write(0, ewh_apb_driver::ErrStatusOffset, 32'h1);
     apb.read_expect(ewh_apb_driver::ErrStatusOffset, 32'h0);
     expect_irq(0, 0, "after CORRECTED was cleared");
@@ -232,6 +259,19 @@ class test_ecc_corrected_load extends ewh_ecc_test;
     apb_write(0, ewh_apb_driver::ErrLogOffset, LogValid);
     expect_log_empty(0);
 
+    steps = script(0);
+    steps.load_on(port, word_addr(line, word));
+    steps.ops[$].expect_data = 1;
+    steps.ops[$].expected = word_value(line, word);
+    run_script(steps);
+    expect_hit(steps.ops[0], port);
+    expect_counters(0, 0, 0, 1, 0);
+    apb.read_expect(ewh_apb_driver::ErrStatusOffset, 32'h0);
+    expect_log_empty(0);
+    expect_irq(0, 0, "after a load of the scrubbed word");
+
+    // a new flip of the same word is found again
+    plant(0, line, word / 2, 0, code_bit);
     steps = script(0);
     steps.load_on(port, word_addr(line, word));
     steps.ops[$].expect_data = 1;
@@ -274,12 +314,15 @@ class test_ecc_uncorrected_plain extends ewh_ecc_test;
     steps.load_error(word_addr(line, 0));
     steps.load_expect(word_addr(line, 1), SizeDouble, word_value(line, 1));
     run_script(steps);
+    // the line is in M, so the scrub keeps it and writes the word back poisoned, which the next
+    // load meets as data known lost and no error
+    expect_scrubbed(0, line, 0, 1, '0);
+    expect_scrubbed(0, line, 1, 0, word_value(line, 1));
     steps = script(0);
     steps.load_error(word_addr(line, 0) + 5, SizeByte);
     run_script(steps);
-    expect_counters(0, 0, 0, 0, 2);
-    // the second report finds the log full
-    apb.read_expect(ewh_apb_driver::ErrStatusOffset, 32'hA);
+    expect_counters(0, 0, 0, 0, 1);
+    apb.read_expect(ewh_apb_driver::ErrStatusOffset, 32'h2);
     expect_log(0, log_value(
                0, CopyLoad0, 1, 1, set_of(line), '0, 0, flip_syndrome(3, 0) ^ flip_syndrome(40, 0)),
                DataOpen, line);
@@ -327,12 +370,13 @@ class test_ecc_uncorrected_tx extends ewh_ecc_test;
     expect_counters(0, 0, 0, 0, uncorrected);
     env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, uncorrected > 1 ? 32'hA : 32'h2);
 
-    // the word stays lost for plain loads as well
+    // the word stays lost for plain loads as well, poisoned by the scrub of the line in M
+    expect_scrubbed(0, line, 2, 1, '0);
     steps = script(0);
     steps.load_error(word_addr(line, 2));
     steps.load_expect(word_addr(line, 3), SizeDouble, word_value(line, 3));
     run_script(steps);
-    expect_counters(0, 0, 0, 0, uncorrected + 1);
+    expect_counters(0, 0, 0, 0, uncorrected);
     finish();
   endtask
 endclass
@@ -674,6 +718,8 @@ class test_ecc_log_overflow extends ewh_ecc_test;
     apb.read_expect(ewh_apb_driver::ErrStatusOffset, 32'h1);
     apb_write(0, ewh_apb_driver::ErrLogOffset, LogValid);
     expect_log_empty(0);
+    // the word was scrubbed after its load, so it is flipped again
+    plant(0, line, 1, 0, 66);
     steps = script(0);
     steps.load_expect(word_addr(line, 2), SizeDouble, word_value(line, 2));
     run_script(steps);
@@ -808,4 +854,215 @@ class test_ecc_dirty_line_kept extends ewh_ecc_test;
                 ));
     finish();
   endtask
+endclass
+
+// Two flipped bits in a word of a clean line: the plain load replays instead of LoadError, the
+// scrub drops the line, and the load sent again refetches the word from the home node.
+class test_ecc_scrub_clean_refetch extends ewh_ecc_test;
+  function new(ewh_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    line_addr_t line = BaseLine + 96;
+    int word = 3;
+    logic [511:0] home_data;
+    longint unsigned reads_before;
+    way_t way;
+    ewh_script steps;
+
+    if (env.backdoor == null) begin
+      env.error("test", "the testbench has no array backdoor");
+      return;
+    end
+    home_data = env.home.line_data(line);
+    steps = script(0);
+    steps.load_expect(word_addr(line, 0), SizeDouble, home_data[0+:64]);
+    run_script(steps);
+    if (!env.backdoor.find_way(0, line, way)) begin
+      env.error("test", $sformatf("backdoor finds no way of line %h in core 0", line));
+      return;
+    end
+    void'(env.backdoor.flip_data(0, line, word, 7));
+    void'(env.backdoor.flip_data(0, line, word, 30));
+    reads_before = home_reads();
+
+    steps = script(0);
+    steps.load_expect(word_addr(line, word), SizeDouble, home_data[64*word+:64]);
+    steps.load_expect(word_addr(line, word - 1), SizeDouble, home_data[64*(word-1)+:64]);
+    run_script(steps);
+    if (steps.ops[0].replays < 1)
+      env.error("test", "the load of the lost word of a clean line was not replayed");
+    if (home_reads() <= reads_before)
+      env.error("test", $sformatf("line %h was not fetched again after its scrub", line));
+    // a replay that comes back before the scrub finds the word again and is counted again
+    begin
+      logic [31:0] uncorrected;
+      logic [31:0] status;
+      env.apb[0].read_value(ewh_apb_driver::ErrDataUncorrectedOffset, uncorrected);
+      if (uncorrected < 1 || uncorrected > 4)
+        env.error("test", $sformatf("ERR_DATA_UNCORRECTED %0d after the lost word of a clean line",
+                                    uncorrected));
+      expect_counters(0, 0, 0, 0, uncorrected);
+      env.apb[0].read_value(ewh_apb_driver::ErrStatusOffset, status);
+      if (status[1] != 1 || status[0] != 0)
+        env.error("test", $sformatf("ERR_STATUS %h after the lost word of a clean line", status));
+    end
+    expect_scrubbed(0, line, word, 0, home_data[64*word+:64]);
+    expect_abort(0, 0, CauseError, '0, 0);
+    finish();
+  endtask
+
+  function longint unsigned home_reads();
+    longint unsigned total = 0;
+    foreach (env.home.requests[op]) total += env.home.requests[op];
+    return total;
+  endfunction
+endclass
+
+// A corrected word of a clean line in both threads' read sets: its scrub aborts no one, is
+// refused by no one and sends nothing to the home node, under either policy.
+class test_ecc_scrub_read_sets extends ewh_ecc_test;
+  bit older_wins;
+
+  function new(ewh_env env, bit older_wins);
+    super.new(env);
+    this.older_wins = older_wins;
+  endfunction
+
+  virtual task body();
+    line_addr_t line = BaseLine + 104 + line_addr_t'(older_wins);
+    int word = 5;
+    logic [511:0] home_data;
+    longint unsigned requests_before;
+    ewh_script first;
+    ewh_script second;
+
+    set_modes(older_wins, 0, 0);
+    home_data = env.home.line_data(line);
+    first = script(0);
+    first.load(word_addr(line, 0));
+    run_script(first);
+    if (!env.backdoor.flip_data(0, line, word, 40)) begin
+      env.error("test", $sformatf("backdoor finds no way of line %h in core 0", line));
+      return;
+    end
+    requests_before = home_requests();
+
+    // thread 0 reads the flipped word while both threads hold R on the line
+    first = script(0);
+    first.tx_begin();
+    first.load(word_addr(line, 0));
+    first.signal(1);
+    first.wait_for(2);
+    first.load_expect(word_addr(line, word), SizeDouble, home_data[64*word+:64]);
+    first.delay(80);
+    first.tx_commit(1, 0);
+    second = script(1);
+    second.wait_for(1);
+    second.tx_begin();
+    second.load(word_addr(line, 1));
+    second.signal(2);
+    second.delay(120);
+    second.tx_commit(1, 0);
+    submit(first);
+    submit(second);
+    run_programs(20000);
+    env.wait_quiet(20000);
+
+    expect_scrubbed(0, line, word, 0, home_data[64*word+:64]);
+    for (int thread = 0; thread < 2; thread++)
+    for (int cause = 0; cause < 8; cause++)
+    if (env.cores[0].thread_aborts[thread][cause] != 0)
+      env.error("test", $sformatf(
+                "thread %0d took %0d aborts of cause %0d around a scrub",
+                thread,
+                env.cores[0].thread_aborts[thread][cause],
+                cause
+                ));
+    if (home_requests() != requests_before)
+      env.error("test", $sformatf(
+                "%0d requests reached the home node around a scrub of a line already held",
+                home_requests() - requests_before));
+    expect_counters(0, 0, 0, 1, 0);
+    finish();
+  endtask
+
+  function longint unsigned home_requests();
+    longint unsigned total = 0;
+    foreach (env.home.requests[op]) total += env.home.requests[op];
+    return total;
+  endfunction
+endclass
+
+// A scrub whose macro both load ports read in every cycle still gets its slots by reserving it,
+// within the bound of a lone scrub.
+class test_ecc_scrub_load_stream extends ewh_ecc_test;
+  function new(ewh_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.load_idle_percent = 0;
+  endfunction
+
+  virtual task body();
+    line_addr_t line = BaseLine + 112;
+    // the same macro, another row: the set four higher, the same chunk
+    line_addr_t busy = line + 4;
+    int word = 2;
+    logic [511:0] home_data;
+    ewh_script first;
+    ewh_script second;
+    longint found;
+
+    home_data = env.home.line_data(line);
+    first = script(0);
+    first.load(word_addr(line, 0));
+    first.load(word_addr(busy, word));
+    run_script(first);
+    if (!env.backdoor.flip_data(0, line, word, 12)) begin
+      env.error("test", $sformatf("backdoor finds no way of line %h in core 0", line));
+      return;
+    end
+
+    first = script(0);
+    first.load_on(0, word_addr(line, word));
+    first.signal(3);
+    for (int i = 0; i < 300; i++) first.load_on(0, word_addr(busy, word));
+    second = script(1);
+    for (int i = 0; i < 300; i++) second.load_on(1, word_addr(busy, word + 1));
+    submit(first);
+    submit(second);
+    wait_flag(3);
+    found = env.cycle;
+    // the report leaves four cycles after the load's acceptance, and the scrub writes within
+    // ReserveWait plus five cycles of it
+    env.wait_cycles(12 + int'(DefaultCfg.ReserveWait));
+    if (env.all_finished())
+      env.error("test", "the load stream ended before the scrub was checked");
+    check_now(line, word, home_data[64*word+:64], found);
+    run_programs(20000);
+    env.wait_quiet(20000);
+    expect_counters(0, 0, 0, 1, 0);
+    finish();
+  endtask
+
+  function void check_now(line_addr_t line, int word, logic [63:0] value, longint found);
+    logic [DataCodeWidth-1:0] code;
+    if (!env.backdoor.read_data(0, line, word, code)) begin
+      env.error("test", $sformatf("backdoor finds no way of line %h in core 0", line));
+      return;
+    end
+    if (data_syndrome(code) != '0 || code[WordWidth-1:0] != value)
+      env.error("test", $sformatf(
+                "word %0d of line %h stored as %h in cycle %0d, %0d cycles after its load, under a load stream",
+                word,
+                line,
+                code,
+                env.cycle,
+                env.cycle - found
+                ));
+  endfunction
 endclass
