@@ -445,15 +445,21 @@ issues.
        of a macro that loads claim every cycle never gets its slots.
      - Data scrubs address their row by set and way and ignore tag errors,
        one queue entry is kept for tag scrubs, and a waiting scrub reserves
-       its macros (not built).
-     - not built
+       its macro and goes first in the grant order. The tag scrub that uses
+       the kept entry is not built.
+     - scrub_queue (unit), ecc_scrub_load_stream
    * - DR-38
      - critical
      - A tag scrub reads a way's old tag before a fill's tag write to that way
-       and writes it back after, so the new line sits under the old tag.
-     - An install drops the pending scrubs of its way and is interlocked with
-       a scrub in flight on the same set and way (not built).
-     - not built
+       and writes it back after, so the new line sits under the old tag. A
+       data scrub of the victim's rows has the same race.
+     - An install drops the queued scrubs of its way and the reports of the
+       old line still on their way to the queue, and cancels a data scrub
+       granted before it that has not yet read the state. The scrub's two
+       macro slots keep the install's data write after the scrub's. The tag
+       scrub is not built.
+     - scrub_queue (unit); the assertion of ewh_scrub that no install meets
+       a scrub between its read and its write, in every ecc_* run
    * - DR-39
      - major
      - A double-bit error in the control copy's tag of an M way is taken as a
@@ -465,8 +471,9 @@ issues.
      - minor
      - A data scrub run as a partial store meets the drain's conflict check
        and aborts or is refused, and on an S line issues a ReadUnique.
-     - The scrub runs no ownership or conflict check (not built).
-     - not built
+     - The scrub runs no ownership or conflict check and changes state only
+       under the uncorrectable rules.
+     - ecc_scrub_read_sets, ecc_scrub_read_sets_older
    * - DR-41
      - minor
      - A transaction stores all 8 bytes of a poisoned word and commits, but

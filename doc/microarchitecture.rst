@@ -264,7 +264,9 @@ more. The word is used when the load returns data from a hit and its own
 store buffer does not supply all its bytes. A used word that is poisoned or
 uncorrectable turns a plain load's response into ``LoadError`` with data
 zero, and a transactional load's into ``LoadReplay`` with an abort request
-of cause error for its own thread. That request is registered with the C2
+of cause error for its own thread. A plain load whose word is uncorrectable
+replays instead when C2 found its line clean (S, or E with no W bit), which
+a flop carries from C2 to C3, because its scrub drops the line. That request is registered with the C2
 decisions of the same cycle, so it reaches the transaction manager in C4,
 and it replaces a C2 abort of the same thread because error ranks first.
 ``ewh_lsu`` merges the two ports' requests with the same rank. A used word
