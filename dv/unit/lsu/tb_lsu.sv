@@ -319,6 +319,7 @@ module tb_lsu;
     expect_e rsp;
     bit word_used;
     way_t way;
+    bit clean;
     ecc_report_t report;
   } load_rec_t;
 
@@ -341,6 +342,7 @@ module tb_lsu;
     rec.rsp = ExpNone;
     rec.word_used = 1'b0;
     rec.way = '0;
+    rec.clean = 1'b0;
     rec.report = '0;
     return rec;
   endfunction
@@ -434,6 +436,7 @@ module tb_lsu;
     CovErrorPoisonCorrected,
     CovErrorOtherWord,
     CovErrorForwarded,
+    CovErrorRefetch,
     CovCount
   } cov_e;
 
@@ -1711,6 +1714,7 @@ module tb_lsu;
               );
               rec.word_used = !forward_all;
               rec.way = result.way;
+              rec.clean = result.state == MesiS || (result.state == MesiE && result.write == '0);
               expect_read = rec.tx;
               expect_touch = 1'b1;
               cov[CovHit]++;
@@ -1908,6 +1912,10 @@ module tb_lsu;
         abort_exp.push_back(exp);
         rec.rsp = ExpReplay;
         cov[CovErrorTx]++;
+      end else if (uncorrectable && rec.clean) begin
+        // the scrub drops a clean line, so the load replays and refetches it
+        rec.rsp = ExpReplay;
+        cov[CovErrorRefetch]++;
       end else begin
         rec.rsp = ExpError;
         cov[CovErrorPlain]++;
