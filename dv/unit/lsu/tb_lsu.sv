@@ -320,6 +320,7 @@ module tb_lsu;
     bit word_used;
     way_t way;
     logic [NumThreads-1:0] holders;
+    bit clean;
     ecc_report_t report;
   } load_rec_t;
 
@@ -343,6 +344,7 @@ module tb_lsu;
     rec.word_used = 1'b0;
     rec.way = '0;
     rec.holders = '0;
+    rec.clean = 1'b0;
     rec.report = '0;
     return rec;
   endfunction
@@ -438,6 +440,7 @@ module tb_lsu;
     CovErrorForwarded,
     CovErrorHolder,
     CovErrorPoisonHolder,
+    CovErrorRefetch,
     CovCount
   } cov_e;
 
@@ -1716,6 +1719,7 @@ module tb_lsu;
               rec.word_used = !forward_all;
               rec.way = result.way;
               rec.holders = result.read | result.write;
+              rec.clean = result.state == MesiS || (result.state == MesiE && result.write == '0);
               expect_read = rec.tx;
               expect_touch = 1'b1;
               cov[CovHit]++;
@@ -1913,6 +1917,10 @@ module tb_lsu;
         abort_exp.push_back(exp);
         rec.rsp = ExpReplay;
         cov[CovErrorTx]++;
+      end else if (uncorrectable && rec.clean) begin
+        // the scrub drops a clean line, so the load replays and refetches it
+        rec.rsp = ExpReplay;
+        cov[CovErrorRefetch]++;
       end else begin
         rec.rsp = ExpError;
         cov[CovErrorPlain]++;
