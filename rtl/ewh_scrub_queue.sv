@@ -178,6 +178,10 @@ module ewh_scrub_queue
   assign pointer_d = (take_i && present_valid) ?
       index_t'((int'(present) + 1) % DataEntries) : pointer_q;
 
+  // A hold decided in C2 while a commit or abort cleared R in the same cycle would miss its
+  // release, so that pass is taken as a second pass instead.
+  logic release_q;
+
   // entry updates: take, pass outcome, install, release, merge, then the new report
   always_comb begin
     entries_d = entries_q;
@@ -190,7 +194,13 @@ module ewh_scrub_queue
       entries_d[done_i.entry].busy = 1'b0;
       case (done_i.outcome)
         ScrubAgain: entries_d[done_i.entry].lost = 1'b1;
-        ScrubHold: entries_d[done_i.entry].held = 1'b1;
+        ScrubHold: begin
+          if (release_q) begin
+            entries_d[done_i.entry].lost = 1'b1;
+          end else begin
+            entries_d[done_i.entry].held = 1'b1;
+          end
+        end
         default: entries_d[done_i.entry].valid = 1'b0;
       endcase
       if (entries_q[done_i.entry].stale) begin
@@ -238,8 +248,10 @@ module ewh_scrub_queue
       pointer_q <= '0;
       present_valid_q <= 1'b0;
       present_q <= '0;
+      release_q <= 1'b0;
     end else begin
       entries_q <= entries_d;
+      release_q <= release_i;
       installs_q <= installs[InstallDelay-1:0];
       pointer_q <= pointer_d;
       present_valid_q <= present_valid && !take_i;

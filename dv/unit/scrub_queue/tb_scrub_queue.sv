@@ -15,6 +15,7 @@ module tb_scrub_queue;
   ecc_report_t [Sources-1:0] report;
   state_update_t install;
   logic release_pulse;
+  bit   last_release;
   logic take;
   scrub_done_t done;
   scrub_op_t tag_in;
@@ -262,8 +263,14 @@ module tb_scrub_queue;
             again++;
           end
           ScrubHold: begin
-            rows[busy_key].held = 1'b1;
-            holds++;
+            // a release in the cycle of the hold decision leaves the row queued as lost
+            if (last_release) begin
+              rows[busy_key].lost = 1'b1;
+              again++;
+            end else begin
+              rows[busy_key].held = 1'b1;
+              holds++;
+            end
           end
           default: rows.delete(busy_key);
         endcase
@@ -276,6 +283,7 @@ module tb_scrub_queue;
         rows[key].held = 1'b0;
       end
     end
+    last_release = release_pulse;
 
     install_now = install.valid && install.tag_write;
     install_way = way_key(install.set, install.way);
