@@ -8,7 +8,7 @@ THREADS ?= 3
 RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
 
 .PHONY: all msg msg-requester msg-older pipe pipe-local pipe-remote pipe-kept-local \
-        pipe-kept-remote pipe-kept-older clean
+        pipe-kept-remote pipe-kept-older pipe-scrub pipe-scrub-fault clean
 .SECONDARY:
 
 all: msg pipe
@@ -21,7 +21,8 @@ msg-requester: $(BUILD)/ewh_msg_requester
 msg-older: $(BUILD)/ewh_msg_older
 	@$(call check,ewh_msg_older)
 
-pipe: pipe-local pipe-remote pipe-kept-local pipe-kept-remote pipe-kept-older
+pipe: pipe-local pipe-remote pipe-kept-local pipe-kept-remote pipe-kept-older pipe-scrub \
+      pipe-scrub-fault
 
 pipe-local: $(BUILD)/ewh_pipe_local
 	@$(call check,ewh_pipe_local)
@@ -38,6 +39,14 @@ pipe-kept-remote: $(BUILD)/ewh_pipe_kept_remote
 pipe-kept-older: $(BUILD)/ewh_pipe_kept_older
 	@$(call check,ewh_pipe_kept_older)
 
+pipe-scrub: $(BUILD)/ewh_pipe_scrub
+	@$(call check,ewh_pipe_scrub)
+
+# the scrub run without the install's cancel of a scrub in flight, which must
+# stop at the DR-38 check
+pipe-scrub-fault: $(BUILD)/ewh_pipe_scrub_fault
+	@$(call check-fault,ewh_pipe_scrub_fault,scrub applied an error found before an install of its way)
+
 # one policy a run, chosen by the constant Runs of the message model
 $(BUILD)/ewh_msg_requester.m: ewh_msg.m
 	@mkdir -p $(BUILD)
@@ -48,30 +57,39 @@ $(BUILD)/ewh_msg_older.m: ewh_msg.m
 	sed 's/^  Runs: [0-9];$$/  Runs: 1;/' $< > $@
 
 # local conflicts, or snoops beside transactional accesses, chosen by Scope,
-# then the policy, the kept lines and the interrupts
+# then the policy, the kept lines, the interrupts and the data scrub
 pipe = sed -e 's/^  Scope: [0-9];$$/  Scope: $(1);/' -e 's/^  Older: [0-9];$$/  Older: $(2);/' \
   -e 's/^  Keep: [0-9];$$/  Keep: $(3);/' -e 's/^  Interrupts: [0-9];$$/  Interrupts: $(4);/' \
-  $< > $@
+  -e 's/^  Scrub: [0-9];$$/  Scrub: $(5);/' $(6) $< > $@
 
 $(BUILD)/ewh_pipe_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,1,0,1)
+	$(call pipe,0,1,0,1,0)
 
 $(BUILD)/ewh_pipe_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,1,0,1)
+	$(call pipe,1,1,0,1,0)
 
 $(BUILD)/ewh_pipe_kept_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,1,1)
+	$(call pipe,0,0,1,1,0)
 
 $(BUILD)/ewh_pipe_kept_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,0,1,1)
+	$(call pipe,1,0,1,1,0)
 
 $(BUILD)/ewh_pipe_kept_older.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,1,1,0)
+	$(call pipe,0,1,1,0,0)
+
+$(BUILD)/ewh_pipe_scrub.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,1,1)
+
+$(BUILD)/ewh_pipe_scrub_fault.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,1,1,-e 's/^    interlock := installNow;$$/    interlock := false;/')
+	grep -q '^    interlock := false;$$' $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<
@@ -100,7 +118,27 @@ fi; \
 echo "$(1): passed"
 endef
 
+# A planted fault passes only if its run stops within the limit at the named
+# error.
+define check-fault
+echo "$(1): running, limit $(LIMIT) s"; \
+start=$$(date +%s); \
+timeout $(LIMIT) $(BUILD)/$(1) > $(BUILD)/$(1).log 2>&1; \
+status=$$?; \
+end=$$(date +%s); \
+grep -A2 '^State Space Explored' $(BUILD)/$(1).log | tail -1 | sed 's/^[[:space:]]*/$(1): /'; \
+echo "$(1): $$((end - start)) s wall clock"; \
+if [ $$status -eq 124 ]; then \
+  echo "$(1): FAILED, time limit reached"; exit 1; \
+fi; \
+if ! grep -q '$(2)' $(BUILD)/$(1).log; then \
+  echo "$(1): FAILED, the fault was not found, see $(BUILD)/$(1).log"; exit 1; \
+fi; \
+echo "$(1): passed, the fault was found"
+endef
+
 clean:
 	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe_local ewh_pipe_remote \
-	  ewh_pipe_kept_local ewh_pipe_kept_remote ewh_pipe_kept_older,\
+	  ewh_pipe_kept_local ewh_pipe_kept_remote ewh_pipe_kept_older ewh_pipe_scrub \
+	  ewh_pipe_scrub_fault,\
 	  $(BUILD)/$(model) $(BUILD)/$(model).m $(BUILD)/$(model).c $(BUILD)/$(model).log)

@@ -6,6 +6,7 @@ const
   Older: 1;
   Keep: 1;
   Interrupts: 1;
+  Scrub: 0;
 
 type
   Thread: 0..1;
@@ -21,7 +22,8 @@ type
   -- interrupts. Scope 2 takes everything and does not finish within the
   -- limit. Older 0 is requester wins, which keeps no tracker and no ages.
   -- Keep 0 leaves out the lines kept for a winner's retry, and Interrupts 0
-  -- the interrupts of the local run.
+  -- the interrupts of the local run. Scrub 1 adds bit flips in one row of
+  -- the way, and the data scrub, to the local run.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -36,18 +38,26 @@ type
   EventKind: enum {Nothing, Load, Snoop, Fill, Own, Write, LoadAndStore, BeginTx, CommitTx,
                    DrainEnd};
 
-  -- ghost contents of the way: committed data or the speculative data of a thread
+  -- the way's row: clean, a single-bit error, or an uncorrectable word
+  RowError: enum {Good, Flip, Lost};
+
+  -- ghost contents of the way: committed data or the speculative data of a
+  -- thread, and in the scrub run the line that the row was written for
   Content: record
     spec: boolean;
     thread: Thread;
+    line: Line;
   end;
 
+  -- err and poison belong to the one row that the scrub run follows
   Way: record
     tag: Line;
     state: CState;
     r: array[Thread] of boolean;
     w: array[Thread] of boolean;
     data: Content;
+    err: RowError;
+    poison: boolean;
   end;
 
   -- older and allowed are the registered age compare and tracker answer of C1
@@ -61,6 +71,7 @@ type
     pinned: boolean;
     older: boolean;
     allowed: boolean;
+    other: boolean;
   end;
 
   -- age[t] is the live order of a snoop's requester against thread t
@@ -81,6 +92,39 @@ type
     older: array[Thread] of boolean;
     allowed: boolean;
     miss: boolean;
+  end;
+
+  -- The scrub queue's entry of the row, and the scrub from its grant to C2
+  -- and in C3. old is a ghost: an install of the way came after the lost
+  -- flag was set. fresh is a ghost: no store was written into the row
+  -- after the read.
+  ScrubEntry: record
+    valid: boolean;
+    lost: boolean;
+    busy: boolean;
+    held: boolean;
+    stale: boolean;
+    old: boolean;
+  end;
+
+  ScrubOp: record
+    valid: boolean;
+    cancel: boolean;
+    lost: boolean;
+    old: boolean;
+  end;
+
+  ScrubLate: record
+    valid: boolean;
+    read: boolean;
+    kept: boolean;
+    clean: boolean;
+    hold: boolean;
+    released: boolean;
+    line: Line;
+    err: RowError;
+    poison: boolean;
+    fresh: boolean;
   end;
 
   Miss: record
@@ -116,6 +160,8 @@ type
     position: Position;
     partial: boolean;
     own: boolean;
+    other: boolean;
+    scrub: boolean;
   end;
 
 var
@@ -154,11 +200,19 @@ var
   k2: CtlOp;
   k3: CtlOp;
 
+  -- data scrubs of the row: one queue entry, since every report of it
+  -- merges, and one scrub in flight
+  scrubEntry: ScrubEntry;
+  sc1: ScrubOp;
+  sc2: ScrubOp;
+  sc3: ScrubLate;
+
   -- ghosts
   dirty: boolean;
   consumed: array[Thread] of array[Line] of boolean;
   owned: array[Thread] of array[Line] of boolean;
   stale: array[Thread] of boolean;
+  scrubbedOut: array[Line] of boolean;
 
 function Present(l: Line): boolean;
 begin
@@ -222,6 +276,38 @@ procedure ClearCtl(var op: CtlOp);
 begin
   undefine op;
   op.valid := false;
+end;
+
+procedure ClearScrubEntry(var e: ScrubEntry);
+begin
+  undefine e;
+  e.valid := false;
+end;
+
+procedure ClearScrubOp(var op: ScrubOp);
+begin
+  undefine op;
+  op.valid := false;
+end;
+
+procedure ClearScrubLate(var op: ScrubLate);
+begin
+  undefine op;
+  op.valid := false;
+end;
+
+procedure RowWritten();
+begin
+  if Scrub = 1 then
+    way.err := Good;
+    way.poison := false;
+  end;
+end;
+
+procedure RowGone();
+begin
+  undefine way.err;
+  undefine way.poison;
 end;
 
 -- an ownership miss decided in K2 goes to the MSHR file from K3
@@ -420,10 +506,26 @@ var
   held: boolean;
   commitPoint: array[Thread] of boolean;
   keptNow: array[Thread] of Kept;
+  installNow: boolean;
+  interlock: boolean;
+  releaseHeld: boolean;
+  report: boolean;
+  reportLost: boolean;
+  sc3Next: ScrubLate;
+  scrubInvalidate: boolean;
+  scrubWrite: boolean;
+  scrubAgain: boolean;
+  lostWord: boolean;
+  activeW: boolean;
+  writeMerge: boolean;
+  causeBefore: array[Thread] of boolean;
+  rBefore: array[Thread] of boolean;
+  wBefore: array[Thread] of boolean;
 begin
   txAccept := tx;
   before := tracker;
   keptNow := kept;
+  fillNow := ev.kind = Fill;
 
   -- late take of the last snoop's refusal, ahead of this cycle's commits
   if lateTake.valid then
@@ -467,6 +569,65 @@ begin
   writeNow := false;
   cleanCopy := false;
   ClearCtl(k3Next);
+  installNow := false;
+  report := false;
+  reportLost := false;
+  scrubInvalidate := false;
+  scrubWrite := false;
+  scrubAgain := false;
+  ClearScrubLate(sc3Next);
+  causeBefore := cause;
+  rBefore := way.r;
+  wBefore := way.w;
+
+  -- Scrub C2: the way's state, R and W bits read from the flops, then the
+  -- invalidation of a clean line with a known lost word, a hold while an R
+  -- bit is on it, or the read of the row
+  if sc2.valid then
+    alias op: sc2 do
+      sc3Next.valid := true;
+      sc3Next.read := false;
+      sc3Next.hold := false;
+      sc3Next.kept := false;
+      sc3Next.clean := false;
+      if !op.cancel & way.state != I then
+        activeW := exists t: Thread do way.w[t] & tx[t] = Active end;
+        sc3Next.kept := !activeW & (way.state = M | exists t: Thread do way.w[t] end);
+        sc3Next.clean := !activeW & !sc3Next.kept;
+        if op.lost & op.old then
+          error "scrub applied an error found before an install of its way";
+        end;
+        if op.lost & sc3Next.clean then
+          if exists t: Thread do way.r[t] end then
+            sc3Next.hold := true;
+          else
+            scrubInvalidate := true;
+          end;
+        elsif !(op.lost & activeW) then
+          sc3Next.read := true;
+          sc3Next.line := way.tag;
+          sc3Next.err := way.err;
+          sc3Next.poison := way.poison;
+          sc3Next.fresh := true;
+        end;
+      end;
+      if !sc3Next.read then
+        undefine sc3Next.kept;
+        undefine sc3Next.clean;
+      end;
+    end;
+  end;
+
+  -- Scrub C3: both words decoded, the row written back when C2 allowed it
+  -- and a syndrome was nonzero, and the outcome returned to the queue
+  if sc3.valid then
+    lostWord := sc3.read & sc3.err = Lost;
+    scrubWrite := sc3.read & sc3.err != Good & (!lostWord | sc3.kept);
+    scrubAgain := lostWord & sc3.clean;
+  end;
+  if cause != causeBefore then
+    error "scrub aborted a transaction";
+  end;
 
   -- age compares of C1 and K1, registered for the decision of the next cycle
   for p: Port do
@@ -498,7 +659,6 @@ begin
     end;
   end;
 
-  fillNow := ev.kind = Fill;
 
   -- snoop decision in K2 on the live flops, with the registered age compare
   -- and tracker answer
@@ -583,7 +743,7 @@ begin
         if !Live(op.thread, op.current, abortNow) then
           -- dropped, no response
           Unpin(op.thread, op.line, op.pinned);
-        elsif (snoopLine & snoopAt = op.line) | fillNow |
+        elsif (snoopLine & snoopAt = op.line) | fillNow | scrubInvalidate |
               (k2.valid & !k2.snoop & k2.thread != op.thread & k2.line = op.line) |
               (k3.valid & !k3.miss & k3.thread != op.thread & k3.line = op.line) |
               KeptFrom(keptNow, op.thread, op.line) then
@@ -623,9 +783,19 @@ begin
                 Win(u, op.line, WonByLoad, abortNow, cause);
               end;
               Unpin(op.thread, op.line, op.pinned);
+            elsif Scrub = 1 & !op.other & (way.err = Lost | way.poison) then
+              -- a lost word: LoadReplay and an abort of cause error, and an
+              -- uncorrectable word is reported
+              cause[op.thread] := true;
+              report := way.err != Good;
+              reportLost := way.err = Lost;
+              Unpin(op.thread, op.line, op.pinned);
             else
               if way.data.spec & way.data.thread != op.thread then
                 error "load returned speculative data of the other thread";
+              end;
+              if Scrub = 1 & !op.other & way.err = Flip then
+                report := true;
               end;
               setR[op.thread] := true;
               newConsumed[op.thread][op.line] := true;
@@ -675,6 +845,7 @@ begin
       -- replay
     else
       writeNow := true;
+      writeMerge := true;
       writeTx := k3.tx & tx[k3.thread] = Active;
       writeThread := k3.thread;
       writeLine := k3.line;
@@ -758,6 +929,7 @@ begin
             release[op.thread + 2][op.line] := true;
           elsif !writeNow then
             writeNow := true;
+            writeMerge := false;
             writeTx := op.tx & tx[op.thread] = Active;
             writeThread := op.thread;
             writeLine := op.line;
@@ -798,6 +970,18 @@ begin
     end;
     way.state := M;
     LetGo(Other(writeThread), writeLine, WonByStore);
+    if Scrub = 1 then
+      -- a merge corrects the row and writes an uncorrectable word poisoned
+      if writeMerge then
+        way.poison := way.poison | way.err = Lost;
+        way.err := Good;
+      else
+        RowWritten();
+      end;
+      if sc3.valid & sc3.read then
+        sc3.fresh := false;
+      end;
+    end;
     way.data.spec := writeTx;
     if writeTx then
       way.data.thread := writeThread;
@@ -810,6 +994,38 @@ begin
   if cleanCopy then
     way.state := E;
     dirty := false;
+  end;
+
+  -- the scrub's invalidation in C2 and its write in C3
+  if scrubInvalidate then
+    if dirty then
+      error "dirty line invalidated by a scrub";
+    end;
+    if way.data.spec | exists t: Thread do way.w[t] end then
+      error "write set invalidated by a scrub";
+    end;
+    way.state := I;
+    scrubbedOut[way.tag] := true;
+    undefine way.data;
+    RowGone();
+  end;
+  if scrubWrite then
+    if !sc3.fresh then
+      error "scrub wrote back a row older than a store";
+    end;
+
+    -- the abort of a transaction with W may have invalidated the line since
+    if way.state != I then
+      if way.tag != sc3.line then
+        error "scrub wrote back a row read before an install";
+      end;
+      way.err := Good;
+      way.poison := sc3.poison | lostWord;
+      way.data.line := sc3.line;
+    end;
+  end;
+  if way.r != rBefore | way.w != wBefore then
+    error "scrub changed an R or W bit";
   end;
 
   -- snoop state change in the decision cycle, a loser's W line answered as
@@ -826,6 +1042,7 @@ begin
     if snoopUnique | speculative then
       way.state := I;
       undefine way.data;
+      RowGone();
       for t: Thread do
         way.r[t] := false;
         way.w[t] := false;
@@ -874,6 +1091,12 @@ begin
         undefine way.data;
         way.data.spec := false;
         dirty := false;
+        if Scrub = 1 then
+          installNow := true;
+          way.data.line := ev.line;
+          scrubbedOut[ev.line] := false;
+          RowWritten();
+        end;
 
         -- an upgrade lands on the way that holds the line and keeps its R bits
         for t: Thread do
@@ -926,6 +1149,7 @@ begin
         way.state := I;
         dirty := false;
         undefine way.data;
+        RowGone();
         way.w[t] := false;
       end;
       way.r[t] := false;
@@ -1013,6 +1237,76 @@ begin
     end;
     tx[ev.thread] := Idle;
   end;
+  end;
+
+  -- The scrub queue: the grant, the outcome of C3, the release of held
+  -- entries by a commit or abort, the install, then the report.
+  if Scrub = 1 then
+    releaseHeld := exists t: Thread do commitPoint[t] | abortNow[t] end;
+
+    -- An install cancels a scrub granted in its cycle or in C1, before it
+    -- reads the state (DR-38).
+    interlock := installNow;
+
+    ClearScrubOp(sc2);
+    if sc1.valid then
+      sc2 := sc1;
+      if installNow then
+        sc2.old := true;
+        sc2.cancel := sc2.cancel | interlock;
+      end;
+    end;
+    ClearScrubOp(sc1);
+    if ev.scrub then
+      sc1.valid := true;
+      sc1.lost := scrubEntry.lost;
+      sc1.old := scrubEntry.old | installNow;
+      sc1.cancel := interlock;
+      scrubEntry.busy := true;
+    end;
+    if sc3.valid then
+      scrubEntry.busy := false;
+      if scrubEntry.stale | !(scrubAgain | sc3.hold) then
+        ClearScrubEntry(scrubEntry);
+      elsif scrubAgain then
+        scrubEntry.lost := true;
+      else
+        -- A commit or abort in the cycle of the C2 read may have cleared
+        -- the R bit seen there, so the entry is not held.
+        scrubEntry.held := !sc3.released;
+      end;
+    end;
+    sc3 := sc3Next;
+    if sc3.valid & sc3.hold then
+      sc3.released := releaseHeld;
+    end;
+    if scrubEntry.valid then
+      if releaseHeld then
+        scrubEntry.held := false;
+      end;
+      if installNow then
+        if scrubEntry.busy then
+          scrubEntry.stale := true;
+          scrubEntry.old := true;
+        else
+          ClearScrubEntry(scrubEntry);
+        end;
+      end;
+    end;
+    if report then
+      if scrubEntry.valid then
+        if reportLost & !scrubEntry.busy then
+          scrubEntry.lost := true;
+        end;
+      else
+        scrubEntry.valid := true;
+        scrubEntry.lost := reportLost;
+        scrubEntry.busy := false;
+        scrubEntry.held := false;
+        scrubEntry.stale := false;
+        scrubEntry.old := false;
+      end;
+    end;
   end;
 
   -- A transactional load or ownership lookup is not retried once its
@@ -1112,6 +1406,9 @@ begin
       op.thread := ev.thread;
       op.line := ev.line;
       op.current := true;
+      if Scrub = 1 then
+        op.other := ev.other;
+      end;
     end;
   end;
   switch ev.kind
@@ -1196,7 +1493,26 @@ var
 begin
   undefine ev;
   ev.kind := Nothing;
+  ev.other := false;
+  ev.scrub := false;
   return ev;
+end;
+
+-- The queue presents its entry to the scrub, which has one operation in
+-- flight. A read-merge-write granted in the cycle before holds the row's
+-- macro in its second slot, which is the scrub's first.
+function ScrubReady(): boolean;
+begin
+  return Scrub = 1 & scrubEntry.valid & !scrubEntry.busy & !scrubEntry.held &
+         !sc1.valid & !sc2.valid & !sc3.valid &
+         !(k1.valid & !k1.snoop & !k1.own & k1.partial);
+end;
+
+-- The scrub granted in the cycle before holds the row's macro in the first
+-- slot of a load or drain write accepted now, or in the second.
+function RowFree(): boolean;
+begin
+  return !sc1.valid;
 end;
 
 -- the store buffer holds the line of a lookup in K2 and of a miss in K3
@@ -1272,6 +1588,13 @@ begin
   ClearCtl(k1);
   ClearCtl(k2);
   ClearCtl(k3);
+  ClearScrubEntry(scrubEntry);
+  ClearScrubOp(sc1);
+  ClearScrubOp(sc2);
+  ClearScrubLate(sc3);
+  for l: Line do
+    scrubbedOut[l] := false;
+  end;
 end;
 
 -- Each cycle takes at most one new event, or a load beside a store of the
@@ -1296,9 +1619,13 @@ ruleset a: AbortIn do
     Clock(NoEvent(), a);
   end;
 
-  ruleset t: Thread; l: Line do
+  -- In the scrub run a load reads the followed row, or another chunk of the
+  -- line, whose macro the scrub does not claim, so a scrub may be granted in
+  -- the cycle of that load.
+  ruleset t: Thread; l: Line; other: boolean; scrub: boolean do
     rule "load"
-      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !Overflows(t, l)
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !Overflows(t, l) &
+      (other -> Scrub = 1) & (other | RowFree()) & (scrub -> (other & ScrubReady()))
     ==>
     var
       ev: Event;
@@ -1308,8 +1635,21 @@ ruleset a: AbortIn do
       ev.port := 0;
       ev.thread := t;
       ev.line := l;
+      ev.other := other;
+      ev.scrub := scrub;
       Clock(ev, a);
     end;
+  end;
+
+  rule "scrub"
+    a = 2 & ScrubReady()
+  ==>
+  var
+    ev: Event;
+  begin
+    ev := NoEvent();
+    ev.scrub := true;
+    Clock(ev, a);
   end;
 
   ruleset l: Line; unique: boolean; position: Position do
@@ -1331,11 +1671,15 @@ ruleset a: AbortIn do
     end;
   end;
 
-  ruleset l: Line do
+  -- A fill takes the four macros of the set in both slots, so its install
+  -- never comes in the scrub's C2 or C3. It may come in the scrub's grant
+  -- cycle.
+  ruleset l: Line; scrub: boolean do
     rule "fill"
       (a = 2 | (tx[a] = Active & !abortReg[a] & Scope != 1 & Interrupts = 1)) &
       miss[l].valid &
-      (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
+      (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end)) &
+      !sc2.valid & !sc3.valid & (scrub -> ScrubReady())
     ==>
     var
       ev: Event;
@@ -1343,6 +1687,7 @@ ruleset a: AbortIn do
       ev := NoEvent();
       ev.kind := Fill;
       ev.line := l;
+      ev.scrub := scrub;
       Clock(ev, a);
     end;
   end;
@@ -1366,7 +1711,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line; partial: boolean do
     rule "store drain"
-      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid &
+      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid & RowFree() &
       ((tx[t] = Idle & Interrupts = 1) | !partial) &
       (tx[t] != Idle | Scope = 2 | (Scope = 0 & t = 1))
     ==>
@@ -1387,7 +1732,7 @@ ruleset a: AbortIn do
   ruleset t: Thread; l: Line; own: boolean; partial: boolean do
     rule "load and store"
       a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) &
-      (Interrupts = 1 | !partial) &
+      (Interrupts = 1 | !partial) & RowFree() &
       (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
                !Held(Other(t), l) & !Overflows(Other(t), l))) &
       (!own -> (tx[Other(t)] = Idle & Scope != 1))
@@ -1408,7 +1753,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread do
     rule "begin"
-      a = 2 & tx[t] = Idle & !CtlBusy(t) &
+      a = 2 & tx[t] = Idle & !CtlBusy(t) & (Scrub = 1 -> t = 0) &
       !(exists l: Line do
           owned[t][l] | (miss[l].valid & miss[l].thread = t & miss[l].target = PlainStore)
         end) &
@@ -1448,6 +1793,19 @@ ruleset a: AbortIn do
     end;
   end;
 
+end;
+
+-- A single-bit or double-bit flip in the followed row of a valid line,
+-- between two cycles, as the testbench backdoor makes it. A row takes a
+-- second flip only after a single one.
+ruleset e: RowError do
+  rule "bit flip"
+    Scrub = 1 & way.state != I & e != Good & way.err != Lost &
+    !(way.err = Flip & e = Flip)
+  ==>
+  begin
+    way.err := e;
+  end;
 end;
 
 -- properties
@@ -1511,6 +1869,16 @@ invariant "kept line untouched"
 
 liveness "kept lines end"
   forall t: Thread do !kept[t].valid end;
+
+-- the row of a valid way holds that line's data
+invariant "row of the installed line"
+  Scrub = 1 -> (way.state != I -> way.data.line = way.tag);
+
+-- A held scrub waits for an R bit to be cleared by a commit or an abort,
+-- which also lets it go.
+invariant "held scrub waits for an R bit"
+  (scrubEntry.valid & scrubEntry.held) ->
+  (way.state != I & exists t: Thread do way.r[t] end);
 
 invariant "tracker entries held"
   forall i: EntryIndex do
@@ -1587,3 +1955,56 @@ cover "line kept by a plain store"
 -- as with the held fill, only a snoop leaves the line in S that a fill meets
 cover "line kept by a fill"
   Keep = 0 | Scope = 0 | exists t: Thread do kept[t].valid & kept[t].winner = WonByFill end;
+
+-- the scrub run's collisions, each in the cycle before it happens
+cover "install in the cycle of a scrub grant"
+  Scrub = 0 |
+  (ScrubReady() &
+   exists l: Line do
+     miss[l].valid & (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
+   end);
+
+cover "install in the C1 cycle of a scrub"
+  Scrub = 0 |
+  (sc1.valid &
+   exists l: Line do
+     miss[l].valid & (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
+   end);
+
+cover "ownership lookup in the C3 cycle of a scrub"
+  Scrub = 0 | (sc2.valid & !sc2.cancel & k1.valid & !k1.snoop & k1.own & Present(k1.line));
+
+cover "store write before a scrub's read"
+  Scrub = 0 | (sc1.valid & k2.valid & !k2.snoop & !k2.own & Present(k2.line));
+
+cover "load in the C2 cycle of a scrub's invalidation"
+  Scrub = 0 |
+  (sc1.valid & !sc1.cancel & sc1.lost & c1[0].valid & Present(c1[0].line) &
+   (way.state = S | way.state = E) & !(exists t: Thread do way.w[t] | way.r[t] end));
+
+cover "abort in the C2 or C3 cycle of a scrub"
+  Scrub = 0 |
+  ((sc2.valid | sc3.valid) & exists t: Thread do abortReg[t] & way.w[t] end);
+
+cover "clean line invalidated by a scrub"
+  Scrub = 0 |
+  (sc2.valid & !sc2.cancel & sc2.lost & (way.state = S | way.state = E) &
+   !(exists t: Thread do way.w[t] | way.r[t] end));
+
+cover "scrub held by an R bit"
+  Scrub = 0 | (scrubEntry.valid & scrubEntry.held);
+
+cover "second pass of a scrub"
+  Scrub = 0 | (sc3.valid & sc3.read & sc3.err = Lost & sc3.clean);
+
+cover "lost word of a dirty line poisoned by a scrub"
+  Scrub = 0 | (sc3.valid & sc3.read & sc3.err = Lost & sc3.kept);
+
+cover "lost word of a write set left by a scrub"
+  Scrub = 0 |
+  (sc2.valid & !sc2.cancel & way.state != I &
+   exists t: Thread do way.w[t] & tx[t] = Active end);
+
+cover "refetch after a scrub"
+  Scrub = 0 |
+  exists l: Line do c2[0].valid & c2[0].line = l & scrubbedOut[l] & !Present(l) end;
