@@ -11,8 +11,8 @@ commit, abort, and the age compare and refusal-tracker answer that are
 registered one cycle ahead of the decision. Every abort cause is decided in
 one cycle and applied in the next, and a winning load, drain operation or
 fill keeps its line from the thread it aborted until its retry has
-performed. The rules that the models settle
-are stated in the specification (chapter Interface, sections Fabric
+performed. One run adds bit errors in a row of the way and the data
+scrub. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
 top-level test.
 
@@ -49,48 +49,70 @@ Target                Model           Checks
                                       writing thread
 ``pipe-kept-older``   ``ewh_pipe.m``  local conflicts under older wins with kept
                                       lines and without interrupts
+``pipe-scrub``        ``ewh_pipe.m``  the data scrub beside installs, drain
+                                      writes, loads and aborts: no value read
+                                      before an install written back (DR-38),
+                                      no dirty or W line dropped, R and W
+                                      untouched, no abort, a held scrub waits
+                                      for an R bit, and the checks of
+                                      ``pipe-local``
+``pipe-scrub-fault``  ``ewh_pipe.m``  ``pipe-scrub`` without the install's
+                                      cancel of a scrub, which must stop at the
+                                      DR-38 check
 ====================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
 verifier threads in ``THREADS`` (3 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
-model, and ``Scope``, ``Older``, ``Keep`` and ``Interrupts`` in the pipeline
-model), and the Makefile sets them in a copy placed in the build folder.
+model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts`` and ``Scrub`` in the
+pipeline model), and the Makefile sets them in a copy placed in the build
+folder. The planted fault of ``pipe-scrub-fault`` is one line of such a copy
+changed by ``sed``, and the target passes only if the run stops at the
+named error.
 
 Results
 -------
 
 The figures below are from ``make model`` (three verifier threads, limit
 300 seconds), run beside other jobs on the 8-core build machine at a
-one-minute load average of 5 to 13. The time is wall-clock time, and for
+one-minute load average of 7 to 37. The time is wall-clock time, and for
 the runs with kept lines it includes the liveness check.
 
 ====================  ==============================================  ==========  ===========  ======  ======
 Run                   Configuration                                   States      Rules fired  Time    Result
 ====================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``     three caches, two lines, 5 steps                234,767     950,581      10 s    passed
-``msg-older``         as above, budget 2, tracker of one entry,       1,001,752   3,591,377    44 s    passed
+``msg-requester``     three caches, two lines, 5 steps                234,767     950,581      22 s    passed
+``msg-older``         as above, budget 2, tracker of one entry,       1,001,752   3,591,377    78 s    passed
                       progress bound 6
-``pipe-local``        one set, one way, two lines, two threads, one   725,402     7,270,931    69 s    passed
+``pipe-local``        one set, one way, two lines, two threads, one   725,402     7,270,931    89 s    passed
                       load pipe, tracker of one entry, no snoops,
                       loads of thread 0, plain stores of thread 1,
                       registered aborts, load beside a store,
                       ownership miss from K3, no kept lines
-``pipe-remote``       as above with snoops and no interrupts, loads   819,093     7,750,469    89 s    passed
+``pipe-remote``       as above with snoops and no interrupts, loads   819,093     7,750,469    98 s    passed
                       of thread 0 and stores of thread 1, late
                       tracker take, back-to-back snoops
-``pipe-kept-local``   as ``pipe-local`` under requester wins, with    260,276     2,575,248    54 s    passed
+``pipe-kept-local``   as ``pipe-local`` under requester wins, with    260,276     2,575,248    62 s    passed
                       kept lines
-``pipe-kept-remote``  as ``pipe-remote`` under requester wins, with   104,545     764,677      11 s    passed
+``pipe-kept-remote``  as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
                       kept lines
-``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,646     4,780,505    89 s    passed
+``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
                       interrupts other than the capacity abort, no
                       partial chunks
+``pipe-scrub``        as ``pipe-kept-local`` without kept lines,      1,417,538   17,791,571   152 s   passed
+                      with one row's bit flips and the data scrub,
+                      transactions of thread 0 only
+``pipe-scrub-fault``  as ``pipe-scrub`` without the install's         98,168      713,345      5 s     fault
+                      cancel                                                                           found
 ====================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
-met, and ``make model`` exits with status 0 after 606 seconds. Before
+met, ``pipe-scrub-fault`` stops at its planted fault, and ``make model``
+exits with status 0 after about 1,090 seconds, compilation included. The
+earlier figures of the same runs, at a load average of 5 to 13, were 10 s,
+44 s, 69 s, 89 s, 54 s, 11 s and 89 s in the order of the table, with the
+same state counts. Before
 decision 23 the same runs took at most 111 s at a load average of 8 to 20.
 At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
 took 127 s. The message model's runs include the rule
@@ -1155,3 +1177,193 @@ copies of ``pipe-kept-local``.
   a form of the model without decision 23 reported.
 * In the traces found, an interrupt of thread 0 is also decided in cycle t,
   which adds nothing, because the causes of one cycle give one abort.
+
+Scrub run
+---------
+
+Contents
+~~~~~~~~
+
+``pipe-scrub`` adds the data scrub to the local run under requester wins,
+with interrupts and without kept lines. It follows the scrub of the
+specification (chapter Interface, section Data errors) and of the
+microarchitecture (chapter Microarchitecture, section Data scrub). Thread 0
+begins transactions, loads and takes ownership, and thread 1 makes plain
+stores only, of a whole or a partial chunk.
+
+The model follows one row of the way, the chunk that the scrub rewrites. A
+flip rule puts a single-bit or an uncorrectable error into the row of a
+valid line between two cycles, one unscrubbed flip at a time, and a second
+bit only after a single one, as a test's backdoor does. The row also holds
+a poison bit. An install and a whole-chunk write leave the row clean and
+unpoisoned, and a read-merge-write corrects it and writes an uncorrectable
+word back poisoned. A load reads the followed row or another chunk of the
+line. A load of the row reports a single-bit error and returns corrected
+data, and a load of a lost word (uncorrectable or poisoned) is answered
+``LoadReplay`` and aborts its thread with cause error, reporting the
+uncorrectable word. A load of another chunk meets no error and is not kept
+off the scrub's macro.
+
+The scrub queue has one entry, because every report of the row merges, with
+the flags lost, busy, held and stale of ``ewh_scrub_queue``. The scrub uses
+the stages of the control port.
+
+=========  ====================================================================
+Stage      Action in the model
+=========  ====================================================================
+grant      entry marked busy, its lost flag taken; an install in this cycle
+           cancels the scrub
+C1         an install in this cycle cancels the scrub
+C2         state, R and W bits of the way read from the flops; a clean line
+           (S, or E without W) with a known lost word is invalidated when no
+           R bit is on it and held otherwise; the row is read unless the word
+           is known lost and the line is clean or has the W bit of an active
+           transaction
+C3         the row written back corrected, an uncorrectable word poisoned,
+           when a syndrome was nonzero and no word was lost or the line was
+           kept (M, or W of a draining thread) in C2; a lost word of a clean
+           line sends the entry round again with lost set; the outcome frees,
+           holds or keeps the entry
+=========  ====================================================================
+
+A commit or abort of either thread lets every held entry go. An install
+drops the entry when it is not busy and marks it stale when it is, and a
+stale entry is dropped at the end of its pass. The slots of the control
+port are kept as follows: no install comes in the scrub's C2 or C3, no load
+of the row or drain write is accepted in the cycle after the grant, and no
+scrub is granted in the cycle after a read-merge-write. A scrub can be
+granted in the cycle of an install and in the cycle of a load of another
+chunk, and a control-port operation can be granted right behind a scrub and
+ahead of it, which the other runs do not allow.
+
+Rules taken
+~~~~~~~~~~~
+
+The run follows the microarchitecture's cycle rules for the queue and the
+scrub, with these readings and one change.
+
+1. The C2 decision reads the flops at the start of its cycle. A thread at
+   its commit point or in its abort cycle still counts as active there,
+   because the draining flag of the block comes from a register.
+2. The invalidation is a C2 state update, so a load in C2 whose line it
+   invalidates is replayed whatever its chunk, as for any control-port
+   update of the way it hits.
+3. A hold decided in C2 does not hold the entry when a commit or an abort
+   takes effect in that same cycle. The entry stays queued with lost set, and
+   its next pass decides again. The microarchitecture and the block let a
+   release go only to entries that are already held, so an entry held one
+   cycle after the release that cleared its R bit waits for another commit
+   or abort (Case PIPE-10).
+
+The scrub has no path to the conflict check, the refusal tracker or the MSHR
+file, so it makes no request. Aborts of cause error come only from the load
+that reads a lost word, as in the block. The architecture's rule that every
+active transaction with R or W on a line with a lost word aborts is not
+built, and the run does not follow it (specification, chapter Interface,
+section Data errors).
+
+Left out
+~~~~~~~~
+
+* Reports of WriteClean copies and snoop answers, snoops, tag scrubs and way
+  retirement, the queue's three data entries and its full case, the
+  reservation after ``ReserveWait`` cycles and the bound. A scrub is granted
+  in any cycle in which it may be.
+* The report's two cycles to the queue. A load's report reaches the entry in
+  the load's C2, and an install in those two cycles drops the entry, where
+  the block drops the report by its window of installs, so the outcome is
+  the same.
+* The cycle of a transactional load's error abort, which lands in the cycle
+  after C2 in the model and one cycle later in the block.
+* Plain loads, loads and transactions of thread 1, older wins and kept
+  lines. With transactions of thread 1 the run was stopped after 2,030,000
+  states and 600 seconds with its queue still draining (three verifier
+  threads, load average 14 to 37). A plain load's ``LoadReplay`` on a clean
+  line is what the held check below protects.
+* A second row, and a store write to another chunk of the line in the
+  scrub's C3 cycle, which the slots allow and the model's one row cannot
+  tell apart from the scrub's own.
+* A word that the home node still holds can be poisoned. A read-merge-write
+  into a clean line poisons an uncorrectable word that the store does not
+  cover, and a scrub poisons the lost word of a line in E with the W bit of
+  a draining transaction, whose stores then make it M. Both follow the
+  specification, and no check is made of them.
+
+Properties
+~~~~~~~~~~
+
+================================  ==========  ==============================================
+Property                          Kind        Meaning
+================================  ==========  ==============================================
+error found before an install     assertion   A scrub never decides in C2 on a lost flag set
+                                              before an install of its way (DR-38).
+row read before an install        assertion   A scrub never writes back a row of a line that
+                                              the way no longer holds.
+row of the installed line         invariant   The row of a valid way holds that line's data.
+row written since the read        assertion   No store is written into the row between the
+                                              scrub's read and its write.
+dirty line invalidated            assertion   A scrub invalidates no line whose committed
+                                              data exists only in the way, and no line with
+                                              a W bit or speculative data.
+R and W untouched                 assertion   The scrub's stages change no R or W bit.
+no abort by a scrub               assertion   The scrub's stages register no abort.
+held scrub waits for an R bit     invariant   A held entry's line is valid with an R bit on
+                                              it.
+checks of ``pipe-local``          as above    Read set kept (also for a load in C2 beside
+                                              the invalidation), owned entries pinned, write
+                                              set owned here only and the others.
+scenarios                         cover       Each is reached: an install in a scrub's grant
+                                              cycle and in its C1, an ownership lookup in
+                                              its C3 cycle, a store write just before its
+                                              read, a load of another chunk in the C2 cycle
+                                              of an invalidation, an abort in its C2 or C3
+                                              cycle, a clean line invalidated, a held
+                                              scrub, a second pass, a lost word of a dirty
+                                              line poisoned, a write set left, and a load
+                                              that misses on a line that a scrub
+                                              invalidated.
+================================  ==========  ==============================================
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``pipe-scrub-fault`` is the scrub run with the install's cancel of a granted
+scrub removed (the line ``interlock := installNow;`` made ``false`` in the
+copy). In the trace found, a load reports a lost word of line A, the scrub
+is granted, line B is installed into the way in the scrub's C1 cycle, and
+the scrub's C2 would invalidate B on A's lost flag. The run stops at
+the check "error found before an install". The other faults were run on
+copies that are not kept.
+
+=====================================  ====================================  ==========
+Fault                                  Check that fires                      States
+=====================================  ====================================  ==========
+no cancel of a granted scrub by an     error found before an install         98,168
+install (``pipe-scrub-fault``)
+a hold decided in C2 beside a commit   held scrub waits for an R bit         336,524
+or abort holds the entry (the rule of  (Case PIPE-10)
+the block)
+=====================================  ====================================  ==========
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Case PIPE-10, a scrub held after the R bit has gone. Found against the
+microarchitecture's rule, with the hold of the block planted in a copy of
+``pipe-scrub``. The model's trace uses a transactional load of another
+chunk and an interrupt, and a plain load shows the effect.
+
+* Initial state: line A clean in the cache (E, no W bit). Thread 0 is in a
+  transaction and has loaded word 2 of A, so it holds R0 on A.
+* A double-bit flip is made in word 0 of A. Thread 1's plain load of word 0
+  is answered ``LoadReplay`` and queues the row's scrub with lost set.
+* Cycle t: the scrub is granted. Cycle t+2: the scrub's C2 reads R0 and
+  decides to hold, and thread 0's abort (an interrupt, or its COMMIT) takes
+  effect in the same cycle and clears R0.
+* Cycle t+3: the outcome marks the entry held. The release of cycle t+2
+  found no held entry, and no other commit or abort follows.
+* Block outcome: the entry stays held, A is never invalidated, and thread
+  1's load of word 0 is answered ``LoadReplay`` at every retry.
+* Expected: the entry is not held, its next pass invalidates A, and the
+  replayed load misses and returns the home node's data within the bound
+  of section Data errors.
