@@ -19,6 +19,14 @@ class ewh_tb_backdoor extends ewh_array_backdoor;
     return 1;
   endfunction
 
+  virtual function void flip_data_at(int core, set_t set, way_t way, int word, int code_bit);
+    backdoor_data_flip(core, int'(set), int'(way), word, code_bit);
+  endfunction
+
+  virtual function logic [DataCodeWidth-1:0] data_code(int core, set_t set, way_t way, int word);
+    return backdoor_data_code(core, int'(set), int'(way), word);
+  endfunction
+
   virtual function bit find_way(int core, line_addr_t line, output way_t way);
     int found = backdoor_way_of(core, line);
     way = way_t'(found < 0 ? 0 : found);

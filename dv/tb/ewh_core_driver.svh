@@ -345,6 +345,8 @@ class ewh_core_driver;
     env.progress(now);
     loads_accepted++;
     flight.accepted = now;
+    flight.op.accepted_at = now;
+    if (flight.op.first_accepted_at < 0) flight.op.first_accepted_at = now;
     flight.port = port;
     flight.replay = 0;
     flight.op.loaded_valid = 0;
@@ -891,8 +893,8 @@ class ewh_core_driver;
           return $sformatf("disallowed access on line %h that was no device access", line);
       end
       CauseError: begin
-        if (!tx.read_lines.exists(line))
-          return $sformatf("error abort on line %h that the transaction did not load", line);
+        if (!tx.in_footprint(line))
+          return $sformatf("error abort on line %h outside the transaction's lines", line);
         if (!model.line_may_be_poisoned(line))
           return $sformatf(
               "error abort on line %h, which holds no poisoned or uncorrectable word", line

@@ -27,7 +27,19 @@ virtual class ewh_array_backdoor;
                                        bit value);
   pure virtual function bit flip_tag(int core, tag_copy_e copy, set_t set, way_t way, int code_bit);
   pure virtual function bit find_way(int core, line_addr_t line, output way_t way);
+  // by set and way, whatever the way holds
+  pure virtual function void flip_data_at(int core, set_t set, way_t way, int word, int code_bit);
+  pure virtual function logic [DataCodeWidth-1:0] data_code(int core, set_t set, way_t way,
+                                                            int word);
 endclass
+
+// syndrome of a stored data codeword, from the reference columns
+function automatic logic [DataCheckWidth-1:0] data_syndrome(logic [DataCodeWidth-1:0] code);
+  logic [DataCheckWidth-1:0] syndrome = code[DataCodeWidth-1:DataPayloadWidth];
+  for (int unsigned i = 0; i < DataPayloadWidth; i++)
+  if (code[i]) syndrome ^= DataCheckWidth'(reference_column(i, DataCheckWidth));
+  return syndrome;
+endfunction
 
 // a single flip in one data word of one core, kept until the end of the run
 class ewh_flip;

@@ -60,6 +60,12 @@ class ewh_device_read;
   logic   [63:0] value;
 endclass
 
+class ewh_request_note;
+  fab_req_op_e op;
+  line_addr_t  line;
+  longint      cycle;
+endclass
+
 class ewh_home_node;
   ewh_env                            env;
   ewh_tb_cfg                         cfg;
@@ -138,6 +144,9 @@ class ewh_home_node;
   longint                            write_back_open      [       Cores]      [line_addr_t];
   line_addr_t                        wb_ack_lines         [       Cores][int];
   bit                                open_reads           [       Cores]      [line_addr_t];
+
+  // every request of each cache, for tests that check which requests an operation made
+  ewh_request_note                   request_log          [       Cores]      [          $];
 
   // order of service
   longint                            arrivals;
@@ -325,6 +334,13 @@ class ewh_home_node;
           req.age.timestamp
       );
     env.progress(now);
+    begin
+      ewh_request_note note = new();
+      note.op = req.op;
+      note.line = line_of(req.addr);
+      note.cycle = now;
+      request_log[c].push_back(note);
+    end
     if (requests.exists(req.op)) requests[req.op]++;
     else requests[req.op] = 1;
     if (req.source != core_id_t'(c))

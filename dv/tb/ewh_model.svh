@@ -167,6 +167,12 @@ class ewh_model;
     poison_lines[line] = 1;
   endfunction
 
+  // A cache holds an uncorrectable word of the line that the home node still has intact, so an
+  // error abort on it is legal although no word of the line reads as poisoned.
+  function void mark_lost(line_addr_t line);
+    poison_lines[line] = 1;
+  endfunction
+
   function bit line_may_be_poisoned(line_addr_t line);
     return poison_lines.exists(line);
   endfunction

@@ -16,6 +16,8 @@ class ewh_op;
   int                   replays;
   int                   port          = -1;
   int                   answered_port = -1;
+  longint               accepted_at   = -1;
+  longint               first_accepted_at = -1;
   bit                   expect_error;
   bit                   answered;
   load_status_e         status;
