@@ -17,6 +17,7 @@ package ewh_tests_pkg;
   `include "test_dr34.svh"
   `include "test_predictor.svh"
   `include "test_ecc.svh"
+  `include "test_ecc_lost.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     case (name)
@@ -70,6 +71,98 @@ package ewh_tests_pkg;
       end
       "ecc_dirty_line_kept": begin
         test_ecc_dirty_line_kept test = new(env);
+        return test;
+      end
+      "ecc_dr35_own_load": begin
+        test_ecc_dr35 test = new(env, 0, 0);
+        return test;
+      end
+      "ecc_dr35_other_thread": begin
+        test_ecc_dr35 test = new(env, 1, 0);
+        return test;
+      end
+      "ecc_dr35_other_thread_older": begin
+        test_ecc_dr35 test = new(env, 1, 1);
+        return test;
+      end
+      "ecc_clean_line_exclusive": begin
+        test_ecc_clean_line test = new(env, 0);
+        return test;
+      end
+      "ecc_clean_line_shared": begin
+        test_ecc_clean_line test = new(env, 1);
+        return test;
+      end
+      "ecc_two_threads_plain_load": begin
+        test_ecc_two_threads test = new(env, FinderPlainLoad, 0);
+        return test;
+      end
+      "ecc_two_threads_plain_load_older": begin
+        test_ecc_two_threads test = new(env, FinderPlainLoad, 1);
+        return test;
+      end
+      "ecc_two_threads_tx_load": begin
+        test_ecc_two_threads test = new(env, FinderTxLoad, 0);
+        return test;
+      end
+      "ecc_two_threads_tx_load_older": begin
+        test_ecc_two_threads test = new(env, FinderTxLoad, 1);
+        return test;
+      end
+      "ecc_two_threads_snoop": begin
+        test_ecc_two_threads test = new(env, FinderSnoop, 0);
+        return test;
+      end
+      "ecc_two_threads_snoop_older": begin
+        test_ecc_two_threads test = new(env, FinderSnoop, 1);
+        return test;
+      end
+      "ecc_two_threads_clean_snoop": begin
+        test_ecc_two_threads test = new(env, FinderCleanSnoop, 0);
+        return test;
+      end
+      "ecc_two_threads_eviction": begin
+        test_ecc_two_threads test = new(env, FinderEviction, 0);
+        return test;
+      end
+      "ecc_two_threads_eviction_older": begin
+        test_ecc_two_threads test = new(env, FinderEviction, 1);
+        return test;
+      end
+      "ecc_two_threads_write_clean": begin
+        test_ecc_two_threads test = new(env, FinderWriteClean, 0);
+        return test;
+      end
+      "ecc_two_threads_write_clean_older": begin
+        test_ecc_two_threads test = new(env, FinderWriteClean, 1);
+        return test;
+      end
+      "ecc_two_threads_write_set_load": begin
+        test_ecc_two_threads test = new(env, FinderWriteSetLoad, 0);
+        return test;
+      end
+      "ecc_scrub_install_corrected": begin
+        test_ecc_scrub_install test = new(env, InstallCorrected);
+        return test;
+      end
+      "ecc_scrub_install_lost_clean": begin
+        test_ecc_scrub_install test = new(env, InstallLostClean);
+        return test;
+      end
+      "ecc_scrub_install_lost_dirty": begin
+        test_ecc_scrub_install test = new(env, InstallLostDirty);
+        return test;
+      end
+      "ecc_scrub_read_sets": begin
+        test_ecc_scrub_read_sets test = new(env, 0);
+        return test;
+      end
+      "ecc_scrub_read_sets_older": begin
+        test_ecc_scrub_read_sets test = new(env, 1);
+        return test;
+      end
+      "ecc_scrub_queue_full": begin
+        test_ecc_scrub_queue_full test = new(env);
         return test;
       end
       "ecc_tag_flip": begin
