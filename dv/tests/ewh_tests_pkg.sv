@@ -153,12 +153,12 @@ package ewh_tests_pkg;
         test_ecc_scrub_install test = new(env, InstallLostDirty);
         return test;
       end
-      "ecc_scrub_read_sets": begin
-        test_ecc_scrub_read_sets test = new(env, 0);
+      "ecc_dr40_read_sets": begin
+        test_ecc_dr40_read_sets test = new(env, 0);
         return test;
       end
-      "ecc_scrub_read_sets_older": begin
-        test_ecc_scrub_read_sets test = new(env, 1);
+      "ecc_dr40_read_sets_older": begin
+        test_ecc_dr40_read_sets test = new(env, 1);
         return test;
       end
       "ecc_scrub_queue_full": begin

@@ -524,7 +524,7 @@ endclass
 // DR-40: a corrected word of a shared line that both threads have read is scrubbed with no
 // conflict check, so neither transaction aborts and no request leaves the core. A lone scrub
 // rewrites its row within 5 + ReserveWait cycles of the report.
-class test_ecc_scrub_read_sets extends ewh_lost_word_test;
+class test_ecc_dr40_read_sets extends ewh_lost_word_test;
   localparam int ReserveWait = 4;
 
   function new(ewh_env env, bit older_wins);
