@@ -34,7 +34,7 @@ virtual class ewh_array_backdoor;
 endclass
 
 // syndrome of a stored data codeword, from the reference columns
-function automatic logic [DataCheckWidth-1:0] data_syndrome(logic [DataCodeWidth-1:0] code);
+function automatic logic [DataCheckWidth-1:0] code_syndrome(logic [DataCodeWidth-1:0] code);
   logic [DataCheckWidth-1:0] syndrome = code[DataCodeWidth-1:DataPayloadWidth];
   for (int unsigned i = 0; i < DataPayloadWidth; i++)
   if (code[i]) syndrome ^= DataCheckWidth'(reference_column(i, DataCheckWidth));

@@ -67,14 +67,14 @@ virtual class ewh_lost_word_test extends ewh_ecc_test;
       return;
     end
     code = env.backdoor.data_code(core, set_of(line), way, word);
-    if (data_syndrome(code) != 0 || code[WordWidth] != poisoned)
+    if (code_syndrome(code) != 0 || code[WordWidth] != poisoned)
       env.error("test", $sformatf(
                 "core %0d word %0d of line %h %s: syndrome %h poison %b, expected a clean code with poison %b",
                 core,
                 word,
                 line,
                 when,
-                data_syndrome(
+                code_syndrome(
                     code
                 ),
                 code[WordWidth],
@@ -510,7 +510,7 @@ class ewh_row_watch;
   function bit clean(int row);
     way_t way;
     if (!env.backdoor.find_way(core, lines[row], way)) return 0;
-    return data_syndrome(env.backdoor.data_code(core, set_of(lines[row]), way, words[row])) == 0;
+    return code_syndrome(env.backdoor.data_code(core, set_of(lines[row]), way, words[row])) == 0;
   endfunction
 
   task run(int cycles);
