@@ -140,12 +140,21 @@ virtual class ewh_lost_word_test extends ewh_ecc_test;
   endtask
 
   // the other core reads the whole line: the lost word with LoadError, the others their values
-  task read_elsewhere(int agent, line_addr_t line, int lost_word);
+  task read_elsewhere(int agent, line_addr_t line, int lost_word, int flag = -1);
     ewh_script steps = script(agent);
     for (int w = 0; w < WordsPerLine; w++)
     if (w == lost_word) steps.load_error(word_addr(line, w));
     else steps.load_expect(word_addr(line, w), SizeDouble, word_value(line, w));
-    run_script(steps);
+    if (flag < 0) run_script(steps);
+    else run_beside(steps, flag);
+  endtask
+
+  // runs one script while another thread still waits for a flag of the test
+  task run_beside(ewh_script steps, int flag);
+    steps.fence();
+    steps.signal(flag);
+    submit(steps);
+    await_flag(flag);
   endtask
 
   task raise(int flag);
@@ -416,24 +425,25 @@ class test_ecc_two_threads extends ewh_lost_word_test;
     lose_word(0, line, word, dirty);
     raise(2);
 
+    // the holder waits for flag 3, so the finder runs beside it
     case (finder)
       FinderPlainLoad, FinderTxLoad, FinderWriteSetLoad: begin
         steps = script(0);
         if (finder == FinderTxLoad) steps.tx_begin();
         steps.load(word_addr(line, word));
         if (finder == FinderTxLoad) steps.tx_commit(1, 0);
-        run_script(steps);
+        run_beside(steps, 4);
       end
-      FinderSnoop: read_elsewhere(2, line, word);
+      FinderSnoop: read_elsewhere(2, line, word, 4);
       FinderCleanSnoop: begin
         steps = script(2);
         for (int w = 0; w < WordsPerLine; w++) steps.load(word_addr(line, w));
-        run_script(steps);
+        run_beside(steps, 4);
       end
       FinderEviction: begin
         steps = script(0);
         steps.load(line_base(line + line_addr_t'(Sets)));
-        run_script(steps);
+        run_beside(steps, 4);
       end
       default: env.wait_cycles(300);
     endcase
