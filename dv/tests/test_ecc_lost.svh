@@ -491,6 +491,13 @@ class test_ecc_two_threads extends ewh_lost_word_test;
       if (steps.ops[0].replays == 0)
         env.error("test", "load of the lost word of a clean line answered without a replay");
     end
+    // the aborted transaction's load need not be sent again, so a plain load of the word must
+    // find the line gone or replay until the scrub drops it, and then refetch
+    if (finder == FinderTxLoad) begin
+      steps = script(0);
+      steps.load(word_addr(line, word));
+      run_script(steps);
+    end
     expect_refetch(0, line, since);
     finish();
     expect_home_poison(line, '0, "after the run");
