@@ -389,7 +389,10 @@ of its set and way that is not busy and marks a busy one stale. Reports of
 the old line can still arrive two cycles after the install, so the queue
 keeps the set and way of the installs of the last two cycles and drops
 matching reports as well. A commit or abort of either thread clears every
-held flag.
+held flag. The queue registers that release for one cycle, and a hold
+outcome that arrives in the next cycle was decided on R bits that the
+release has cleared, so the entry is left queued with its lost flag set
+instead of held.
 
 The queue presents one entry at a time and keeps presenting it until the
 scrub is granted, so a reservation is made for the macro that is asked for.

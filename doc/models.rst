@@ -1253,10 +1253,8 @@ scrub, with these readings and one change.
    update of the way it hits.
 3. A hold decided in C2 does not hold the entry when a commit or an abort
    takes effect in that same cycle. The entry stays queued with lost set, and
-   its next pass decides again. The microarchitecture and the block let a
-   release go only to entries that are already held, so an entry held one
-   cycle after the release that cleared its R bit waits for another commit
-   or abort (Case PIPE-10).
+   its next pass decides again. The block follows this rule since Case
+   PIPE-10, before which a release went only to entries already held.
 
 The scrub has no path to the conflict check, the refusal tracker or the MSHR
 file, so it makes no request. Aborts of cause error come only from the load
@@ -1344,8 +1342,8 @@ Fault                                  Check that fires                      Sta
 no cancel of a granted scrub by an     error found before an install         98,168
 install (``pipe-scrub-fault``)
 a hold decided in C2 beside a commit   held scrub waits for an R bit         336,524
-or abort holds the entry (the rule of  (Case PIPE-10)
-the block)
+or abort holds the entry (the former   (Case PIPE-10)
+rule of the block)
 =====================================  ====================================  ==========
 
 Counterexamples
@@ -1370,3 +1368,6 @@ chunk and an interrupt, and a plain load shows the effect.
 * Expected: the entry is not held, its next pass invalidates A, and the
   replayed load misses and returns the home node's data within the bound
   of section Data errors.
+* Fix: the scrub queue registers the release, and a hold outcome that
+  arrives in the cycle after a release leaves the entry queued with lost
+  set. The scrub-queue unit testbench expects that outcome.

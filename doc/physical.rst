@@ -621,40 +621,22 @@ predate the command register of ewh_tx_mgr.
        buffering, 14bc6f1
      - -28.2 (1 failing endpoint)
      - make synth
-   * - ewh_l1d cells after synthesis, 26b8bb2
-     - 382,196
+   * - ewh_l1d cells after synthesis, with error protection, ee678b7
+     - 419,966
      - make synth
-   * - ewh_l1d cell area after synthesis, 26b8bb2
-     - 72,301.2
+   * - ewh_l1d cell area after synthesis, with error protection, ee678b7
+     - 83,268.6
      - make synth
-   * - ewh_l1d synthesis wall-clock time and peak memory, 26b8bb2
-     - 1 h 7 min 1 s and 1.64 GB, beside test builds, equivalence runs and
-       layouts of other work
-     - make synth
-   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
-       26b8bb2
-     - -20,004.6 (8,494 failing endpoints)
-     - make synth
-   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
-       buffering, 26b8bb2
-     - +111.9 (no failing endpoint)
-     - make synth
-   * - ewh_l1d cells after synthesis, with error protection, ee67f5d
-     - 419,824
-     - make synth
-   * - ewh_l1d cell area after synthesis, with error protection, ee67f5d
-     - 83,250.7
-     - make synth
-   * - ewh_l1d synthesis wall-clock time and peak memory, ee67f5d
-     - 27 min 31 s and 1.77 GB, beside test runs and a layout
+   * - ewh_l1d synthesis wall-clock time and peak memory, ee678b7
+     - 38 min 26 s and 1.77 GB, beside test builds and equivalence runs
      - make synth
    * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
-       ee67f5d
-     - -22,503.9 (8,662 failing endpoints)
+       ee678b7
+     - -22,499.6 (8,662 failing endpoints)
      - make synth
    * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
-       buffering, ee67f5d
-     - +153.8 (no failing endpoint)
+       buffering, ee678b7
+     - +150.9 (no failing endpoint)
      - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
@@ -827,7 +809,7 @@ Timing closure
 --------------
 
 After pre-placement buffering the block meets 320 MHz at the slow corner on
-commit 26b8bb2 (end of this section). It is not placed or routed as a whole,
+commit ee678b7 (end of this section). It is not placed or routed as a whole,
 so wire delay after placement is not measured. The first synthesis ran on
 the RTL before the changes below (flat mapping had not finished, so it used
 the hierarchical setting). Its netlist, timed with the buffering step that
@@ -1003,22 +985,21 @@ The scheduler now registers its reservation, with the first-slot macros that
 the waiting agent asked for in the cycle its wait reached ``ReserveWait``
 (Microarchitecture, section Control port). The load-port ready then depends
 only on flops, the load addresses and the holds of waiting miss responses,
-and no drain operation takes an extra cycle. On commit 26b8bb2 no endpoint
-fails after pre-placement buffering (make synth). The worst path, +111.9,
-runs from a load pipe's registered abort to the requested flags of the
-store buffer of thread 0. A timing run of the same netlist after the same
-buffering, asked for the two load-port ready outputs, gives +1,480.6 for
-load_req_ready_o[0] and +1,506.7 for load_req_ready_o[1], both from the load
-address inputs.
+and no drain operation takes an extra cycle. Before the SECDED checks were added, no endpoint
+failed after pre-placement buffering with the registered reservation (make synth), and a timing
+run of that netlist gave +1,480.6 for load_req_ready_o[0] and +1,506.7 for load_req_ready_o[1],
+both from the load address inputs. That revision is not kept in this history.
 
-Commit ee67f5d adds the SECDED checks: the load ports correct the word of a
+Commit ee678b7 has the SECDED checks: the load ports correct the word of a
 load in C3, the drain corrects the row of a read-merge-write between its read
 and its write, the fill path and the snoop unit correct each word of a line
 they send, and each tag lookup port decodes the tags of its set. Its make
-synth leaves no failing endpoint after pre-placement buffering (+153.8). The
+synth leaves no failing endpoint after pre-placement buffering (+150.9). The
 worst path runs from a load pipe's registered abort to the target flops of
 the MSHR entries. The check macros and tag-check register files add 19
-macros, and the block grows by 37,628 cells to 419,824.
+macros, and the block has 419,966 cells. The data scrub and the aborts of
+every holder of a line with a lost word, added after ee678b7, have not been
+synthesized.
 
 Gate-level check
 ----------------
