@@ -427,7 +427,8 @@ issues.
        decides the line's fate. A dirty line without W of an active
        transaction keeps its place with the word poisoned. A lost tag of
        such a way raises the fatal bit (not built).
-     - ecc_dirty_line_kept, ecc_uncorrected_tx, ecc_poison_writeback
+     - ecc_dirty_line_kept, ecc_uncorrected_tx, ecc_poison_writeback,
+       ecc_dr35_own_load, ecc_dr35_other_thread, ecc_dr35_other_thread_older
    * - DR-36
      - critical
      - A stuck bit in a tag copy of a valid way makes every lookup of its
@@ -447,7 +448,7 @@ issues.
        one queue entry is kept for tag scrubs, and a waiting scrub reserves
        its macro and goes first in the grant order. The tag scrub that uses
        the kept entry is not built.
-     - scrub_queue (unit), ecc_scrub_load_stream
+     - scrub_queue (unit), ecc_scrub_load_stream, ecc_scrub_queue_full
    * - DR-38
      - critical
      - A tag scrub reads a way's old tag before a fill's tag write to that way
@@ -459,7 +460,10 @@ issues.
        macro slots keep the install's data write after the scrub's. The tag
        scrub is not built.
      - scrub_queue (unit); the assertion of ewh_scrub that no install meets
-       a scrub between its read and its write, in every ecc_* run
+       a scrub between its read and its write, in every ecc_* run;
+       ecc_scrub_install_corrected, ecc_scrub_install_lost_clean and
+       ecc_scrub_install_lost_dirty (16 alignments each); make model
+       (pipe-scrub and its planted fault)
    * - DR-39
      - major
      - A double-bit error in the control copy's tag of an M way is taken as a
@@ -473,7 +477,8 @@ issues.
        and aborts or is refused, and on an S line issues a ReadUnique.
      - The scrub runs no ownership or conflict check and changes state only
        under the uncorrectable rules.
-     - ecc_scrub_read_sets, ecc_scrub_read_sets_older
+     - ecc_scrub_read_sets, ecc_scrub_read_sets_older, ecc_dr40_read_sets,
+       ecc_dr40_read_sets_older
    * - DR-41
      - minor
      - A transaction stores all 8 bytes of a poisoned word and commits, but

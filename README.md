@@ -52,10 +52,10 @@ This is release 1.1. The VERSION register reads 0x0000_0101.
 | SECDED codes: a Hsiao code over each 64-bit word and its poison bit in 16 check macros beside the data macros, and 7 check bits per tag in one more register file per tag copy, encoded on every write | built, unit test of the codec, formal proofs of both codes at full width, top-level tests (ecc_*) |
 | data correction where a word is used: the load port in C3 (hits still return in 4 cycles), the drain's read-merge-write, evictions, WriteClean copies and snoop data | built, unit tests (lsu, store_buffer, mshr), top-level tests (ecc_corrected_load_port0, ecc_corrected_load_port1, ecc_flip_coherence_random, ecc_flip_tx_random) |
 | poison: load status error for a plain load of a lost word, abort with cause error for a transactional one, poison per word on both fabric data channels, stores of all 8 bytes clear it | built, unit tests, top-level tests (ecc_uncorrected_plain, ecc_uncorrected_tx, ecc_poison_*, ecc_store_clears_poison, ecc_dirty_line_kept) |
-| abort with cause error of every transaction with R or W on a line whose uncorrectable word a load port, the drain's read-merge-write, a WriteClean copy, an eviction or a snoop uses | built, unit tests of the load pipes and the drain |
+| abort with cause error of every transaction with R or W on a line whose uncorrectable word a load port, the drain's read-merge-write, a WriteClean copy, an eviction or a snoop uses | built, unit tests of the load pipes and the drain, top-level tests (ecc_dr35_*, ecc_two_threads_*) |
 | tag checks on every lookup port, reported only | built, unit test of the tag array, top-level test ecc_tag_flip; the lookup still uses the raw tag (known issues) |
 | error registers: ERR_STATUS with interrupt enables and err_irq_o, first-error log with line address, saturating tag and data error counters, ERR_INJECT, per-thread abort counter of cause error | built, unit tests (dv/unit/regs), top-level tests (ecc_inject_register, ecc_log_overflow, apb_registers) |
-| data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched, a dirty one kept with the word poisoned, install interlock | built, unit test (scrub_queue), top-level tests (ecc_scrub_*, and the ecc_* tests that read a scrubbed word) |
+| data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched, a dirty one kept with the word poisoned, install interlock | built, unit test (scrub_queue), top-level tests (ecc_scrub_*, ecc_clean_line_*, ecc_dr40_*, and the ecc_* tests that read a scrubbed word), pipeline model run pipe-scrub |
 | tag scrubs, retired-way table, retry on tag errors, loss of all three tag copies | not built (known issues) |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
@@ -86,15 +86,15 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
-| cells after synthesis, with error protection (tag array 87,301, MSHR 78,443, write-back buffer 39,083) | none | 419,824 (382,196 on 26b8bb2, before error protection) | make synth (ee67f5d) |
+| cells after synthesis, with error protection (tag array 87,367, MSHR 78,443, write-back buffer 39,083) | none | 419,966 | make synth (ee678b7, before the data scrub and the aborts of every holder of a lost line) |
 | unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_tx_mgr and ewh_apb_regs met on 9afa7e3 and ewh_signature on 5dc2594. ewh_store_buffer missed after two attempts, and its third layout (8473b24, 28% utilization) was killed for memory in detailed routing. ewh_fabric missed once, in IO placement, and the others are not laid out on this RTL (known issues) | make pnr PNR_UNITS=<unit> |
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 301,659 cells (8473b24) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 210 checks in 293 cycles as on the RTL, 301,659 cells (8473b24), 1 min 15 s under Icarus, and each of two planted single-cell faults fails it (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
-| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | +153.8 ps, no failing endpoint, with the SECDED checks of loads, drain, line reads and tag lookups, before placement (known issues); +111.9 ps on 26b8bb2 | make synth (ee67f5d) |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | +150.9 ps, no failing endpoint, with the SECDED checks of loads, drain, line reads and tag lookups, before placement (known issues) | make synth (ee678b7) |
 | RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.7% (644 of 655, 817 of 828) | make coverage (12b57d9) |
 | test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage (12b57d9) |
 | SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 0b5a280 |
-| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 7 of 7 runs pass, the longest 89 s. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins | make model |
+| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 8 of 8 runs pass, the longest (pipe-scrub, the data scrub) 152 s, and the planted-fault run of the scrub's install cancel stops at its check. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins | make model |
 | mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 59 rows: 54 killed, M39 and M47 proved equivalent by eqy, M60 survived and not proved equivalent, M22 and M36 waived and not run (known issues). M53 to M62 were drawn on the lines of error protection. The figures join the incomplete .ci/run of 0b5a280 with the runs named in the known issues | make mutants (dv/mutants/run.sh), in .ci/run |
 
 ## Documents
@@ -134,21 +134,21 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | issue | reason |
 | --- | --- |
 | Error protection is only partly built | The codes, their storage, correction where a word is used, poison, the error registers, the data scrub and the aborts of every holder of a line with an uncorrectable word are built. Tag scrubs, the retired-way table, the replay or retry of an operation on a tag error and the loss of all three tag copies are not. A tag error is reported, but the lookup still compares the raw tag, so a single-bit tag error can make a lookup miss or hit another line. A data scrub that finds an uncorrectable word of a clean line on which a transaction holds R waits for that transaction to end, and aborts no transaction itself. ERR_STATUS never sets FATAL or RETIRE_FULL. The pipeline model carries the data scrub but not the tag scrub or the retire operation. The data scrub is a fourth control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. |
-| Random error runs flip data bits only, and count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, with the scoreboard unchanged. Tag flips and stuck bits are not used at random, because the scrub and the retiring of ways are not built. The runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made, not an exact count. |
+| Random error runs flip data bits only, and count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, with the scoreboard unchanged. Tag flips and stuck bits are not used at random, because tag scrubs and the retiring of ways are not built. The runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made, not an exact count. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. These runs were not repeated on this tree, because K and HOLD_CAP do not act with the predictor off. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
 | The last .ci/run is incomplete | .ci/run on 0b5a280 passed lint, elab, the reduced build, cfg, the unit tests, formal (12 of 12) and the top-level tests (130 passed, the 3 known failures). Its coverage stage was stopped by hand, because the coverage build lacked the testbench defines of the top-level build, so ecc_flip_coherence_random and ecc_flip_tx_random failed there. 12b57d9 fixes that, and make coverage on 12b57d9 passes (Measured results). Its mutant stage had run 56 of the 57 rows that are not waived when this was written, with 53 killed, M39 and M47 proved equivalent and M41 surviving, and M60 was still in eqy. M41 had been moved by a merge onto the default assignment of the same text, which is equivalent, and on its own line again it is killed by dv/unit/tx_mgr (run.sh M41 on the tree of this release). Every row of M53 to M62 but M60 was killed in this run, and M60 survived an earlier run on the same lines (next row). The whole of .ci/run has not been run on this tree. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. In the CI run of 14bc6f1 it reached the 900 s wall-clock limit of one test before the end of its window, on a machine that also ran a synthesis and two layouts, so that run gave no figure. |
-| Timing at 320 MHz is shown before placement only | make synth on ee67f5d, with error protection, leaves no failing endpoint after pre-placement buffering (+153.8 ps), and so did 26b8bb2 before it (+111.9 ps). On 14bc6f1 one endpoint failed, load_req_ready_o[0] at -28.2 ps, on a path from the drain's C2 thread register through the store buffer's lookup and the drain's write decision into the macro scheduler's reservation. The reservation is now registered, so load ready no longer depends on an agent's request of the same cycle. The whole block is not placed or routed, so wire delay after placement is not measured (doc/physical.rst). |
+| Timing at 320 MHz is shown before placement only | make synth on ee678b7, with the SECDED checks, leaves no failing endpoint after pre-placement buffering (+150.9 ps). The data scrub (its own decoders and encoders beside the control port) and the aborts of every holder of a line with a lost word were added after ee678b7 and have not been synthesized. The whole block is not placed or routed, so wire delay after placement is not measured (doc/physical.rst). |
 | Layout is unit by unit and partial | On 9afa7e3 ewh_tx_mgr and ewh_apb_regs meet every target (make pnr, doc/physical.rst), and ewh_signature did on 5dc2594. Input delays are taken from the clock at a flop of the design (syn/constraints.sdc), because the flops that drive a unit's inputs in the block sit on the same clock tree. ewh_store_buffer is a miss after two attempts at 40% utilization. A third layout on 8473b24 at 28% utilization and 0.45 placement density passed global routing with no overflow and met setup and hold there (+5.0 ps), and its detailed router reported no violation at 20% of the first iteration, but the kernel killed it for memory at 10.0 GB while test builds and a synthesis ran beside it, so it has no routed result. Its layout of 021d6db routed globally without overflow and was stopped by hand at 40% of the second detailed-routing iteration with 9,811 router violations (10.4 GB, about 27 minutes an iteration), so no timing log was written. ewh_drain, ewh_fill, ewh_lsu and ewh_mshr were not laid out, because their RTL changed with the kept lines. ewh_fabric stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk now gives it 30%, and its second layout passed global routing without a setup or hold violation and was still in detailed routing (2,432 router violations after the first iteration) when this was written. ewh_signature, ewh_snoop and ewh_wb_buffer were not started, because layouts run one at a time. The second ewh_age_fair layout was still in detailed routing when this was written, with 5 router violations after its sixth iteration (4,120 after the first) and no setup or hold violation after global routing. The reduced ewh_tag_array and ewh_mshr were not laid out on this RTL. Error protection changes the tag and data arrays, the load pipes, the drain, the fill path, the MSHR file, the write-back buffer, the snoop unit and the register block, so no unit was laid out on this RTL, and the units are laid out again once error protection is complete. |
 | The netlist has run one directed program only | make -C syn gate-smoke runs syn/gate_smoke_tb.sv on the reduced netlist of make synth REDUCED=1 under Icarus, from X: thread 0 of one ewh_l1d with a scripted home node, covering misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On 8473b24 (301,659 cells) it passes its 210 checks in 293 cycles, each step in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). It fails, with exit status 1, on a copy of that netlist with one cell inverted, in each of two tries: the depth bit of thread 0's transaction response (5 of 210 checks fail) and a data bit of the port 0 load response (7 checks fail). The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
-| The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. |
+| The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
-| Mutant M60 survives and is not proved equivalent | M60 (drawn on the error-protection lines) sets the reset value of update_check_q in ewh_tag_array to ones. The register is read only for a lookup that matches the registered tag write, and update_tag_write_q is low in the first cycle after reset, so the value never reaches an output and no test can kill the row. eqy, which dv/mutants/equivalent.txt asks for, did not decide it within the 30-minute limit of one row: it proved the unchanged partitions one at a time and left those of the tag decoders' check inputs undecided by its sat strategy. Two rows are waived already, so make mutants reports M60 as a failure. |
-| Mutants M22 and M36 are waived | M36 is equivalent by inspection (c2_waits_q is read only with c2_valid_q), but eqy leaves partitions undecided because c2_valid_q reaches them through the output wb_lookup_o. M22 is an out-of-range select that Verilator does not model as X. A run of the whole table (make mutants, .ci/run) does not run the two waived rows, because they pass whatever their outcome and a survivor costs a run of the whole suite; `dv/mutants/run.sh M22 M36` runs them. M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
+| Mutant M60 is waived | M60 (drawn on the error-protection lines) sets the reset value of update_check_q in ewh_tag_array to ones. The register is read only for a lookup that matches the registered tag write, and update_tag_write_q is low in the first cycle after reset, so the value never reaches an output and no test can kill the row. eqy, with the RAM wrappers as black boxes and abc pdr per partition, proved 277 of its 278 partitions and did not decide the line-state bank lines_q within the 30-minute limit of one row, so the row is waived (dv/mutants/waived.txt). |
+| Mutant M22 is waived | M22 is an out-of-range select that Verilator does not model as X. A run of the whole table (make mutants, .ci/run) does not run the two waived rows (M22 and M60), because they pass whatever their outcome and a survivor costs a run of the whole suite; `dv/mutants/run.sh M22 M60` runs them. M36, M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. No rows have been drawn on the lines of the data scrub or of the aborts of every holder of a lost line. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.913 to 1.902, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
 | A winning load's line is let go when its own thread aborts | A load that aborts the other thread keeps the line until the same load returns data or has its miss taken. The core may drop a load that is replayed while its thread is in the aborted state, so the line is also let go when the winning thread aborts (corner_same_core_conflict_2, seed 111, hung without this). The aborted thread can then take one more conflict abort from the same load after the winner's ACK. A core that never sends a replayed load again, outside the aborted state, would keep the line from the other thread's transactional accesses, which doc/interface.rst forbids. |
 | Abort-cycle entries are not aligned for every source | abort_cycle_entries, abort_cycle_entries_device, abort_cycle_entries_capacity and abort_cycle_ownership present a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill, interrupt, device-load and capacity aborts, and an ownership request falling due in it for the snoop, load-pipe, drain, fill and interrupt aborts. In the drain case the abort is decided by the other thread's store write, which waits behind a store whose fill the test holds, because a lookup of the other thread would need the one store port in the cycle of the entry's store. The entry's lookup then asks for the control port in the cycle of that write and wins the round-robin unless a lookup of the victim was served in the cycle before, so abort_cycle_ownership aligns 3 of its 9 drain attempts (seed 83 and 8 other seeds), each of them with such a lookup. The ownership request of the device-load and capacity aborts, and every entry of the Cancel and device-store aborts, have no case. An abort by the thread's own ABORT or eighth BEGIN cannot meet a store or BEGIN in its abort cycle, because the core presents nothing else on the thread while its command awaits a response. |
