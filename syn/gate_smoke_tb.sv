@@ -3,7 +3,7 @@
 module gate_smoke_tb;
   // packed widths of the port structs (Interface, section Ports)
   localparam int unsigned LoadReqWidth = 50;
-  localparam int unsigned LoadRspWidth = 72;
+  localparam int unsigned LoadRspWidth = 73;
   localparam int unsigned StoreReqWidth = 186;
   localparam int unsigned TxCmdWidth = 12;
   localparam int unsigned TxRspWidth = 79;
@@ -12,8 +12,8 @@ module gate_smoke_tb;
   localparam int unsigned FabSnpWidth = 99;
   localparam int unsigned FabRspOutWidth = 17;
   localparam int unsigned FabRspInWidth = 7;
-  localparam int unsigned FabDatOutWidth = 304;
-  localparam int unsigned FabDatInWidth = 264;
+  localparam int unsigned FabDatOutWidth = 308;
+  localparam int unsigned FabDatInWidth = 268;
 
   localparam int unsigned Records = 64;
   localparam int unsigned MemoryLines = 8;
@@ -372,14 +372,14 @@ module gate_smoke_tb;
     found = -1;
     while (found < 0) begin
       for (int index = 0; index < load_rsp_count; index++) begin
-        if (found < 0 && !load_rsp_taken[index] && load_rsp_seen[index][70:65] == id) found = index;
+        if (found < 0 && !load_rsp_taken[index] && load_rsp_seen[index][71:66] == id) found = index;
       end
       if (found < 0) wait_records();
     end
     load_rsp_taken[found] = 1'b1;
-    check($sformatf("%s load %0d thread", step, id), 1'b0, load_rsp_seen[found][71]);
-    check($sformatf("%s load %0d status", step, id), 1'b0, load_rsp_seen[found][0]);
-    check($sformatf("%s load %0d data", step, id), expected, load_rsp_seen[found][64:1]);
+    check($sformatf("%s load %0d thread", step, id), 1'b0, load_rsp_seen[found][72]);
+    check($sformatf("%s load %0d status", step, id), 2'd0, load_rsp_seen[found][1:0]);
+    check($sformatf("%s load %0d data", step, id), expected, load_rsp_seen[found][65:2]);
     if (hit_port >= 0) begin
       check($sformatf("%s load %0d hit latency", step, id), 4, load_rsp_cycle[found] - accepted);
       check($sformatf("%s load %0d hit port", step, id), hit_port, load_rsp_port[found]);
@@ -503,13 +503,14 @@ module gate_smoke_tb;
       while (beat_next == beat_count) wait_records();
       seen = beat_seen[beat_next];
       beat_next++;
-      check($sformatf("%s beat %0d snoop", step, beat), snoop, seen[303]);
-      check($sformatf("%s beat %0d source", step, beat), CoreId, seen[302:297]);
-      check($sformatf("%s beat %0d id", step, beat), id, seen[296:289]);
-      check($sformatf("%s beat %0d number", step, beat), beat, seen[288]);
-      check($sformatf("%s beat %0d data", step, beat), expected[256*beat+:256], seen[287:32]);
-      check($sformatf("%s beat %0d mask", step, beat), 32'hFFFF_FFFF, seen[31:0]);
-      line[256*beat+:256] = seen[287:32];
+      check($sformatf("%s beat %0d snoop", step, beat), snoop, seen[307]);
+      check($sformatf("%s beat %0d source", step, beat), CoreId, seen[306:301]);
+      check($sformatf("%s beat %0d id", step, beat), id, seen[300:293]);
+      check($sformatf("%s beat %0d number", step, beat), beat, seen[292]);
+      check($sformatf("%s beat %0d data", step, beat), expected[256*beat+:256], seen[291:36]);
+      check($sformatf("%s beat %0d mask", step, beat), 32'hFFFF_FFFF, seen[35:4]);
+      check($sformatf("%s beat %0d poison", step, beat), 4'h0, seen[3:0]);
+      line[256*beat+:256] = seen[291:36];
     end
   endtask
 
@@ -518,7 +519,7 @@ module gate_smoke_tb;
     next_cycle();
     data = memory_read(line);
     for (int beat = 0; beat < 2; beat++) begin
-      fab_dat_in_i = {txn, beat[0], grant, data[256*beat+:256]};
+      fab_dat_in_i = {txn, beat[0], grant, data[256*beat+:256], 4'h0};
       fab_dat_in_valid_i = 1'b1;
       forever begin
         @(negedge clk_i);
@@ -581,7 +582,7 @@ module gate_smoke_tb;
 
     begin_step("registers");
     apb_access(1'b0, RegId, '0, 32'h4557_4801);
-    apb_access(1'b0, RegVersion, '0, 32'h0000_0100);
+    apb_access(1'b0, RegVersion, '0, 32'h0000_0101);
     // way masks put every fill of thread 0 into way 0, so the eviction below is known
     apb_access(1'b1, RegControl, 32'h0000_0002, '0);
     apb_access(1'b1, RegWayMask, 32'h0000_FE01, '0);
