@@ -755,7 +755,7 @@ layout of 9afa7e3 ran with the flow's default of 8 threads, the others with
      - 12,615 violations after the first detailed-routing iteration
      - stopped by hand (Misses, below)
    * - ewh_store_buffer
-     - 8473b24
+     - a revision of error protection that is not kept
      - 32,454
      - 4,150 at 28 % utilization after placement
      - +5.0 at WC after global routing
@@ -1158,37 +1158,34 @@ this revision, on netlists of the commit named.
        after reset, and no payload field X while its valid is high (3 min
        8 s and 3.4 GB under Icarus)
    * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 301,659 cells with the 28 macros,
-       commit 8473b24
+     - ewh_l1d of make synth REDUCED=1, 342,051 cells with the 28 macros,
+       area 73,965.0, commit ee678b7 (synthesis 39 min 9 s)
      - passed: every output other than the six payloads known 4 cycles
-       after reset, and no payload field X while its valid is high (1 min
-       4 s under Icarus)
+       after reset, and no payload field X while its valid is high
    * - ``make -C syn gate-smoke-rtl REDUCED=1``
-     - none, the reduced RTL of 8473b24 under Verilator
-     - passed: 210 checks in 293 cycles
+     - none, the reduced RTL of ee678b7 under Verilator
+     - passed: 214 checks in 293 cycles
    * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 301,659 cells with the 28 macros,
-       area 62,713.9, commit 8473b24 (synthesis 23 min 14 s)
-     - passed: 210 checks in 293 cycles, each step in the same cycle as on
-       the RTL. The Icarus compile took 37 s at 3.4 GB and the run 1 min
-       15 s at 1.2 GB. With other jobs loading the machine (load average
-       above 40 on 8 cores), earlier runs on this netlist took up to
-       11 min 21 s to compile and 3 min 17 s to run.
-   * - the same, on a copy of that netlist with one cell changed by sed
-     - the inverter that drives bit 0 of the response depth in the
-       ewh_tx_mgr of thread 0 (cell ``_1963_``) replaced by BUFx2
-     - failed as required: the five depth checks of BEGIN, COMMIT, ABORT
-       and ACK mismatch (5 errors in 210 checks), exit status 1
+     - ewh_l1d of make synth REDUCED=1, 342,051 cells with the 28 macros,
+       commit ee678b7
+     - passed: 214 checks in 293 cycles, each step in the same cycle as on
+       the RTL. The Icarus compile took 43 s at 3.8 GB and the run 1 min
+       11 s at 1.4 GB, beside a CI run.
+   * - the same, on a copy of that netlist with one connection changed by sed
+     - bits 1 and 2 of port 0's load response (the high status bit and data
+       bit 0) swapped where the load pipe's response register meets the
+       output
+     - passed, so not caught: every load of the program is answered
+       ``LoadOk`` with data bit 0 clear, so the swap changes nothing seen
    * - the same
-     - the AO22x1 that drives bit 3 of the response register in the load
-       pipe of port 0 (cell ``_16747_``) replaced by AOI22xp5
-     - failed as required: bit 2 of byte 0 is inverted in the data of the
-       7 loads answered on port 0, hits and misses (7 errors in 210
-       checks), exit status 1
+     - bits 10 and 11 of port 0's load response (data bits 8 and 9) swapped
+       at the same place
+     - failed as required: 6 errors in 214 checks, exit status 2 from make
+
 Misses
 ------
 
-ewh_store_buffer was laid out a third time on 8473b24, at 28 % utilization
+ewh_store_buffer was laid out a third time on a revision of the error protection that is not kept, at 28 % utilization
 and a placement density of 0.45 (syn/config.mk). Global routing used 19 % of
 the routing resources (37 % on M2, 36 % on M3) with no overflow, and setup
 and hold were met after its timing repair (+5.0 at WC). The detailed router
@@ -1275,6 +1272,6 @@ under the ideal clock, which are gone with the reference flop, but the unit
 has not been laid out with the reference flop.
 
 The netlist has passed one directed program only (make gate-smoke on the
-reduced netlist of 8473b24). The top-level tests of dv have not run on any
+reduced netlist of ee678b7, before the data scrub). The top-level tests of dv have not run on any
 netlist, the full-size netlist has not run the program, and no laid-out
 netlist has been simulated.

@@ -61,7 +61,7 @@ This is release 1.1. The VERSION register reads 0x0000_0101.
 
 ## Measured results
 
-Figures of the top-level tests come from `make test` on the RTL of this tree, with the seed of dv/tests/tests.list. Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from `make test` on the RTL of this tree (the .ci/run of 32ed4d0, 157 passed and the 3 known failures), with the seed of dv/tests/tests.list, unless a row says otherwise. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -76,26 +76,26 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1 to _5) |
 | fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1 to _5) |
 | fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_1024_1 to _5) |
-| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 66, missed (known issues) | make test and make fairness (fairness_all_16_1 to _5) |
-| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 29 at seed 61 on this tree, and 33 over seeds 61 to 65 on 14bc6f1 (seeds 62 to 65 not run again), missed (known issues) | make test and make fairness (fairness_all_1024_1 to _5) |
-| fairness with the retry predictor, one counter, budget 16, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.867 (seed 62) and 4 | make test and make fairness (fairness_single_predictor_16_1 to _5) |
-| fairness with the retry predictor, one counter, budget 1,024, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.806 (seed 62) and 5 | make test and make fairness (fairness_single_predictor_1024_1 to _5) |
-| fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | worst of 5 seeds: 0.888 (seed 63, lowest 262, highest 295), 14 (seed 64) and 260 (seed 62) | make test (fairness_all_predictor_16_1) and make fairness (fairness_all_predictor_16_1 to _5) |
-| fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | worst of 5 seeds: 0.951 (seed 61, lowest 251, highest 264), 16 (seed 65) and 247 (seed 62). Seeds 62 to 65 were run on ece01f1, before error protection and the registered reservation, and not again on this tree, where seed 61 at both budgets and seeds 62 to 65 at budget 16 gave the same figures as on ece01f1 | make test (fairness_all_predictor_1024_1) and make fairness (fairness_all_predictor_1024_1 to _5) |
+| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 61 at seed 61 on this tree (66 over seeds 61 to 65 on 14bc6f1), missed (known issues) | make test and make fairness (fairness_all_16_1 to _5) |
+| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 29 at seed 61 on this tree (33 over seeds 61 to 65 on 14bc6f1), missed (known issues) | make test and make fairness (fairness_all_1024_1 to _5) |
+| fairness with the retry predictor, one counter, budget 16, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.890 and 4 at seed 61 on this tree; 0.867 (seed 62) and 4 over five seeds, where seeds 2 to 5 were measured with make fairness on a revision of error protection that is not kept, before the data scrub, and not run again on this tree | make test (fairness_single_predictor_16_1) and make fairness (_1 to _5) |
+| fairness with the retry predictor, one counter, budget 1,024, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.900 and 3 at seed 61 on this tree; 0.806 (seed 62) and 5 over five seeds, where seeds 2 to 5 were measured with make fairness on a revision of error protection that is not kept, before the data scrub, and not run again on this tree | make test (fairness_single_predictor_1024_1) and make fairness (_1 to _5) |
+| fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.914 (lowest 265, highest 290) and 13 at seed 61 on this tree; worst of 5 seeds 0.888 (seed 63), 14 (seed 64) and 260 (seed 62), where seeds 2 to 5 were measured with make fairness on a revision of error protection that is not kept, before the data scrub, and not run again on this tree | make test (fairness_all_predictor_16_1) and make fairness (_1 to _5) |
+| fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.951 (lowest 251, highest 264) and 13 at seed 61 on this tree; worst of 5 seeds 0.951 (seed 61), 16 (seed 65) and 247 (seed 62), where seeds 2 to 5 were measured with make fairness on a revision of error protection that is not kept, before the data scrub, and not run again on this tree | make test (fairness_all_predictor_1024_1) and make fairness (_1 to _5) |
 | one counter under requester wins, for contrast | none | 0.909 and 9 conflict aborts | make test (fairness_single_requester_wins) |
 | load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
-| cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 46.9 mean, 52 most | make test (write_clean_commit) |
+| cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
 | cells after synthesis, with error protection (tag array 87,367, MSHR 78,443, write-back buffer 39,083) | none | 419,966 | make synth (ee678b7, before the data scrub and the aborts of every holder of a lost line) |
-| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_tx_mgr and ewh_apb_regs met on 9afa7e3 and ewh_signature on 5dc2594. ewh_store_buffer missed after two attempts, and its third layout (8473b24, 28% utilization) was killed for memory in detailed routing. ewh_fabric missed once, in IO placement, and the others are not laid out on this RTL (known issues) | make pnr PNR_UNITS=<unit> |
-| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 301,659 cells (8473b24) | make -C syn gate GATE_UNIT=ewh_l1d |
-| reduced netlist passes one top-level test | smoke passes | passed, 210 checks in 293 cycles as on the RTL, 301,659 cells (8473b24), 1 min 15 s under Icarus, and each of two planted single-cell faults fails it (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
+| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_tx_mgr and ewh_apb_regs met on 9afa7e3 and ewh_signature on 5dc2594. ewh_store_buffer missed after two attempts, and its third layout (28% utilization, on a revision of error protection that is not kept) was killed for memory in detailed routing. ewh_fabric missed once, in IO placement, and the others are not laid out on this RTL (known issues) | make pnr PNR_UNITS=<unit> |
+| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 342,051 cells (ee678b7) | make -C syn gate GATE_UNIT=ewh_l1d |
+| reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 342,051 cells (ee678b7), 1 min 11 s under Icarus; a copy with two response data bits swapped fails it, a copy with a status bit and data bit 0 swapped passes because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | +150.9 ps, no failing endpoint, with the SECDED checks of loads, drain, line reads and tag lookups, before placement (known issues) | make synth (ee678b7) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.7% (644 of 655, 817 of 828) | make coverage (12b57d9) |
-| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage (12b57d9) |
-| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 0b5a280 |
+| RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.7% (644 of 655, 817 of 828), measured by make coverage on a revision of error protection that is not kept, before the data scrub and the error tests added since; the .ci/run of 32ed4d0 had not reached its coverage figures when this was written | make coverage |
+| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable, measured by make coverage on a revision of error protection that is not kept, before the data scrub and the error tests added since; the .ci/run of 32ed4d0 had not reached its coverage figures when this was written | make coverage |
+| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 32ed4d0 |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 8 of 8 runs pass, the longest (pipe-scrub, the data scrub) 152 s, and the planted-fault run of the scrub's install cancel stops at its check. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 59 rows: 54 killed, M39 and M47 proved equivalent by eqy, M60 survived and not proved equivalent, M22 and M36 waived and not run (known issues). M53 to M62 were drawn on the lines of error protection. The figures join the incomplete .ci/run of 0b5a280 with the runs named in the known issues | make mutants (dv/mutants/run.sh), in .ci/run |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 59 rows. Before the data scrub, 54 killed, M39 and M47 proved equivalent by eqy, M60 not decided, M22 and M36 waived. On this tree M36 is proved equivalent by eqy (941 s) and M01 is killed by `run.sh M36 M01 ...`, and M22 and M60 are waived (known issues); the other rows on files changed by the scrub and the lost-word aborts had not finished when this was written, and the .ci/run of 32ed4d0 had not reached its mutant stage. No rows are drawn on the new lines yet | make mutants (dv/mutants/run.sh), in .ci/run |
 
 ## Documents
 
@@ -126,7 +126,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. The run of 14bc6f1 took 45 minutes with nothing else running. .ci/run gives one test up to 3,600 s, because fairness_all_predictor_16_1 and fairness_all_predictor_1024_1 run 1,000,000 and 1,500,000 cycles. The run of 0b5a280 did not finish within the time of this release: on a machine shared with a coverage run and other simulations, the top-level stage took about 45 minutes and the two fairness runs 1,245 s and 1,461 s, and its results are given stage by stage in the known issues.
+In CI the mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. .ci/run gives one test up to 3,600 s, because fairness_all_predictor_16_1 and fairness_all_predictor_1024_1 run 1,000,000 and 1,500,000 cycles. A .ci/run of the RTL of ee678b7, before the data scrub and two test fixes, took 5,151 s (86 minutes) on 8 cores. No run on 2 cores has been measured on this tree, and it is expected to exceed the 75 minutes that CI is allowed there (known issues).
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
@@ -139,11 +139,11 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. These runs were not repeated on this tree, because K and HOLD_CAP do not act with the predictor off. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
-| The last .ci/run is incomplete | .ci/run on 0b5a280 passed lint, elab, the reduced build, cfg, the unit tests, formal (12 of 12) and the top-level tests (130 passed, the 3 known failures). Its coverage stage was stopped by hand, because the coverage build lacked the testbench defines of the top-level build, so ecc_flip_coherence_random and ecc_flip_tx_random failed there. 12b57d9 fixes that, and make coverage on 12b57d9 passes (Measured results). Its mutant stage had run 56 of the 57 rows that are not waived when this was written, with 53 killed, M39 and M47 proved equivalent and M41 surviving, and M60 was still in eqy. M41 had been moved by a merge onto the default assignment of the same text, which is equivalent, and on its own line again it is killed by dv/unit/tx_mgr (run.sh M41 on the tree of this release). Every row of M53 to M62 but M60 was killed in this run, and M60 survived an earlier run on the same lines (next row). The whole of .ci/run has not been run on this tree. |
+| CI on 2 cores is not within 75 minutes | The .ci/run of 14bc6f1 took 87 minutes on 2 cores, and the tree has since gained error protection, the longer every-counter fairness windows (about 845 s and 1,039 s alone on an idle machine) and their mutant rows. A change that runs the top-level suite once on the coverage-instrumented model, with a compiler cache and mutant builds at one fixed path, was built and gave the same results and figures on the tests compared, but it was not run end to end, so it is not part of .ci/run. .ci/run keeps its two passes. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. In the CI run of 14bc6f1 it reached the 900 s wall-clock limit of one test before the end of its window, on a machine that also ran a synthesis and two layouts, so that run gave no figure. |
 | Timing at 320 MHz is shown before placement only | make synth on ee678b7, with the SECDED checks, leaves no failing endpoint after pre-placement buffering (+150.9 ps). The data scrub (its own decoders and encoders beside the control port) and the aborts of every holder of a line with a lost word were added after ee678b7 and have not been synthesized. The whole block is not placed or routed, so wire delay after placement is not measured (doc/physical.rst). |
-| Layout is unit by unit and partial | On 9afa7e3 ewh_tx_mgr and ewh_apb_regs meet every target (make pnr, doc/physical.rst), and ewh_signature did on 5dc2594. Input delays are taken from the clock at a flop of the design (syn/constraints.sdc), because the flops that drive a unit's inputs in the block sit on the same clock tree. ewh_store_buffer is a miss after two attempts at 40% utilization. A third layout on 8473b24 at 28% utilization and 0.45 placement density passed global routing with no overflow and met setup and hold there (+5.0 ps), and its detailed router reported no violation at 20% of the first iteration, but the kernel killed it for memory at 10.0 GB while test builds and a synthesis ran beside it, so it has no routed result. Its layout of 021d6db routed globally without overflow and was stopped by hand at 40% of the second detailed-routing iteration with 9,811 router violations (10.4 GB, about 27 minutes an iteration), so no timing log was written. ewh_drain, ewh_fill, ewh_lsu and ewh_mshr were not laid out, because their RTL changed with the kept lines. ewh_fabric stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk now gives it 30%, and its second layout passed global routing without a setup or hold violation and was still in detailed routing (2,432 router violations after the first iteration) when this was written. ewh_signature, ewh_snoop and ewh_wb_buffer were not started, because layouts run one at a time. The second ewh_age_fair layout was still in detailed routing when this was written, with 5 router violations after its sixth iteration (4,120 after the first) and no setup or hold violation after global routing. The reduced ewh_tag_array and ewh_mshr were not laid out on this RTL. Error protection changes the tag and data arrays, the load pipes, the drain, the fill path, the MSHR file, the write-back buffer, the snoop unit and the register block, so no unit was laid out on this RTL, and the units are laid out again once error protection is complete. |
-| The netlist has run one directed program only | make -C syn gate-smoke runs syn/gate_smoke_tb.sv on the reduced netlist of make synth REDUCED=1 under Icarus, from X: thread 0 of one ewh_l1d with a scripted home node, covering misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On 8473b24 (301,659 cells) it passes its 210 checks in 293 cycles, each step in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). It fails, with exit status 1, on a copy of that netlist with one cell inverted, in each of two tries: the depth bit of thread 0's transaction response (5 of 210 checks fail) and a data bit of the port 0 load response (7 checks fail). The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
+| Layout is unit by unit and partial | On 9afa7e3 ewh_tx_mgr and ewh_apb_regs meet every target (make pnr, doc/physical.rst), and ewh_signature did on 5dc2594. Input delays are taken from the clock at a flop of the design (syn/constraints.sdc), because the flops that drive a unit's inputs in the block sit on the same clock tree. ewh_store_buffer is a miss after two attempts at 40% utilization. A third layout at 28% utilization, on a revision of error protection that is not kept, and 0.45 placement density passed global routing with no overflow and met setup and hold there (+5.0 ps), and its detailed router reported no violation at 20% of the first iteration, but the kernel killed it for memory at 10.0 GB while test builds and a synthesis ran beside it, so it has no routed result. Its layout of 021d6db routed globally without overflow and was stopped by hand at 40% of the second detailed-routing iteration with 9,811 router violations (10.4 GB, about 27 minutes an iteration), so no timing log was written. ewh_drain, ewh_fill, ewh_lsu and ewh_mshr were not laid out, because their RTL changed with the kept lines. ewh_fabric stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk now gives it 30%, and its second layout passed global routing without a setup or hold violation and was still in detailed routing (2,432 router violations after the first iteration) when this was written. ewh_signature, ewh_snoop and ewh_wb_buffer were not started, because layouts run one at a time. The second ewh_age_fair layout was still in detailed routing when this was written, with 5 router violations after its sixth iteration (4,120 after the first) and no setup or hold violation after global routing. The reduced ewh_tag_array and ewh_mshr were not laid out on this RTL. Error protection changes the tag and data arrays, the load pipes, the drain, the fill path, the MSHR file, the write-back buffer, the snoop unit and the register block, so no unit was laid out on this RTL, and the units are laid out again once error protection is complete. |
+| The netlist has run one directed program only | make -C syn gate-smoke runs syn/gate_smoke_tb.sv on the reduced netlist of make synth REDUCED=1 under Icarus, from X: thread 0 of one ewh_l1d with a scripted home node, covering misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On ee678b7 (342,051 cells, before the data scrub) it passes its 214 checks in 293 cycles, each step in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). It fails on a copy of that netlist with two data bits of the port 0 load response swapped. No error is injected, so the error paths, poison and the scrub are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
