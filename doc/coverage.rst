@@ -215,10 +215,11 @@ This is the case for the macro branch under ``EWH_ASAP7_MACROS`` in
 Results
 -------
 
-The figures below were measured with ``make coverage`` on a revision of the
-error protection that is not kept, before the data scrub, on the test list of
-133 tests. They have not been measured again with the data scrub and the 27
-error tests added since. The 3 known failures among them (the seed-61
+The totals were measured again in the .ci/run of 32ed4d0, with the data
+scrub and 160 tests: 98.0 % of lines (692 of 706), 98.5 % of branches (898
+of 912) and 112 of 112 reachable bins. The figures below were measured with
+``make coverage`` on a revision of the error protection that is not kept,
+before the data scrub, on the test list of 133 tests. The 3 known failures among them (the seed-61
 every-counter fairness runs with the retry predictor off, and their
 requester-wins contrast) are run as well and are not counted as failures.
 

@@ -91,11 +91,11 @@ Figures of the top-level tests come from `make test` on the RTL of this tree (th
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 342,051 cells (ee678b7) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 342,051 cells (ee678b7), 1 min 11 s under Icarus; a copy with two response data bits swapped fails it, a copy with a status bit and data bit 0 swapped passes because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | +150.9 ps, no failing endpoint, with the SECDED checks of loads, drain, line reads and tag lookups, before placement (known issues) | make synth (ee678b7) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.7% (644 of 655, 817 of 828), measured by make coverage on a revision of error protection that is not kept, before the data scrub and the error tests added since; the .ci/run of 32ed4d0 had not reached its coverage figures when this was written | make coverage |
-| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable, measured by make coverage on a revision of error protection that is not kept, before the data scrub and the error tests added since; the .ci/run of 32ed4d0 had not reached its coverage figures when this was written | make coverage |
+| RTL line and branch coverage (Verilator points) | 90% | 98.0% and 98.5% (692 of 706, 898 of 912) | make coverage, in the .ci/run of 32ed4d0 |
+| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage, in the .ci/run of 32ed4d0 |
 | SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 32ed4d0 |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 8 of 8 runs pass, the longest (pipe-scrub, the data scrub) 152 s, and the planted-fault run of the scrub's install cancel stops at its check. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 59 rows. Before the data scrub, 54 killed, M39 and M47 proved equivalent by eqy, M60 not decided, M22 and M36 waived. On this tree M36 is proved equivalent by eqy (941 s) and M01 is killed by `run.sh M36 M01 ...`, and M22 and M60 are waived (known issues); the other rows on files changed by the scrub and the lost-word aborts had not finished when this was written, and the .ci/run of 32ed4d0 had not reached its mutant stage. No rows are drawn on the new lines yet | make mutants (dv/mutants/run.sh), in .ci/run |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 59 rows. On this tree the 25 rows on files changed by the scrub and the lost-word aborts that run a unit bench or eqy were run by `dv/mutants/run.sh`: 24 killed and M36 proved equivalent by eqy (941 s), with M59 still running when this was written. M22 and M60 are waived (known issues), and M39 and M47 are proved equivalent by eqy. The whole table ran on the RTL before the data scrub, where every other row was killed; the mutant stage of the .ci/run of 32ed4d0 had not finished when this was written. No rows are drawn on the new lines yet | make mutants (dv/mutants/run.sh), in .ci/run |
 
 ## Documents
 
