@@ -59,6 +59,13 @@ module ewh_scrub_queue
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // index plus an offset below DataEntries, wrapped without a modulo
+  function automatic index_t wrap_add(index_t index, int unsigned offset);
+    int unsigned sum;
+    sum = int'(index) + offset;
+    return index_t'((sum >= DataEntries) ? sum - DataEntries : sum);
+  endfunction
+
   function automatic logic same_way(install_t install, set_t set, way_t way);
     return install.valid && install.set == set && install.way == way;
   endfunction
@@ -143,7 +150,7 @@ module ewh_scrub_queue
     choice = '0;
     for (int step = DataEntries - 1; step >= 0; step--) begin
       index_t candidate;
-      candidate = index_t'((int'(pointer_q) + step) % DataEntries);
+      candidate = wrap_add(pointer_q, step);
       if (waiting[candidate]) begin
         choice_valid = 1'b1;
         choice = candidate;
@@ -176,7 +183,7 @@ module ewh_scrub_queue
   end
 
   assign pointer_d = (take_i && present_valid) ?
-      index_t'((int'(present) + 1) % DataEntries) : pointer_q;
+      wrap_add(present, 1) : pointer_q;
 
   // A hold decided in C2 while a commit or abort cleared R in the same cycle would miss its
   // release, so that pass is taken as a second pass instead.
