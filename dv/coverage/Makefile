@@ -34,14 +34,15 @@ $(SIM): $(wildcard $(DV)/tb/* $(DV)/tests/*.sv $(DV)/tests/*.svh $(ROOT)/rtl/*.s
 	cd $(ROOT) && $(VERILATOR) $(DV_FLAGS) $(DEFINES) $(COV_FLAGS) --Mdir $(OBJ) -o ewh_tb_top $(DUT_FILES) $(TB_FILES) \
 	  > $(OBJ)/build.log 2>&1 || (tail -40 $(OBJ)/build.log; exit 1)
 
+# The tests run as make test runs them, each with a coverage file of its own. Their results are
+# those of the plain model, so CI takes the suite's results from this run.
 run: build
 	@rm -rf $(DATA) $(LOGS)
 	@mkdir -p $(DATA) $(LOGS)
-	@$(PYTHON) $(CURDIR)/report.py run --sim $(SIM) --tests $(TESTS) --known $(KNOWN) \
-	  --data $(DATA) --logs $(LOGS) --jobs $(JOBS)
+	@COVERAGE_DATA=$(DATA) JOBS=$(JOBS) $(DV)/tests/run_tests.sh $(SIM) $(TESTS) $(KNOWN) $(LOGS)
 
 report: run
-	@$(PYTHON) $(CURDIR)/report.py report --root $(ROOT) --data $(DATA) --out $(BUILD) \
+	@$(PYTHON) $(CURDIR)/report.py --root $(ROOT) --data $(DATA) --out $(BUILD) \
 	  --exclusions $(CURDIR)/exclusions.txt --tool $(COVERAGE) --target 90
 
 clean:

@@ -1,13 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import concurrent.futures
 import glob
 import os
 import re
 import subprocess
 import sys
-import time
 
 
 def known_measures(path):
@@ -24,74 +22,6 @@ def known_measures(path):
 def measure_ok(totals, target):
     hit, total = totals
     return total > 0 and 100.0 * hit / total >= target
-
-
-def read_tests(path):
-    tests = []
-    with open(path) as handle:
-        for line in handle:
-            fields = line.split()
-            if not fields or fields[0].startswith("#"):
-                continue
-            tests.append((fields[0], fields[1], fields[2:]))
-    return tests
-
-
-def known_names(path):
-    if not os.path.exists(path):
-        return set()
-    with open(path) as handle:
-        return {line.split()[0] for line in handle if line.split()}
-
-
-def first_error(text):
-    for pattern in (r"^ERROR.*$", r"^.*(%Error|TEST FAILED).*$"):
-        match = re.search(pattern, text, re.MULTILINE)
-        if match:
-            return match.group(0)[:240]
-    return ""
-
-
-# wall-clock limit of one test, as in run_tests.sh
-TEST_SECONDS = int(os.environ.get("TEST_SECONDS", "300"))
-
-
-# each test as run_tests.sh runs it, plus its own coverage file
-def run_test(sim, data, logs, test):
-    name, seed, plusargs = test
-    command = [sim, "+test=" + name, "+verilator+seed+" + seed, "+verilator+rand+reset+2",
-               "+verilator+error+limit+1000", *plusargs,
-               "+verilator+coverage+file+" + os.path.join(data, name + ".dat")]
-    start = time.time()
-    with open(os.path.join(logs, name + ".log"), "w") as log:
-        try:
-            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=TEST_SECONDS).returncode
-        except subprocess.TimeoutExpired:
-            status = -1
-    with open(os.path.join(logs, name + ".log"), errors="replace") as log:
-        text = log.read()
-    passed = (status == 0 and re.search("^TEST PASSED %s$" % re.escape(name), text, re.MULTILINE)
-              and "%Error" not in text)
-    return name, seed, bool(passed), int(time.time() - start), first_error(text)
-
-
-def run(args):
-    tests = read_tests(args.tests)
-    known = known_names(args.known)
-    passed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, args.sim, args.data, args.logs, test) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, seed, ok, seconds, error = future.result()
-            if ok:
-                passed += 1
-                print("PASS  %s (seed %s, %ds)" % (name, seed, seconds))
-            else:
-                label = "KNOWN" if name in known else "FAIL "
-                print("%s %s (seed %s, %ds): %s" % (label, name, seed, seconds, error))
-            sys.stdout.flush()
-    print("tests: %d of %d passed" % (passed, len(tests)))
 
 
 # coverage data file: C '<\001key\002value>...' count
@@ -371,26 +301,13 @@ def report(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    commands = parser.add_subparsers(dest="command", required=True)
-    runner = commands.add_parser("run")
-    runner.add_argument("--sim", required=True)
-    runner.add_argument("--tests", required=True)
-    runner.add_argument("--known", required=True)
-    runner.add_argument("--data", required=True)
-    runner.add_argument("--logs", required=True)
-    runner.add_argument("--jobs", type=int, default=8)
-    reporter = commands.add_parser("report")
-    reporter.add_argument("--root", required=True)
-    reporter.add_argument("--data", required=True)
-    reporter.add_argument("--out", required=True)
-    reporter.add_argument("--exclusions", required=True)
-    reporter.add_argument("--target", type=float, default=90.0)
-    reporter.add_argument("--tool", default="verilator_coverage")
-    args = parser.parse_args()
-    if args.command == "run":
-        run(args)
-        return 0
-    return report(args)
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--tool", default="verilator_coverage")
+    return report(parser.parse_args())
 
 
 if __name__ == "__main__":

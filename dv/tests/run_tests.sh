@@ -1,6 +1,7 @@
 #!/bin/bash
 # usage: run_tests.sh SIM TEST_LIST KNOWN_FAILURES LOG_DIR
-# JOBS tests run at once (default nproc); the summary follows the list order
+# JOBS tests run at once (default nproc); the summary follows the list order.
+# With COVERAGE_DATA set, a coverage-instrumented SIM writes COVERAGE_DATA/NAME.dat.
 sim=$1
 list=$2
 known=$3
@@ -9,6 +10,7 @@ jobs=${JOBS:-$(nproc)}
 stop_on_fail=${EWH_STOP_ON_FAIL:-0}
 # wall-clock limit of one test; the testbench's own cycle watchdog catches a hang first
 seconds_limit=${TEST_SECONDS:-900}
+coverage_data=${COVERAGE_DATA:-}
 mkdir -p "$logs"
 
 names=()
@@ -25,6 +27,7 @@ done < "$list"
 run_one() {
   local name=$1 seed=$2 args=$3 log start status seconds first
   log="$logs/$name.log"
+  [[ -n $coverage_data ]] && args="$args +verilator+coverage+file+$coverage_data/$name.dat"
   start=$(date +%s)
   # shellcheck disable=SC2086
   timeout "$seconds_limit" "$sim" +test="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 $args > "$log" 2>&1 &
