@@ -12,7 +12,9 @@ SIM       := $(OBJ)/ewh_tb_top
 TESTS     ?= $(CURDIR)/tests/tests.list
 KNOWN     ?= $(CURDIR)/tests/known_failures.txt
 
-# the C++ build is most of the build time, so a compiler cache is used when present
+# The C++ build is most of the build time, so a compiler cache is used when present. Each class
+# stays in C++ files of its own (no output groups), so that a change of one module compiles
+# again only the files of that module and the cache serves the rest.
 export OBJCACHE ?= $(shell command -v ccache)
 
 DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
@@ -23,7 +25,7 @@ TB_FILES := $(CURDIR)/tb/ewh_tb_if.sv $(CURDIR)/tb/ewh_tb_pkg.sv \
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
           --top-module ewh_tb_top -I$(CURDIR)/tb -I$(CURDIR)/tests \
-          --build-jobs $(BUILD_JOBS) -CFLAGS -O1
+          --build-jobs $(BUILD_JOBS) --output-groups 0 -CFLAGS -O1
 
 .PHONY: build test clean
 
