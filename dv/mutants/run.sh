@@ -18,15 +18,17 @@
 # JOBS (default 4) is the number of processes in all. A run of the top-level
 # testbench builds and tests with half of them (at least two), any other run
 # with two. Runs start in queue order while their processes fit, those of the
-# top-level testbench first, and of these the rows that waived.txt or
-# equivalent.txt name. A top-level row runs the tests named in the table's
-# optional eighth column first.
+# top-level testbench first, and of each testbench the rows that waived.txt or
+# equivalent.txt name first. A top-level row runs the tests named in the table's
+# optional eighth column first, then the others, shortest first.
 #
 # LOG is the output of the top-level suite (make -C dv test) on this tree. It
 # stands for the unchanged top-level run when LOG.tree holds what 'run.sh -f'
 # printed for the same tree and test list before and after that run, and LOG
 # has the result of every test of the list at its seed. Its test times then
-# order the top-level rows, longest first. In the same way DIR/NAME.status,
+# order the tests of the top-level rows. While LOG.pending exists, the suite is
+# still running: the unit rows then go first, and the top-level runs wait for
+# LOG and start when LOG.pending is gone. In the same way DIR/NAME.status,
 # the exit status of make -C dv/unit/NAME test, stands for the unchanged run of
 # that unit testbench when DIR/units.tree holds the fingerprint from before and
 # after those runs. '-f LIST' prints the fingerprint of the tree and of LIST.
@@ -88,8 +90,10 @@ copy_tree() {
     tar --null -T - -cf -) | tar -C "$destination" -xf -
 }
 
-# The top-level tests that a row names run first, then the others, longest first where
-# the unchanged run measured them. The order changes only how soon a killed row stops.
+# The top-level tests that a row names run first, then the others, shortest first where
+# the unchanged run measured them, and the unmeasured ones last. Most rows are killed, and
+# a short test reaches its failure sooner. The order changes only how soon a killed row
+# stops.
 order_tests() {
   local first=$1 seconds=$build/baseline/dv.seconds
   awk -v first="$first" -v seconds_file="$seconds" '
@@ -103,8 +107,8 @@ order_tests() {
     }
     /^#/ || NF == 0 { next }
     $1 in rank { printf "0\t%d\t%d\t%s\n", rank[$1], NR, $0; next }
-    $1 in seconds { printf "1\t%d\t%d\t%s\n", -seconds[$1], NR, $0; next }
-    { printf "1\t%d\t%d\t%s\n", -1000000, NR, $0 }' |
+    $1 in seconds { printf "1\t%d\t%d\t%s\n", seconds[$1], NR, $0; next }
+    { printf "2\t0\t%d\t%s\n", NR, $0 }' |
     sort -t $'\t' -k1,1n -k2,2n -k3,3n | cut -f 4-
 }
 
@@ -343,8 +347,13 @@ tests=$(for id in "${run_ids[@]}"; do
   awk -F '\t' -v id="$id" '$1 == id { print $7 }' "$table"
 done | sort -u)
 unchanged_taken=0
-if [ -n "$unchanged_log" ] && grep -q -x dv <<< "$tests" && take_unchanged "$unchanged_log"; then
-  unchanged_taken=1
+pending=0
+if [ -n "$unchanged_log" ] && grep -q -x dv <<< "$tests"; then
+  if [ -e "$unchanged_log.pending" ]; then
+    pending=1
+  elif take_unchanged "$unchanged_log"; then
+    unchanged_taken=1
+  fi
 fi
 
 # unchanged unit results: exit status 0 passes, any other fails
@@ -369,25 +378,39 @@ for test in $tests; do
   fi
 done
 
-# Top-level rows that waived.txt or equivalent.txt name are expected to survive and run the
-# whole suite, so they start first.
+# Rows that waived.txt or equivalent.txt name are expected to survive, or to go through eqy
+# first, so they start first among the rows of their testbench.
 expected=$(cat "$here/waived.txt" "$here/equivalent.txt" 2> /dev/null | awk '$1 !~ /^#/ { print $1 }')
-mapfile -t queue < <(
-  for test in $tests; do
-    [ "$test" = dv ] && [ $unchanged_taken -eq 0 ] && echo "baseline:$test"
-  done
-  for id in "${run_ids[@]}"; do
-    awk -F '\t' -v id="$id" '$1 == id && $7 == "dv" { print $1 }' "$table"
-  done | while read -r id; do
+expected_first() {
+  while read -r id; do
     if grep -q -x "$id" <<< "$expected"; then echo "0 $id"; else echo "1 $id"; fi
   done | sort -s -n -k 1,1 | cut -d ' ' -f 2
+}
+top_queue() {
+  if [ $pending -eq 1 ]; then
+    echo "unchanged:dv"
+  else
+    for test in $tests; do
+      [ "$test" = dv ] && [ $unchanged_taken -eq 0 ] && echo "baseline:$test"
+    done
+  fi
+  for id in "${run_ids[@]}"; do
+    awk -F '\t' -v id="$id" '$1 == id && $7 == "dv" { print $1 }' "$table"
+  done | expected_first
+}
+unit_queue() {
   for test in $tests; do
     [ "$test" = dv ] || [ -f "$build/baseline/$(echo "$test" | tr / _)" ] || echo "baseline:$test"
   done
   for id in "${run_ids[@]}"; do
     awk -F '\t' -v id="$id" '$1 == id && $7 != "dv" { print $1 }' "$table"
-  done
-)
+  done | expected_first
+}
+if [ $pending -eq 1 ]; then
+  mapfile -t queue < <(unit_queue; top_queue)
+else
+  mapfile -t queue < <(top_queue; unit_queue)
+fi
 
 # Queued runs start in order while their processes fit in JOBS. A top-level run takes half
 # of them, because a row that survives runs the whole suite; a unit run takes two.
@@ -398,6 +421,17 @@ used=0
 next=0
 while [ $next -lt ${#queue[@]} ] || [ ${#running[@]} -gt 0 ]; do
   while [ $next -lt ${#queue[@]} ]; do
+    # the unchanged top-level run, once the suite has ended
+    if [ "${queue[$next]}" = unchanged:dv ]; then
+      while [ -e "$unchanged_log.pending" ]; do
+        sleep 10
+      done
+      if take_unchanged "$unchanged_log"; then
+        next=$((next + 1))
+        continue
+      fi
+      queue[$next]=baseline:dv
+    fi
     case ${queue[$next]} in
       baseline:dv) weight=$top_jobs ;;
       baseline:*) weight=$row_jobs ;;
