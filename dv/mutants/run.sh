@@ -112,11 +112,28 @@ order_tests() {
     sort -t $'\t' -k1,1n -k2,2n -k3,3n | cut -f 4-
 }
 
+# Verilator writes the source paths into its C++ files. So that the compiler cache serves
+# every file that a row's line leaves alone, each copy is mounted at one fixed path in a
+# mount namespace of its own while it builds and tests. Without unshare it stays in place.
+row_mount=$build/row
+mkdir -p "$row_mount"
+unshare -m true 2> /dev/null || row_mount=
+in_copy() {
+  local tree=$1 seconds=$2
+  shift 2
+  if [ -n "$row_mount" ]; then
+    timeout -k 30 "$seconds" unshare -m sh -c 'mount --bind "$0" "$1" && shift && exec "$@"' \
+      "$tree" "$row_mount" "$@"
+  else
+    timeout -k 30 "$seconds" "$@"
+  fi
+}
+
 # build and test in a copy; prints passes, fails, 'no build' or 'time-out'
 run_test() {
-  local tree=$1 test=$2 log=$3 first=${4:-} status
+  local tree=$1 test=$2 log=$3 first=${4:-} status at=${row_mount:-$1}
   export JOBS=$row_jobs BUILD_JOBS=$row_jobs
-  timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" build > "$log" 2>&1
+  in_copy "$tree" $((minutes * 60)) make -C "$at/$test" BUILD="$at/build" build > "$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "time-out"
@@ -131,9 +148,9 @@ run_test() {
   if [ "$test" = dv ]; then
     grep -v -F -w -f <(awk '{print $1}' "$tree/dv/tests/known_failures.txt") \
       "$tree/dv/tests/tests.list" | order_tests "$first" > "$tree/mutant_tests.list"
-    tests=(TESTS="$tree/mutant_tests.list")
+    tests=(TESTS="$at/mutant_tests.list")
   fi
-  EWH_STOP_ON_FAIL=1 timeout -k 30 $((minutes * 60)) make -C "$tree/$test" BUILD="$tree/build" \
+  in_copy "$tree" $((minutes * 60)) env EWH_STOP_ON_FAIL=1 make -C "$at/$test" BUILD="$at/build" \
     "${tests[@]}" test >> "$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
