@@ -12,10 +12,11 @@ SIM       := $(OBJ)/ewh_tb_top
 TESTS     ?= $(CURDIR)/tests/tests.list
 KNOWN     ?= $(CURDIR)/tests/known_failures.txt
 
-# The C++ build is most of the build time, so a compiler cache is used when present. Each class
-# stays in C++ files of its own (no output groups), so that a change of one module compiles
-# again only the files of that module and the cache serves the rest.
+# The C++ build is most of the build time, so a compiler cache is used when present.
+# OUTPUT_GROUPS=0 keeps each class in C++ files of its own, so that after a change of one
+# module the cache serves every other file. A build from nothing takes longer that way.
 export OBJCACHE ?= $(shell command -v ccache)
+OUTPUT_GROUPS ?=
 
 DUT_FILES := -f $(ROOT)/rtl/ewh_l1d.f
 
@@ -25,7 +26,7 @@ TB_FILES := $(CURDIR)/tb/ewh_tb_if.sv $(CURDIR)/tb/ewh_tb_pkg.sv \
 VFLAGS := --binary --timing --assert -O2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
           --top-module ewh_tb_top -I$(CURDIR)/tb -I$(CURDIR)/tests \
-          --build-jobs $(BUILD_JOBS) --output-groups 0 -CFLAGS -O1
+          --build-jobs $(BUILD_JOBS) $(OUTPUT_GROUPS:%=--output-groups %) -CFLAGS -O1
 
 .PHONY: build test clean
 

@@ -112,9 +112,10 @@ order_tests() {
     sort -t $'\t' -k1,1n -k2,2n -k3,3n | cut -f 4-
 }
 
-# Verilator writes the source paths into its C++ files. So that the compiler cache serves
-# every file that a row's line leaves alone, each copy is mounted at one fixed path in a
-# mount namespace of its own while it builds and tests. Without unshare it stays in place.
+# A row builds with one C++ file per class (OUTPUT_GROUPS=0), so that the compiler cache
+# serves every file that its line leaves alone. Verilator writes the source paths into
+# those files, so each copy is mounted at one fixed path in a mount namespace of its own
+# while it builds and tests. Without unshare it stays in place.
 row_mount=$build/row
 mkdir -p "$row_mount"
 unshare -m true 2> /dev/null || row_mount=
@@ -132,7 +133,7 @@ in_copy() {
 # build and test in a copy; prints passes, fails, 'no build' or 'time-out'
 run_test() {
   local tree=$1 test=$2 log=$3 first=${4:-} status at=${row_mount:-$1}
-  export JOBS=$row_jobs BUILD_JOBS=$row_jobs
+  export JOBS=$row_jobs BUILD_JOBS=$row_jobs OUTPUT_GROUPS=0
   in_copy "$tree" $((minutes * 60)) make -C "$at/$test" BUILD="$at/build" build > "$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then

@@ -26,7 +26,7 @@ build: $(BUILD)/tb_lsu
 
 $(BUILD)/tb_lsu: $(SOURCES)
 	mkdir -p $(BUILD)
-	$(VERILATOR) --binary --timing --assert --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) -Wno-fatal -Wno-lint -Wno-style \
 	  -j $(JOBS) --top-module tb_lsu -Mdir $(BUILD)/obj -o $(BUILD)/tb_lsu $(SOURCES)
 
 run: build

@@ -46,13 +46,13 @@ build: $(BUILD)/Vtb_mshr $(BUILD)/Vtb_mshr_tx_flag
 
 $(BUILD)/Vtb_mshr: $(RTL) $(TB)
 	@mkdir -p $(BUILD)
-	$(VERILATOR) --binary --timing --assert --output-groups 0 -j $(BUILD_JOBS) -Wno-fatal \
+	$(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) -j $(BUILD_JOBS) -Wno-fatal \
 	  --top-module tb_mshr -Mdir $(BUILD)/obj -o ../Vtb_mshr $(RTL) $(TB) > $(BUILD)/build.log 2>&1 \
 	  || (cat $(BUILD)/build.log; exit 1)
 
 $(BUILD)/Vtb_mshr_tx_flag: $(RTL) $(FLAG_RTL) $(FLAG_TB)
 	@mkdir -p $(BUILD)
-	$(VERILATOR) --binary --timing --assert --output-groups 0 -j $(BUILD_JOBS) -Wno-fatal \
+	$(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) -j $(BUILD_JOBS) -Wno-fatal \
 	  --top-module tb_mshr_tx_flag -Mdir $(BUILD)/obj_tx_flag -o ../Vtb_mshr_tx_flag \
 	  $(RTL) $(FLAG_RTL) $(FLAG_TB) > $(BUILD)/build_tx_flag.log 2>&1 \
 	  || (cat $(BUILD)/build_tx_flag.log; exit 1)

@@ -23,7 +23,7 @@ build: $(BINARY)
 
 $(BINARY): $(SOURCES)
 	@mkdir -p $(BUILD)
-	$(VERILATOR) --binary --timing --assert --output-groups 0 -j $(JOBS) -Wno-fatal --top-module tb_regs \
+	$(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) -j $(JOBS) -Wno-fatal --top-module tb_regs \
 	  -Mdir $(BUILD)/obj -o $(BINARY) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
 	  { cat $(BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
 

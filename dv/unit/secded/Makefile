@@ -32,7 +32,7 @@ test: build
 build:
 	@for variant in $(VARIANTS); do \
 	  mkdir -p $(BUILD)/$$variant; \
-	  $(VERILATOR) --binary --timing --assert --output-groups 0 -Wno-fatal -j $(JOBS) --top-module $(TOP) \
+	  $(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) -Wno-fatal -j $(JOBS) --top-module $(TOP) \
 	    $$( [ $$variant = reduced ] && echo -DEWH_REDUCED ) \
 	    -Mdir $(BUILD)/$$variant -o V$(TOP) $(SOURCES) > $(BUILD)/$$variant/build.log 2>&1 || \
 	    { cat $(BUILD)/$$variant/build.log; echo "0 passed, 1 failed"; exit 1; }; \

@@ -44,7 +44,7 @@ build: $(addprefix build-,$(TOPS))
 
 build-%:
 	@mkdir -p $(BUILD)/$*
-	@$(VERILATOR) --binary --timing --assert --output-groups 0 -Wno-fatal -j 4 --top-module $* \
+	@$(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) -Wno-fatal -j 4 --top-module $* \
 	  -Mdir $(BUILD)/$* -o V$* $(SOURCES_$*) > $(BUILD)/$*/build.log 2>&1 || \
 	  { cat $(BUILD)/$*/build.log; echo "0 passed, 1 failed"; exit 1; }
 

@@ -22,7 +22,7 @@ all: build
 build: $(BINARY)
 
 $(BINARY): $(SOURCES)
-	$(VERILATOR) --binary --timing --assert --output-groups 0 --top-module tb_tag_array \
+	$(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) --top-module tb_tag_array \
 		--x-assign unique --x-initial unique --build-jobs 4 \
 		-Mdir $(BUILD_DIR) -o Vtb_tag_array $(SOURCES)
 
