@@ -124,7 +124,8 @@ Figures of the top-level tests come from `make test` on the RTL of this tree, wi
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. The run of 14bc6f1 took 45 minutes with nothing else running. .ci/run gives one test up to 3,600 s, because fairness_all_predictor_16_1 and fairness_all_predictor_1024_1 run 1,000,000 and 1,500,000 cycles. The run of 0b5a280 did not finish within the time of this release: on a machine shared with a coverage run and other simulations, the top-level stage took about 45 minutes and the two fairness runs 1,245 s and 1,461 s, and its results are given stage by stage in the known issues.
+In CI the top-level tests run once, on the coverage model, longest first. They give the same results as `make test` on the plain model, and the same run gives the coverage figures. The coverage model builds first, and the suite runs at normal priority while the reduced build, the unit testbenches and the mutant rows run at lower priority beside it. The mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began. Its unit rows start while the suite runs and its top-level rows after it, and it leaves out the two waived rows. A mutant row builds with one C++ file per class under ccache, which .ci/run installs, so that it compiles again only the files that its line changes. .ci/run gives one test up to 3,600 s, because fairness_all_predictor_16_1 and fairness_all_predictor_1024_1 run 1,000,000 and 1,500,000 cycles.
+CI must finish within 75 minutes on 2 cores. `taskset -c 0,1 bash .ci/run` on a clean clone of 9ff4546 passed lint, elab, cfg (28 of 28) and formal (12 of 12) within 14 minutes and built the coverage model in 1,054 s. The two every-counter fairness runs with the predictor, which open the suite, were still running after 1,530 s, so the total of that run is not given here, and no 8-core time of this arrangement has been measured. perf_load_throughput_snoops took 115 s of CPU time on either model.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
