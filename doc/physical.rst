@@ -638,6 +638,24 @@ predate the command register of ewh_tx_mgr.
        buffering, ee678b7
      - +150.9 (no failing endpoint)
      - make synth
+   * - ewh_l1d cells after synthesis, with the data scrub and the aborts of
+       every holder of a lost line, 00fc282
+     - 446,777
+     - make synth
+   * - ewh_l1d cell area after synthesis, 00fc282
+     - 85,834.5
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 00fc282
+     - 39 min 59 s and 1.84 GB, beside fairness runs and test builds
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       00fc282
+     - -43,667.1 (8,865 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 00fc282
+     - +38.4 (no failing endpoint)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -809,7 +827,7 @@ Timing closure
 --------------
 
 After pre-placement buffering the block meets 320 MHz at the slow corner on
-commit ee678b7 (end of this section). It is not placed or routed as a whole,
+commit 00fc282 (end of this section). It is not placed or routed as a whole,
 so wire delay after placement is not measured. The first synthesis ran on
 the RTL before the changes below (flat mapping had not finished, so it used
 the hierarchical setting). Its netlist, timed with the buffering step that
@@ -997,9 +1015,16 @@ they send, and each tag lookup port decodes the tags of its set. Its make
 synth leaves no failing endpoint after pre-placement buffering (+150.9). The
 worst path runs from a load pipe's registered abort to the target flops of
 the MSHR entries. The check macros and tag-check register files add 19
-macros, and the block has 419,966 cells. The data scrub and the aborts of
-every holder of a line with a lost word, added after ee678b7, have not been
-synthesized.
+macros, and the block has 419,966 cells.
+
+Commit 00fc282 adds the data scrub, with its own decoders and encoders beside
+the control port, and the aborts of every holder of a line with a lost word.
+Its make synth leaves no failing endpoint after pre-placement buffering
+(+38.4), with 446,777 cells. The worst path still starts at a load pipe's
+registered abort and now runs through the abort ranking of ewh_tx_mgr and
+the drain's late stage to the target flops of the MSHR entries. Before
+buffering, the worst endpoint is an input of a tag-check register file
+(-43,667.1), reached from the same registered abort.
 
 Gate-level check
 ----------------
