@@ -2308,6 +2308,7 @@ module tb_mshr;
 
   initial begin
     knobs_t test;
+    knobs_t tests[$];
     errors = 0;
     cycle = 0;
     passed_count = 0;
@@ -2332,7 +2333,7 @@ module tb_mshr;
     test.begin_percent = 0;
     test.request_percent = '{40, 40, 0};
     test.device_percent = 0;
-    tally(test);
+    tests.push_back(test);
 
     // many loads to few lines: merging and full target lists
     test = base_knobs("merging");
@@ -2342,7 +2343,7 @@ module tb_mshr;
     test.request_percent = '{60, 60, 10};
     test.fill_delay_min = 20;
     test.fill_delay_max = 80;
-    tally(test);
+    tests.push_back(test);
 
     // DR-13: one thread alone fills all entries, two threads keep their reserve
     test = base_knobs("alone");
@@ -2355,13 +2356,7 @@ module tb_mshr;
     test.fill_delay_min = 150;
     test.fill_delay_max = 200;
     test.cycles = 600;
-    tally(test);
-    if (((only == "") || (only == test.name)) && (max_sent != EntryCount)) begin
-      failed_count++;
-      passed_count--;
-      $display("ERROR alone: a single thread reached %0d misses in flight, expected %0d", max_sent,
-               EntryCount);
-    end
+    tests.push_back(test);
 
     test = base_knobs("reservation");
     test.lines = 64;
@@ -2373,15 +2368,7 @@ module tb_mshr;
     test.fill_delay_min = 150;
     test.fill_delay_max = 200;
     test.cycles = 600;
-    tally(test);
-    // the share of each thread is checked at every allocation, this checks that both shares are reached
-    if (((only == "") || (only == test.name)) &&
-        ((max_sent_thread[0] < EntryCount - Reserved) || (max_sent_thread[1] < Reserved))) begin
-      failed_count++;
-      passed_count--;
-      $display("ERROR reservation: %0d and %0d misses in flight, expected at least %0d and %0d",
-               max_sent_thread[0], max_sent_thread[1], EntryCount - Reserved, Reserved);
-    end
+    tests.push_back(test);
 
     // transactions with aborts: dead targets, R and W on install, ownership
     test = base_knobs("transactions");
@@ -2389,7 +2376,7 @@ module tb_mshr;
     test.end_percent = 3;
     test.abort_percent = 40;
     test.request_percent = '{30, 30, 20};
-    tally(test);
+    tests.push_back(test);
 
     // evictions of dirty and read-set lines, spill mode
     test = base_knobs("evict_spill");
@@ -2401,7 +2388,7 @@ module tb_mshr;
     test.abort_percent = 10;
     test.mode.overflow = OverflowSpill;
     test.push_percent = 3;
-    tally(test);
+    tests.push_back(test);
 
     test = base_knobs("evict_abort");
     test.lines = 40;
@@ -2411,7 +2398,7 @@ module tb_mshr;
     test.end_percent = 1;
     test.abort_percent = 10;
     test.mode.overflow = OverflowAbort;
-    tally(test);
+    tests.push_back(test);
 
     // way masks
     test = base_knobs("way_masks");
@@ -2420,7 +2407,7 @@ module tb_mshr;
     test.dirty_lines = 6;
     test.mode.capacity = CapacityWayMasks;
     test.mode.way_mask = 16'h0f70;
-    tally(test);
+    tests.push_back(test);
 
     // Cancel of transactional requests
     test = base_knobs("cancel");
@@ -2429,13 +2416,13 @@ module tb_mshr;
     test.end_percent = 1;
     test.abort_percent = 20;
     test.cancel_percent = 30;
-    tally(test);
+    tests.push_back(test);
 
     // device loads
     test = base_knobs("device");
     test.begin_percent = 0;
     test.device_percent = 40;
-    tally(test);
+    tests.push_back(test);
 
     // write-backs against misses of the same line, snoop lookups
     test = base_knobs("write_backs");
@@ -2446,7 +2433,7 @@ module tb_mshr;
     test.snoop_percent = 60;
     test.wb_ack_delay = 60;
     test.wb_ready_percent = 40;
-    tally(test);
+    tests.push_back(test);
 
     // a full write-back buffer shared by evictions and write-clean copies
     test = base_knobs("wb_full");
@@ -2456,7 +2443,7 @@ module tb_mshr;
     test.push_percent = 30;
     test.wb_ack_delay = 150;
     test.request_percent = '{50, 50, 10};
-    tally(test);
+    tests.push_back(test);
 
     // reset under traffic
     test = base_knobs("reset_traffic");
@@ -2468,7 +2455,7 @@ module tb_mshr;
     test.push_percent = 5;
     test.reset_at = 700;
     test.cycles = 1500;
-    tally(test);
+    tests.push_back(test);
 
     // everything with heavy back-pressure
     test = base_knobs("backpressure");
@@ -2484,7 +2471,7 @@ module tb_mshr;
     test.grant_percent = 25;
     test.wb_ready_percent = 30;
     test.mode.overflow = OverflowSpill;
-    tally(test);
+    tests.push_back(test);
 
     // poisoned fill words: installed with their poison, loads answered with an error or replayed
     test = base_knobs("poison_fills");
@@ -2494,7 +2481,7 @@ module tb_mshr;
     test.request_percent = '{40, 40, 10};
     test.device_percent = 10;
     test.poison_percent = 15;
-    tally(test);
+    tests.push_back(test);
 
     // dirty victims with poisoned words and flipped codeword bits, write-clean copies with poison
     test = base_knobs("evict_errors");
@@ -2506,7 +2493,7 @@ module tb_mshr;
     test.double_percent = 40;
     test.push_percent = 10;
     test.snoop_percent = 40;
-    tally(test);
+    tests.push_back(test);
 
     // directed capacity and conflict cases
     test = base_knobs("no_way");
@@ -2515,34 +2502,54 @@ module tb_mshr;
     test.begin_percent = 0;
     test.end_percent = 0;
     test.snoop_percent = 0;
-    tally(test);
+    tests.push_back(test);
     test.name = "no_way_tx";
-    tally(test);
+    tests.push_back(test);
     test.name = "no_way_bystander";
-    tally(test);
+    tests.push_back(test);
     test.name = "no_way_own_writes";
-    tally(test);
+    tests.push_back(test);
     test.name = "upgrade";
-    tally(test);
+    tests.push_back(test);
     test.name = "upgrade_older";
     test.mode.policy = PolicyOlderWins;
-    tally(test);
+    tests.push_back(test);
     test.name = "install_signature";
     test.mode.policy = PolicyRequesterWins;
     test.mode.overflow = OverflowSpill;
-    tally(test);
+    tests.push_back(test);
     test.name = "install_signature_older";
     test.mode.policy = PolicyOlderWins;
-    tally(test);
+    tests.push_back(test);
     test.name = "no_way_overlap";
     test.mode.policy = PolicyRequesterWins;
     test.mode.overflow = OverflowAbort;
     test.mode.capacity = CapacityWayMasks;
     test.mode.way_mask[0] = 8'h0F;
     test.mode.way_mask[1] = 8'hFC;
-    tally(test);
+    tests.push_back(test);
     test.name = "no_way_overlap_bystander";
-    tally(test);
+    tests.push_back(test);
+
+    // One call of tally, because Verilator copies a task with all it calls into every call site.
+    foreach (tests[index]) begin
+      tally(tests[index]);
+      if ((only != "") && (only != tests[index].name)) continue;
+      if ((tests[index].name == "alone") && (max_sent != EntryCount)) begin
+        failed_count++;
+        passed_count--;
+        $display("ERROR alone: a single thread reached %0d misses in flight, expected %0d",
+                 max_sent, EntryCount);
+      end
+      // the share of each thread is checked at every allocation, this checks that both shares are reached
+      if ((tests[index].name == "reservation") &&
+          ((max_sent_thread[0] < EntryCount - Reserved) || (max_sent_thread[1] < Reserved))) begin
+        failed_count++;
+        passed_count--;
+        $display("ERROR reservation: %0d and %0d misses in flight, expected at least %0d and %0d",
+                 max_sent_thread[0], max_sent_thread[1], EntryCount - Reserved, Reserved);
+      end
+    end
 
     $display("%0d passed, %0d failed", passed_count, failed_count);
     $finish;

@@ -95,6 +95,7 @@ package tb_mshr_pkg;
 
   // Hsiao data code built here on its own: odd weights from 3 up, each weight in increasing value
   function automatic int unsigned bit_count(int unsigned value);
+    /*verilator no_inline_task*/
     int unsigned count;
     count = 0;
     for (int position = 0; position < 32; position++) count += (value >> position) & 1;
