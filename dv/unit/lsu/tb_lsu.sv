@@ -2083,6 +2083,15 @@ module tb_lsu;
   int passed;
   int failed;
 
+  // one random phase of the run
+  typedef struct {
+    string      name;
+    phase_cfg_t cfg;
+    int         inject_pct;
+    bit         need_coverage;
+    real        min_rate;
+  } phase_row_t;
+
   task automatic run_phase(string name, phase_cfg_t cfg, bit need_coverage, real min_rate);
     int  errors_before;
     real rate;
@@ -2463,10 +2472,8 @@ module tb_lsu;
     errors = 0;
     checks = 0;
     if (kind == 0) begin
-      for (int offset = -1; offset <= 1; offset++) begin
-        dir_meet(offset, 1'b0);
-        dir_meet(offset, 1'b1);
-      end
+      // offsets -1, 0 and 1, each without and then with the state write
+      for (int index = 0; index < 6; index++) dir_meet(index / 2 - 1, index % 2);
     end else begin
       dir_reserve();
     end
@@ -2478,7 +2485,9 @@ module tb_lsu;
   endtask
 
   initial begin
-    phase_cfg_t cfg;
+    phase_row_t row;
+    phase_row_t phases[$];
+    string directed[$];
     passed = 0;
     failed = 0;
     errors = 0;
@@ -2490,10 +2499,11 @@ module tb_lsu;
     build_code_columns();
     inject_pct = 0;
 
-    run_directed("control_port_meet", 0);
-    run_directed("kept_lines", 1);
+    directed.push_back("control_port_meet");
+    directed.push_back("kept_lines");
 
-    cfg = '{
+    row.name = "mixed";
+    row.cfg = '{
         kind: PhaseMixed,
         cycles: 40000,
         load_pct: 60,
@@ -2507,10 +2517,13 @@ module tb_lsu;
         cached_pct: 70,
         allowed_pct: 0
     };
-    inject_pct = 3;
-    run_phase("mixed", cfg, 1'b1, 0.0);
+    row.inject_pct = 3;
+    row.need_coverage = 1'b1;
+    row.min_rate = 0.0;
+    phases.push_back(row);
 
-    cfg = '{
+    row.name = "saturated";
+    row.cfg = '{
         kind: PhaseSaturated,
         cycles: 30000,
         load_pct: 100,
@@ -2524,10 +2537,13 @@ module tb_lsu;
         cached_pct: 50,
         allowed_pct: 0
     };
-    inject_pct = 3;
-    run_phase("saturated", cfg, 1'b1, 0.0);
+    row.inject_pct = 3;
+    row.need_coverage = 1'b1;
+    row.min_rate = 0.0;
+    phases.push_back(row);
 
-    cfg = '{
+    row.name = "older_wins";
+    row.cfg = '{
         kind: PhaseOlderWins,
         cycles: 40000,
         load_pct: 80,
@@ -2541,10 +2557,13 @@ module tb_lsu;
         cached_pct: 80,
         allowed_pct: 50
     };
-    inject_pct = 3;
-    run_phase("older_wins", cfg, 1'b1, 0.0);
+    row.inject_pct = 3;
+    row.need_coverage = 1'b1;
+    row.min_rate = 0.0;
+    phases.push_back(row);
 
-    cfg = '{
+    row.name = "hammer";
+    row.cfg = '{
         kind: PhaseHammer,
         cycles: 10000,
         load_pct: 100,
@@ -2558,10 +2577,13 @@ module tb_lsu;
         cached_pct: 100,
         allowed_pct: 0
     };
-    inject_pct = 2;
-    run_phase("hammer", cfg, 1'b0, 0.0);
+    row.inject_pct = 2;
+    row.need_coverage = 1'b0;
+    row.min_rate = 0.0;
+    phases.push_back(row);
 
-    cfg = '{
+    row.name = "throughput_full";
+    row.cfg = '{
         kind: PhaseThroughputFull,
         cycles: 20000,
         load_pct: 100,
@@ -2575,10 +2597,13 @@ module tb_lsu;
         cached_pct: 100,
         allowed_pct: 0
     };
-    inject_pct = 0;
-    run_phase("throughput_full", cfg, 1'b0, 1.8);
+    row.inject_pct = 0;
+    row.need_coverage = 1'b0;
+    row.min_rate = 1.8;
+    phases.push_back(row);
 
-    cfg = '{
+    row.name = "throughput_small";
+    row.cfg = '{
         kind: PhaseThroughputSmall,
         cycles: 20000,
         load_pct: 100,
@@ -2592,7 +2617,19 @@ module tb_lsu;
         cached_pct: 100,
         allowed_pct: 0
     };
-    run_phase("throughput_small", cfg, 1'b0, 1.8);
+    row.inject_pct = 0;
+    row.need_coverage = 1'b0;
+    row.min_rate = 1.8;
+    phases.push_back(row);
+
+    // One call of each test task, because Verilator copies a task with all it calls into every
+    // call site.
+    foreach (directed[kind]) run_directed(directed[kind], kind);
+    foreach (phases[index]) begin
+      inject_pct = phases[index].inject_pct;
+      run_phase(phases[index].name, phases[index].cfg, phases[index].need_coverage,
+                phases[index].min_rate);
+    end
 
     begin
       string line;
