@@ -2265,7 +2265,6 @@ module tb_lsu;
     int load_c0;
     bit expect_read;
     bit expect_abort;
-    dir_start();
     line = new_line(NumSets);
     way = dir_place(line, '0);
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -2388,82 +2387,87 @@ module tb_lsu;
   endtask
 
   // lines kept from a thread by the fill path or by a winning load
-  task automatic dir_reserve();
+  task automatic dir_reserve(int part);
     line_addr_t line_x;
     line_addr_t line_y;
     way_t way_x;
 
-    // the fill keeps X from thread 0
-    dir_start();
-    line_x = new_line(NumSets);
-    line_y = new_line(NumSets);
-    void'(dir_place(line_x, '0));
-    void'(dir_place(line_y, '0));
-    tx_state = '0;
-    tx_state[0].active = 1'b1;
-    tx_state[0].epoch = epoch_t'(1);
-    tx_state[1].active = 1'b1;
-    tx_state[1].epoch = epoch_t'(1);
-    reserve_other[0][0].valid = 1'b1;
-    reserve_other[0][0].line = line_x;
-    dir_one("kept from T0, T0 load", 0, 0, 1, line_x, outcome(0, 0, -1, 1));
-    dir_one("kept from T0, T0 load of another line", 0, 0, 2, line_y, outcome(1, 0, -1, 0));
-    dir_one("kept from T0, T1 load", 1, 1, 3, line_x, outcome(1, 0, -1, 0));
-    tx_state[0].active = 1'b0;
-    dir_one("kept from T0, T0 plain load", 0, 0, 4, line_x, outcome(0, 0, -1, 0));
-    reserve_other = '0;
-
-    // a plain load of thread 0 aborts thread 1 and keeps X until it has been sent again
-    dir_start();
-    line_x = new_line(NumSets);
-    way_x = dir_place(line_x, 2'b10);
-    tx_state = '0;
-    tx_state[1].active = 1'b1;
-    tx_state[1].epoch = epoch_t'(1);
-    dir_one("plain winner", 0, 0, 5, line_x, outcome(0, 0, 1, 1));
-    dir_check_kept(0, 1, 1'b1, line_x, "plain winner");
-    tx_abort[1] = 1'b1;
-    dir_settle();
-    dir_clock();
-    state_m[set_of(line_x)][way_x] = MesiI;
-    write_m[set_of(line_x)][way_x] = '0;
-    tx_state[1].epoch = epoch_t'(2);
-    dir_one("aborted T1 loads the kept line", 1, 1, 9, line_x, outcome(0, 0, -1, 1));
-    dir_check_kept(0, 1, 1'b1, line_x, "before the reissue");
-    dir_one("plain winner sent again on port 1", 1, 0, 5, line_x, outcome(0, 1, -1, 0));
-    dir_check_kept(0, 1, 1'b0, line_x, "after the reissue");
-    dir_one("T1 loads the released line", 0, 1, 9, line_x, outcome(0, 1, -1, 0));
-
-    // a second winning load on the same port waits for the first
-    dir_start();
-    line_x = new_line(NumSets);
-    line_y = new_line(NumSets);
-    void'(dir_place(line_x, 2'b10));
-    void'(dir_place(line_y, 2'b10));
-    tx_state = '0;
-    tx_state[1].active = 1'b1;
-    tx_state[1].epoch = epoch_t'(1);
-    dir_one("first winner", 0, 0, 1, line_x, outcome(0, 0, 1, 1));
-    dir_one("second winner, same port", 0, 0, 2, line_y, outcome(0, 0, -1, 1));
-    dir_check_kept(0, 1, 1'b1, line_x, "second winner, same port");
-    dir_one("second winner, other port", 1, 0, 2, line_y, outcome(0, 0, 1, 1));
-    dir_check_kept(1, 1, 1'b1, line_y, "second winner, other port");
-
-    // a transactional winner gives the line up when its own transaction aborts
-    dir_start();
-    line_x = new_line(NumSets);
-    void'(dir_place(line_x, 2'b10));
-    tx_state = '0;
-    tx_state[0].active = 1'b1;
-    tx_state[0].epoch = epoch_t'(1);
-    tx_state[1].active = 1'b1;
-    tx_state[1].epoch = epoch_t'(1);
-    dir_one("transactional winner", 0, 0, 3, line_x, outcome(0, 0, 1, 1));
-    dir_check_kept(0, 1, 1'b1, line_x, "transactional winner");
-    tx_abort[0] = 1'b1;
-    dir_settle();
-    dir_clock();
-    dir_check_kept(0, 1, 1'b0, line_x, "winner aborted");
+    case (part)
+      // the fill keeps X from thread 0
+      0: begin
+        line_x = new_line(NumSets);
+        line_y = new_line(NumSets);
+        void'(dir_place(line_x, '0));
+        void'(dir_place(line_y, '0));
+        tx_state = '0;
+        tx_state[0].active = 1'b1;
+        tx_state[0].epoch = epoch_t'(1);
+        tx_state[1].active = 1'b1;
+        tx_state[1].epoch = epoch_t'(1);
+        reserve_other[0][0].valid = 1'b1;
+        reserve_other[0][0].line = line_x;
+        dir_one("kept from T0, T0 load", 0, 0, 1, line_x, outcome(0, 0, -1, 1));
+        dir_one("kept from T0, T0 load of another line", 0, 0, 2, line_y,
+                outcome(1, 0, -1, 0));
+        dir_one("kept from T0, T1 load", 1, 1, 3, line_x, outcome(1, 0, -1, 0));
+        tx_state[0].active = 1'b0;
+        dir_one("kept from T0, T0 plain load", 0, 0, 4, line_x, outcome(0, 0, -1, 0));
+        reserve_other = '0;
+      end
+      // a plain load of thread 0 aborts thread 1 and keeps X until it has been sent again
+      1: begin
+        line_x = new_line(NumSets);
+        way_x = dir_place(line_x, 2'b10);
+        tx_state = '0;
+        tx_state[1].active = 1'b1;
+        tx_state[1].epoch = epoch_t'(1);
+        dir_one("plain winner", 0, 0, 5, line_x, outcome(0, 0, 1, 1));
+        dir_check_kept(0, 1, 1'b1, line_x, "plain winner");
+        tx_abort[1] = 1'b1;
+        dir_settle();
+        dir_clock();
+        state_m[set_of(line_x)][way_x] = MesiI;
+        write_m[set_of(line_x)][way_x] = '0;
+        tx_state[1].epoch = epoch_t'(2);
+        dir_one("aborted T1 loads the kept line", 1, 1, 9, line_x, outcome(0, 0, -1, 1));
+        dir_check_kept(0, 1, 1'b1, line_x, "before the reissue");
+        dir_one("plain winner sent again on port 1", 1, 0, 5, line_x, outcome(0, 1, -1, 0));
+        dir_check_kept(0, 1, 1'b0, line_x, "after the reissue");
+        dir_one("T1 loads the released line", 0, 1, 9, line_x, outcome(0, 1, -1, 0));
+      end
+      // a second winning load on the same port waits for the first
+      2: begin
+        line_x = new_line(NumSets);
+        line_y = new_line(NumSets);
+        void'(dir_place(line_x, 2'b10));
+        void'(dir_place(line_y, 2'b10));
+        tx_state = '0;
+        tx_state[1].active = 1'b1;
+        tx_state[1].epoch = epoch_t'(1);
+        dir_one("first winner", 0, 0, 1, line_x, outcome(0, 0, 1, 1));
+        dir_one("second winner, same port", 0, 0, 2, line_y, outcome(0, 0, -1, 1));
+        dir_check_kept(0, 1, 1'b1, line_x, "second winner, same port");
+        dir_one("second winner, other port", 1, 0, 2, line_y, outcome(0, 0, 1, 1));
+        dir_check_kept(1, 1, 1'b1, line_y, "second winner, other port");
+      end
+      // a transactional winner gives the line up when its own transaction aborts
+      3: begin
+        line_x = new_line(NumSets);
+        void'(dir_place(line_x, 2'b10));
+        tx_state = '0;
+        tx_state[0].active = 1'b1;
+        tx_state[0].epoch = epoch_t'(1);
+        tx_state[1].active = 1'b1;
+        tx_state[1].epoch = epoch_t'(1);
+        dir_one("transactional winner", 0, 0, 3, line_x, outcome(0, 0, 1, 1));
+        dir_check_kept(0, 1, 1'b1, line_x, "transactional winner");
+        tx_abort[0] = 1'b1;
+        dir_settle();
+        dir_clock();
+        dir_check_kept(0, 1, 1'b0, line_x, "winner aborted");
+      end
+      default: ;
+    endcase
   endtask
 
   task automatic run_directed(string name, int kind);
@@ -2471,11 +2475,12 @@ module tb_lsu;
     errors_before = errors;
     errors = 0;
     checks = 0;
-    if (kind == 0) begin
+    // a reset before every case
+    for (int index = 0; index < ((kind == 0) ? 6 : 4); index++) begin
+      dir_start();
       // offsets -1, 0 and 1, each without and then with the state write
-      for (int index = 0; index < 6; index++) dir_meet(index / 2 - 1, index % 2);
-    end else begin
-      dir_reserve();
+      if (kind == 0) dir_meet(index / 2 - 1, index % 2);
+      else dir_reserve(index);
     end
     $display("%s %s: %0d checks, %0d errors", errors == 0 ? "PASS" : "FAIL", name, checks, errors);
     if (errors == 0) passed++;
