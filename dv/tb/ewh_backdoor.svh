@@ -94,6 +94,8 @@
     int half;
     int macro;
     int row;
+    bit check;
+    int bit_index;
     if ((word < 0) || (word >= WordsPerLine) || (code_bit < 0) || (code_bit >= DataCodeWidth)) begin
       $fatal(1, "backdoor: no bit %0d of data word %0d", code_bit, word);
     end
@@ -101,105 +103,45 @@
     half = word % WordsPerChunk;
     macro = bank * MacrosPerBank + set % MacrosPerBank;
     row = (set / MacrosPerBank) * Ways + way;
+
+    // One call only, because Verilator copies the case statement into every call site.
     if (code_bit < WordWidth) begin
-      return backdoor_macro_bit(core, macro, 1'b0, row, half * WordWidth + code_bit, op, value);
+      check = 1'b0;
+      bit_index = half * WordWidth + code_bit;
     end else if (code_bit == WordWidth) begin
-      return backdoor_macro_bit(core, macro, 1'b1, row,
-                                half * BackdoorMetaWidth + DataCheckWidth, op, value);
+      check = 1'b1;
+      bit_index = half * BackdoorMetaWidth + DataCheckWidth;
+    end else begin
+      check = 1'b1;
+      bit_index = half * BackdoorMetaWidth + code_bit - DataPayloadWidth;
     end
-    return backdoor_macro_bit(core, macro, 1'b1, row,
-                              half * BackdoorMetaWidth + code_bit - DataPayloadWidth, op, value);
+    return backdoor_macro_bit(core, macro, check, row, bit_index, op, value);
   endfunction
 
   function automatic logic backdoor_tag_bit(int core, int copy, int set, int way, int code_bit,
                                             int op, logic value);
+    int file;
+    int bit_index;
     if ((code_bit < 0) || (code_bit >= TagCodeWidth)) begin
       $fatal(1, "backdoor: no bit %0d of a tag codeword", code_bit);
     end
     if (code_bit < TagWidth) begin
-      return backdoor_tag_file_bit(core, copy, way / 2, set,
-                                   (way % 2) * BackdoorSlotWidth + code_bit, op, value);
+      file = way / 2;
+      bit_index = (way % 2) * BackdoorSlotWidth + code_bit;
+    end else begin
+      file = 4;
+      bit_index = way * TagCheckWidth + code_bit - TagWidth;
     end
-    return backdoor_tag_file_bit(core, copy, 4, set,
-                                 way * TagCheckWidth + code_bit - TagWidth, op, value);
+    return backdoor_tag_file_bit(core, copy, file, set, bit_index, op, value);
   endfunction
 
-  // calls by meaning
-  function automatic void backdoor_data_flip(int core, int set, int way, int word, int code_bit);
-    void'(backdoor_data_bit(core, set, way, word, code_bit, BackdoorFlip, 1'b0));
-  endfunction
-
-  function automatic void backdoor_data_stick(int core, int set, int way, int word, int code_bit,
-                                              logic value);
-    void'(backdoor_data_bit(core, set, way, word, code_bit, BackdoorStick, value));
-  endfunction
-
-  function automatic void backdoor_data_release(int core, int set, int way, int word,
-                                                int code_bit);
-    void'(backdoor_data_bit(core, set, way, word, code_bit, BackdoorRelease, 1'b0));
-  endfunction
-
-  function automatic logic [DataCodeWidth-1:0] backdoor_data_code(int core, int set, int way,
-                                                                 int word);
-    logic [DataCodeWidth-1:0] code;
-    for (int code_bit = 0; code_bit < DataCodeWidth; code_bit++) begin
-      code[code_bit] = backdoor_data_bit(core, set, way, word, code_bit, BackdoorRead, 1'b0);
-    end
-    return code;
-  endfunction
-
-  function automatic void backdoor_tag_flip(int core, int copy, int set, int way, int code_bit);
-    void'(backdoor_tag_bit(core, copy, set, way, code_bit, BackdoorFlip, 1'b0));
-  endfunction
-
-  function automatic void backdoor_tag_stick(int core, int copy, int set, int way, int code_bit,
-                                             logic value);
-    void'(backdoor_tag_bit(core, copy, set, way, code_bit, BackdoorStick, value));
-  endfunction
-
-  function automatic void backdoor_tag_release(int core, int copy, int set, int way,
-                                               int code_bit);
-    void'(backdoor_tag_bit(core, copy, set, way, code_bit, BackdoorRelease, 1'b0));
-  endfunction
-
-  function automatic logic [TagCodeWidth-1:0] backdoor_tag_code(int core, int copy, int set,
-                                                               int way);
-    logic [TagCodeWidth-1:0] code;
-    for (int code_bit = 0; code_bit < TagCodeWidth; code_bit++) begin
-      code[code_bit] = backdoor_tag_bit(core, copy, set, way, code_bit, BackdoorRead, 1'b0);
-    end
-    return code;
-  endfunction
-
-  // the way of a valid line, from the state flops and the control copy's tags, or -1
-  function automatic int backdoor_way_of(int core, line_addr_t line);
-    mesi_e state;
-    tag_t  tag;
-    for (int way = 0; way < Ways; way++) begin
-      case (core)
-        0: state = gen_core[0].dut.u_tag_array.lines_q[set_of(line)][way].state;
-        1: state = gen_core[1].dut.u_tag_array.lines_q[set_of(line)][way].state;
-        2: state = gen_core[2].dut.u_tag_array.lines_q[set_of(line)][way].state;
-        3: state = gen_core[3].dut.u_tag_array.lines_q[set_of(line)][way].state;
-        default: $fatal(1, "backdoor: no core %0d", core);
-      endcase
-      tag = tag_t'(backdoor_tag_code(core, CopyControl, int'(set_of(line)), way));
-      if ((state != MesiI) && (tag == tag_of(line))) return way;
-    end
-    return -1;
-  endfunction
-
-  function automatic void backdoor_line_flip(int core, line_addr_t line, int word, int code_bit);
-    int way;
-    way = backdoor_way_of(core, line);
-    if (way < 0) $fatal(1, "backdoor: line %h is not held by core %0d", line, core);
-    backdoor_data_flip(core, int'(set_of(line)), way, word, code_bit);
-  endfunction
-
-  function automatic void backdoor_line_stick(int core, line_addr_t line, int word, int code_bit,
-                                              logic value);
-    int way;
-    way = backdoor_way_of(core, line);
-    if (way < 0) $fatal(1, "backdoor: line %h is not held by core %0d", line, core);
-    backdoor_data_stick(core, int'(set_of(line)), way, word, code_bit, value);
+  function automatic mesi_e backdoor_line_state(int core, set_t set, int way);
+    case (core)
+      0: return gen_core[0].dut.u_tag_array.lines_q[set][way].state;
+      1: return gen_core[1].dut.u_tag_array.lines_q[set][way].state;
+      2: return gen_core[2].dut.u_tag_array.lines_q[set][way].state;
+      3: return gen_core[3].dut.u_tag_array.lines_q[set][way].state;
+      default: $fatal(1, "backdoor: no core %0d", core);
+    endcase
+    return MesiI;
   endfunction
