@@ -3,6 +3,7 @@ BUILD     ?= $(ROOT)/build/unit/scrub_queue
 VERILATOR ?= verilator
 PKG       ?= $(ROOT)/rtl/ewh_pkg.sv
 SEED      ?= 1
+JOBS      ?= 2
 TOP       := tb_scrub_queue
 SOURCES   := $(PKG) $(ROOT)/rtl/ewh_scrub_queue.sv $(CURDIR)/tb_scrub_queue.sv
 SUMMARY   := ^[0-9]+ passed, [0-9]+ failed$$
@@ -21,7 +22,7 @@ test: build
 
 build:
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j 4 --top-module $(TOP) \
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --top-module $(TOP) \
 	  -Mdir $(BUILD)/obj -o V$(TOP) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
 	  { cat $(BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
 

@@ -3,6 +3,7 @@ BUILD     ?= $(ROOT)/build/unit/store_buffer
 VERILATOR ?= verilator
 PKG       ?= $(ROOT)/rtl/ewh_pkg.sv
 SEED      ?= 1
+JOBS      ?= 2
 TOPS      := tb_store_buffer tb_drain
 SUMMARY   := ^[0-9]+ passed, [0-9]+ failed$$
 
@@ -44,7 +45,7 @@ build: $(addprefix build-,$(TOPS))
 
 build-%:
 	@mkdir -p $(BUILD)/$*
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j 4 --top-module $* \
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --top-module $* \
 	  -Mdir $(BUILD)/$* -o V$* $(SOURCES_$*) > $(BUILD)/$*/build.log 2>&1 || \
 	  { cat $(BUILD)/$*/build.log; echo "0 passed, 1 failed"; exit 1; }
 

@@ -3,6 +3,7 @@ BUILD     ?= $(ROOT)/build/unit/tx_mgr
 VERILATOR ?= verilator
 PKG       ?= $(ROOT)/rtl/ewh_pkg.sv
 SEED      ?= 1
+JOBS      ?= 2
 TOP       := tb_tx_mgr
 SOURCES   := $(PKG) $(ROOT)/rtl/ewh_tx_mgr.sv $(CURDIR)/tb_tx_mgr.sv
 SUMMARY   := ^[0-9]+ passed, [0-9]+ failed$$
@@ -21,7 +22,7 @@ test: build
 
 build:
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j 4 --top-module $(TOP) \
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --top-module $(TOP) \
 	  -Mdir $(BUILD)/obj -o V$(TOP) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
 	  { cat $(BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
 
