@@ -1406,6 +1406,39 @@ module tb_drain;
     end
   endtask
 
+  // knobs of one random run
+  typedef struct {
+    string       name;
+    int unsigned cycles;
+    int unsigned p_store;
+    int unsigned p_device;
+    int unsigned p_event;
+    int unsigned p_begin;
+    int unsigned p_abort;
+    int unsigned p_grant;
+    int unsigned p_allowed;
+    int unsigned p_inject;
+    mode_cfg_t   mode;
+  } run_knobs_t;
+
+  run_knobs_t runs[$];
+
+  task automatic note_run(string name, int unsigned cycles);
+    run_knobs_t knobs;
+    knobs.name = name;
+    knobs.cycles = cycles;
+    knobs.p_store = p_store;
+    knobs.p_device = p_device;
+    knobs.p_event = p_event;
+    knobs.p_begin = p_begin;
+    knobs.p_abort = p_abort;
+    knobs.p_grant = p_grant;
+    knobs.p_allowed = p_allowed;
+    knobs.p_inject = p_inject;
+    knobs.mode = mode;
+    runs.push_back(knobs);
+  endtask
+
   initial begin
     line_addr[0] = {27'h000_0001, 7'h05};
     line_addr[1] = {27'h000_0002, 7'h05};
@@ -1478,43 +1511,43 @@ module tb_drain;
     p_begin = 0;
     p_abort = 0;
     p_grant = 90;
-    run("plain stores", 3000);
+    note_run("plain stores", 3000);
 
     p_event  = 20;
     p_device = 4;
-    run("plain stores with snoops, evictions and device stores", RandomCycles / 4);
+    note_run("plain stores with snoops, evictions and device stores", RandomCycles / 4);
 
     p_inject = 30;
-    run("plain stores with stored errors", RandomCycles / 4);
+    note_run("plain stores with stored errors", RandomCycles / 4);
 
     p_begin = 5;
     p_event = 10;
     p_abort = 2;
-    run("transactions", RandomCycles / 4);
+    note_run("transactions", RandomCycles / 4);
 
     p_event = 40;
     p_abort = 10;
     p_grant = 50;
-    run("transactions with heavy conflicts", RandomCycles / 4);
+    note_run("transactions with heavy conflicts", RandomCycles / 4);
 
     p_store = 80;
     p_event = 15;
     p_abort = 1;
     p_grant = 70;
-    run("transactions with full buffers", RandomCycles / 4);
+    note_run("transactions with full buffers", RandomCycles / 4);
 
     p_store = 60;
     p_event = 5;
     p_abort = 40;
     p_grant = 90;
-    run("transactions with frequent interrupts", RandomCycles / 4);
+    note_run("transactions with frequent interrupts", RandomCycles / 4);
 
     p_inject = 30;
     p_store = 60;
     p_event = 10;
     p_abort = 2;
     p_grant = 80;
-    run("transactions with stored errors", RandomCycles / 4);
+    note_run("transactions with stored errors", RandomCycles / 4);
     p_inject = 0;
 
     mode.policy = PolicyOlderWins;
@@ -1523,13 +1556,27 @@ module tb_drain;
     p_abort = 2;
     p_grant = 80;
     p_allowed = 60;
-    run("older wins", RandomCycles / 4);
+    note_run("older wins", RandomCycles / 4);
 
     p_store = 80;
     p_event = 15;
     p_abort = 1;
     p_allowed = 90;
-    run("older wins with full buffers", RandomCycles / 4);
+    note_run("older wins with full buffers", RandomCycles / 4);
+
+    // One call of run, because Verilator copies a task with all it calls into every call site.
+    foreach (runs[index]) begin
+      p_store = runs[index].p_store;
+      p_device = runs[index].p_device;
+      p_event = runs[index].p_event;
+      p_begin = runs[index].p_begin;
+      p_abort = runs[index].p_abort;
+      p_grant = runs[index].p_grant;
+      p_allowed = runs[index].p_allowed;
+      p_inject = runs[index].p_inject;
+      mode = runs[index].mode;
+      run(runs[index].name, runs[index].cycles);
+    end
 
     $display(
         "covered: copy %0d full %0d partial %0d conflict %0d device %0d commit %0d abort %0d retry %0d withheld grant %0d",
