@@ -3,6 +3,7 @@ BUILD ?= $(REPO)/build/unit/tag_array
 BUILD_DIR ?= $(BUILD)
 PKG ?= $(REPO)/rtl/ewh_pkg.sv
 SEED ?= 1
+JOBS ?= 2
 VERILATOR ?= verilator
 
 SOURCES := $(PKG) \
@@ -23,7 +24,7 @@ build: $(BINARY)
 
 $(BINARY): $(SOURCES)
 	$(VERILATOR) --binary --timing --assert --top-module tb_tag_array \
-		--x-assign unique --x-initial unique --build-jobs 4 \
+		--x-assign unique --x-initial unique --build-jobs $(JOBS) \
 		-Mdir $(BUILD_DIR) -o Vtb_tag_array $(SOURCES)
 
 test:
