@@ -22,7 +22,7 @@ test: build
 
 build:
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --top-module $(TOP) \
+	@$(VERILATOR) --binary --timing --assert $(OUTPUT_GROUPS:%=--output-groups %) -Wno-fatal -j $(JOBS) --top-module $(TOP) \
 	  -Mdir $(BUILD)/obj -o V$(TOP) $(SOURCES) > $(BUILD)/build.log 2>&1 || \
 	  { cat $(BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
 
