@@ -268,3 +268,14 @@ File                           Covered  Total  Percent
 =============================  =======  =====  =======
 
 Every other file under ``rtl/`` is covered in full.
+
+Mutants
+-------
+
+Of the eight rows of ``dv/mutants/mutants.tsv`` drawn on the lines of the
+data scrub and the lost-word aborts (M63 to M70), seven are killed and M68
+is proved equivalent by eqy, because the default of ``new_source`` in
+``ewh_scrub_queue`` is read only when a report has replaced it. M65 and M69
+in ``ewh_scrub`` are killed by ecc_scrub_load_stream within seconds, but
+each needs a top-level build of its own, because no unit bench holds the
+scrub.
