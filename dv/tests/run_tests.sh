@@ -9,8 +9,8 @@ logs=$4
 jobs=${JOBS:-$(nproc)}
 stop_on_fail=${EWH_STOP_ON_FAIL:-0}
 # Wall-clock limit of one test. The testbench's own cycle watchdog catches a hang first. The
-# every-counter fairness runs with the predictor take up to about 25 minutes on the coverage
-# model of a 2-core machine, so the limit is an hour.
+# every-counter fairness runs with the predictor have taken up to 2,938 s on the coverage
+# model of a loaded machine, so the limit is an hour.
 seconds_limit=${TEST_SECONDS:-3600}
 coverage_data=${COVERAGE_DATA:-}
 mkdir -p "$logs"
