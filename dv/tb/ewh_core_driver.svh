@@ -124,6 +124,7 @@ class ewh_core_driver;
   ewh_load_flight     load_present          [    LoadPorts];
   int                 store_thread                               = -1;
   int                 store_index           [            2];
+  int unsigned        resets;
   int                 cmd_thread                                 = -1;
   bit                 enabled                                    = 1;
   bit                 predictor_on;
@@ -173,6 +174,7 @@ class ewh_core_driver;
   endfunction
 
   function void reset();
+    resets++;
     for (int t = 0; t < 2; t++) begin
       ewh_thread_state previous = threads[t];
       threads[t] = new();

@@ -58,6 +58,10 @@ class ewh_tx_record;
   bit               committed;
   bit               aborted;
   abort_cause_e     cause;
+  // first end of the agent's transactions from begin_accepted on, over the end list so far
+  int               ends_scanned;
+  int unsigned      ends_resets;
+  longint           first_end                      = Never;
 
   function void touch(line_addr_t line, bit write);
     if (write) write_lines[line] = 1;
@@ -86,6 +90,7 @@ class ewh_model;
   logic             [  7:0] poison_image       [line_addr_t];
   bit                       poison_lines       [line_addr_t];
   int unsigned              next_id;
+  logic             [  7:0] chunk_values       [         16] [$];
 
   longint unsigned          bytes_checked;
   longint unsigned          bytes_exact;
@@ -264,17 +269,34 @@ class ewh_model;
     if (access.tx == null) return access.done;
     if (!access.tx.committed && !access.tx.aborted) return Never;
     if (access.tx.committed && access.write) return Never;
-    foreach (env.cores[access.agent/2].end_cycles[access.agent%2][i]) begin
-      longint cycle = env.cores[access.agent/2].end_cycles[access.agent%2][i];
-      if (cycle >= access.tx.begin_accepted && cycle < ended) ended = cycle;
-    end
+    ended = first_end(access.tx);
     return ended > access.done ? ended : access.done;
+  endfunction
+
+  // The end list of a thread only grows between resets, so each transaction keeps the
+  // earliest end found so far and scans only the entries added since its last call.
+  function longint first_end(ewh_tx_record tx);
+    ewh_core_driver core = env.cores[tx.agent/2];
+    int thread = tx.agent % 2;
+    int count = core.end_cycles[thread].size();
+    if (tx.ends_resets != core.resets || tx.ends_scanned > count) begin
+      tx.ends_resets  = core.resets;
+      tx.ends_scanned = 0;
+      tx.first_end    = Never;
+    end
+    for (int i = tx.ends_scanned; i < count; i++) begin
+      longint cycle = core.end_cycles[thread][i];
+      if (cycle >= tx.begin_accepted && cycle < tx.first_end) tx.first_end = cycle;
+    end
+    tx.ends_scanned = count;
+    return tx.first_end;
   endfunction
 
   // is there an access of another agent that could have met the transaction on this line
   function bit conflict_source(ewh_tx_record tx, line_addr_t line, bit any_kind, longint limit);
     if (!accesses.exists(line)) return 0;
-    foreach (accesses[line][i]) begin
+    // newest first, since a recent access is the likely source
+    for (int i = accesses[line].size() - 1; i >= 0; i--) begin
       ewh_access_record access = accesses[line][i];
       if (access.agent == tx.agent) continue;
       if (access.accepted > limit) continue;
@@ -326,6 +348,56 @@ class ewh_model;
     end
   endfunction
 
+  // The same rules as legal_values for every byte of a chunk, in two passes over its history
+  // instead of two per byte. The callers take a chunk's bytes from chunk_values.
+  function void legal_chunk(paddr_t chunk, int agent, longint order, longint first, longint last);
+    ewh_store_record own[16];
+    longint limit[16];
+    bit any_before[16];
+    int count = history.exists(chunk) ? history[chunk].size() : 0;
+    ewh_store_record records[$];
+
+    for (int b = 0; b < 16; b++) begin
+      own[b] = null;
+      limit[b] = -1;
+      any_before[b] = 0;
+      chunk_values[b].delete();
+    end
+    if (count > 0) records = history[chunk];
+    foreach (records[i]) begin
+      ewh_store_record record = records[i];
+      for (int b = 0; b < 16; b++) begin
+        if (!record.mask[b]) continue;
+        if (record.agent == agent && record.order <= order) begin
+          if (own[b] == null || record.order > own[b].order ||
+              (record.order == own[b].order && record.id > own[b].id))
+            own[b] = record;
+        end
+        if (record.hi < first) begin
+          any_before[b] = 1;
+          if (record.lo > limit[b]) limit[b] = record.lo;
+        end
+      end
+    end
+
+    for (int b = 0; b < 16; b++)
+    if (!any_before[b] && own[b] == null) chunk_values[b].push_back(base_byte(chunk + paddr_t'(b)));
+    foreach (records[i]) begin
+      ewh_store_record record = records[i];
+      if (record.lo > last) continue;
+      for (int b = 0; b < 16; b++) begin
+        logic [7:0] value;
+        if (!record.mask[b]) continue;
+        if (any_before[b] && record.hi < limit[b]) continue;
+        if (record.agent == agent) begin
+          if (record != own[b]) continue;
+        end else if (own[b] != null && record.hi < own[b].lo) continue;
+        value = record.byte_at(b);
+        if (!(value inside {chunk_values[b]})) chunk_values[b].push_back(value);
+      end
+    end
+  endfunction
+
   function string format_values(logic [7:0] values[$]);
     string text = "{";
     foreach (values[i]) text = {text, $sformatf("%s%02h", i == 0 ? "" : " ", values[i])};
@@ -337,6 +409,8 @@ class ewh_model;
   function string check_read(ewh_load_record load, longint first, longint last, bit count,
                              bit poison = 1);
     logic [7:0] values[$];
+    paddr_t values_chunk;
+    bit have_chunk = 0;
     if (poison) begin
       bit [1:0] states = poison_states(load.addr, load.agent, load.accepted, first, last);
       paddr_t word = {load.addr[PaddrWidth-1:3], 3'b0};
@@ -360,6 +434,7 @@ class ewh_model;
     for (int i = 0; i < load.bytes; i++) begin
       paddr_t addr = load.addr + paddr_t'(i);
       logic [7:0] seen = load.data[8*i+:8];
+      paddr_t chunk = chunk_of(addr);
       if (load.fixed_mask[i]) begin
         if (seen !== load.fixed_data[8*i+:8])
           return $sformatf(
@@ -370,7 +445,12 @@ class ewh_model;
           );
         continue;
       end
-      legal_values(addr, load.agent, load.accepted, first, last, values);
+      if (!have_chunk || chunk != values_chunk) begin
+        legal_chunk(chunk, load.agent, load.accepted, first, last);
+        values_chunk = chunk;
+        have_chunk = 1;
+      end
+      values = chunk_values[addr[3:0]];
       if (count) begin
         bytes_checked++;
         if (values.size() == 1) bytes_exact++;
@@ -444,6 +524,8 @@ class ewh_model;
   function string check_line(line_addr_t line, logic [511:0] data, longint first, longint last,
                              logic [7:0] poison = '0);
     logic [7:0] values[$];
+    paddr_t values_chunk;
+    bit have_chunk = 0;
     for (int w = 0; w < 8; w++) begin
       paddr_t addr = line_base(line) + paddr_t'(8 * w);
       bit [1:0] states = poison_states(addr, -1, -1, first, last);
@@ -463,7 +545,12 @@ class ewh_model;
       paddr_t addr = line_base(line) + paddr_t'(i);
       logic [7:0] seen = data[8*i+:8];
       if (poison[i/8]) continue;
-      legal_values(addr, -1, -1, first, last, values);
+      if (!have_chunk || chunk_of(addr) != values_chunk) begin
+        legal_chunk(chunk_of(addr), -1, -1, first, last);
+        values_chunk = chunk_of(addr);
+        have_chunk = 1;
+      end
+      values = chunk_values[addr[3:0]];
       line_bytes_checked++;
       if (!(seen inside {values}))
         return $sformatf(

@@ -18,6 +18,7 @@ package ewh_tb_pkg;
 
   typedef class ewh_env;
   typedef class ewh_tx_record;
+  typedef class ewh_core_driver;
 
   typedef enum int {
     OpLoad,
