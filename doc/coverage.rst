@@ -10,8 +10,11 @@ used. The sources and flags are read from ``dv/Makefile`` when the build
 starts, so the two builds cannot drift apart.
 
 ``make coverage`` runs ``make -C dv/coverage all``. Every test of the test
-list runs with its own seed and plusargs, as in ``make test``, and writes
-its own coverage data file. Tests on the known-failures list run as well,
+list runs with its own seed and plusargs through ``dv/tests/run_tests.sh``,
+as in ``make test``, and writes its own coverage data file. Because the
+instrumentation changes no result, ``.ci/run`` runs the top-level suite once,
+on this model, and takes both the test results and the coverage figures
+from that run. Tests on the known-failures list run as well,
 and a failing test still contributes the points it reached before it
 stopped. The data files are merged with ``verilator_coverage``, which also
 writes the annotated sources. Line and branch figures are then computed over
