@@ -1206,6 +1206,17 @@ this revision, on netlists of the commit named.
      - bits 10 and 11 of port 0's load response (data bits 8 and 9) swapped
        at the same place
      - failed as required: 6 errors in 214 checks, exit status 2 from make
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d of make synth REDUCED=1, 354,585 cells, area 75,064.8, commit
+       00fc282, with the data scrub (synthesis 35 min 34 s, no failing
+       endpoint after pre-placement buffering, +57.0)
+     - passed: every output other than the six payloads known 4 cycles
+       after reset, and no payload field X while its valid is high
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - the same
+     - passed: 214 checks in 293 cycles. The Icarus compile took 1 min 35 s
+       and the run 1 min 55 s, beside fairness runs and a CI run. The
+       planted swaps were not repeated on this netlist.
 
 Misses
 ------
