@@ -72,10 +72,10 @@ Figures of the top-level tests come from `make test` on the RTL of this tree (th
 | commit latency | 4 cycles | 2 cycles | make test (perf_tx_latency) |
 | explicit and interrupt abort latency | 4 cycles | 3 and 2 cycles | make test (perf_tx_latency) |
 | snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
-| fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.921 (seed 63) | make test (fairness_single_16_1 to _5) |
-| fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1 to _5) |
-| fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1 to _5) |
-| fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_1024_1 to _5) |
+| fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.921 (seed 63) | make test (fairness_single_16_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
+| fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
+| fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
+| fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_1024_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
 | fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 61 at seed 61 on this tree (66 over seeds 61 to 65 on 14bc6f1), missed (known issues) | make test and make fairness (fairness_all_16_1 to _5) |
 | fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 29 at seed 61 on this tree (33 over seeds 61 to 65 on 14bc6f1), missed (known issues) | make test and make fairness (fairness_all_1024_1 to _5) |
 | fairness with the retry predictor, one counter, budget 16, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.890 and 4 at seed 61 on this tree; 0.867 (seed 62) and 4 over five seeds, where seeds 2 to 5 were measured with make fairness on a revision of error protection that is not kept, before the data scrub, and not run again on this tree | make test (fairness_single_predictor_16_1) and make fairness (_1 to _5) |
@@ -126,7 +126,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree (th
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the mutant runner takes the top-level and unit results of the same run as its unchanged runs, instead of running them a second time, when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. .ci/run gives one test up to 3,600 s, because fairness_all_predictor_16_1 and fairness_all_predictor_1024_1 run 1,000,000 and 1,500,000 cycles. A .ci/run of the RTL of ee678b7, before the data scrub and two test fixes, took 5,151 s (86 minutes) on 8 cores. No run on 2 cores has been measured on this tree, and it is expected to exceed the 75 minutes that CI is allowed there (known issues).
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 3,600 s of wall clock (dv/tests/run_tests.sh), because fairness_all_predictor_16_1 and fairness_all_predictor_1024_1 run 1,000,000 and 1,500,000 cycles. The one-counter fairness runs at seeds 2 to 5 are measurement runs of make fairness, and CI keeps seed 1 of each.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
