@@ -148,7 +148,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
 | A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
 | Mutant M60 is waived | M60 (drawn on the error-protection lines) sets the reset value of update_check_q in ewh_tag_array to ones. The register is read only for a lookup that matches the registered tag write, and update_tag_write_q is low in the first cycle after reset, so the value never reaches an output and no test can kill the row. eqy, with the RAM wrappers as black boxes and abc pdr per partition, proved 277 of its 278 partitions and did not decide the line-state bank lines_q within the 30-minute limit of one row, so the row is waived (dv/mutants/waived.txt). |
-| Mutant M22 is waived | M22 is an out-of-range select that Verilator does not model as X. A run of the whole table (make mutants, .ci/run) does not run the two waived rows (M22 and M60), because they pass whatever their outcome and a survivor costs a run of the whole suite; `dv/mutants/run.sh M22 M60` runs them. M36, M39 and M47 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. No rows have been drawn on the lines of the data scrub or of the aborts of every holder of a lost line. |
+| Mutant M22 is waived | M22 is an out-of-range select that Verilator does not model as X. A run of the whole table (make mutants, .ci/run) does not run the two waived rows (M22 and M60), because they pass whatever their outcome and a survivor costs a run of the whole suite; `dv/mutants/run.sh M22 M60` runs them. M36, M39, M47 and M68 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.913 to 1.902, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
 | A winning load's line is let go when its own thread aborts | A load that aborts the other thread keeps the line until the same load returns data or has its miss taken. The core may drop a load that is replayed while its thread is in the aborted state, so the line is also let go when the winning thread aborts (corner_same_core_conflict_2, seed 111, hung without this). The aborted thread can then take one more conflict abort from the same load after the winner's ACK. A core that never sends a replayed load again, outside the aborted state, would keep the line from the other thread's transactional accesses, which doc/interface.rst forbids. |
 | Abort-cycle entries are not aligned for every source | abort_cycle_entries, abort_cycle_entries_device, abort_cycle_entries_capacity and abort_cycle_ownership present a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill, interrupt, device-load and capacity aborts, and an ownership request falling due in it for the snoop, load-pipe, drain, fill and interrupt aborts. In the drain case the abort is decided by the other thread's store write, which waits behind a store whose fill the test holds, because a lookup of the other thread would need the one store port in the cycle of the entry's store. The entry's lookup then asks for the control port in the cycle of that write and wins the round-robin unless a lookup of the victim was served in the cycle before, so abort_cycle_ownership aligns 3 of its 9 drain attempts (seed 83 and 8 other seeds), each of them with such a lookup. The ownership request of the device-load and capacity aborts, and every entry of the Cancel and device-store aborts, have no case. An abort by the thread's own ABORT or eighth BEGIN cannot meet a store or BEGIN in its abort cycle, because the core presents nothing else on the thread while its command awaits a response. |
