@@ -72,10 +72,10 @@ Figures of the top-level tests come from `make test` on the RTL of this tree (th
 | commit latency | 4 cycles | 2 cycles | make test (perf_tx_latency) |
 | explicit and interrupt abort latency | 4 cycles | 3 and 2 cycles | make test (perf_tx_latency) |
 | snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
-| fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.921 (seed 63) | make test (fairness_single_16_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
-| fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
-| fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
-| fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_1024_1) and make fairness (_1 to _5), seeds 2 to 5 in the .ci/run of 32ed4d0 on the same RTL |
+| fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.921 (seed 63) | make test (fairness_single_16_1) and make fairness (_1 to _5) |
+| fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1) and make fairness (_1 to _5) |
+| fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1) and make fairness (_1 to _5) |
+| fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_1024_1) and make fairness (_1 to _5) |
 | fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 61 at seed 61, 66 over seeds 61 to 65 (seed 65), missed (known issues) | make test and make fairness (fairness_all_16_1 to _5) |
 | fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 29 at seed 61, 33 over seeds 61 to 65 (seed 64), missed (known issues) | make test and make fairness (fairness_all_1024_1 to _5) |
 | fairness with the retry predictor, one counter, budget 16, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.890 and 4 at seed 61; 0.867 (seed 62) and 4 over five seeds | make test (fairness_single_predictor_16_1) and make fairness (_1 to _5) |
