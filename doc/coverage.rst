@@ -218,41 +218,22 @@ This is the case for the macro branch under ``EWH_ASAP7_MACROS`` in
 Results
 -------
 
-The totals were measured again in the .ci/run of 32ed4d0, with the data
-scrub and 160 tests: 98.0 % of lines (692 of 706), 98.5 % of branches (898
-of 912) and 112 of 112 reachable bins. The figures below were measured with
-``make coverage`` on a revision of the error protection that is not kept,
-before the data scrub, on the test list of 133 tests. The 3 known failures among them (the seed-61
-every-counter fairness runs with the retry predictor off, and their
-requester-wins contrast) are run as well and are not counted as failures.
+The figures below come from the .ci/run of 80af4b5, which ran the 152 tests
+of the test list once, on the coverage model. The 3 known failures among
+them (the seed-61 every-counter fairness runs with the retry predictor off,
+and their requester-wins contrast) are run as well and are not counted as
+failures.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
-Line              644      655    98.3     pass
-Branch            817      828    98.7     pass
+Line              693      707    98.0     pass
+Branch            900      914    98.5     pass
 Cover-point bins  112      112    100.0    pass, 1 unreachable
 ================  =======  =====  =======  ==================
 
-===================  ====  =====
-Group                Hit   Total
-===================  ====  =====
-abort_cover          48    48
-conflict_cover       18    18
-drain_retry_cover    2     2
-error_cover          2     2
-hold_cover           9     9
-merge_cover          4     4
-merge_refused_cover  2     2
-mshr_full_cover      2     2
-signature_cover      11    11
-store_full_cover     2     2
-victim_cover         11    11
-wb_full_cover        1     1
-===================  ====  =====
-
-``full.drain_push_held`` is excluded as unreachable and was not hit
-(section Unreachable bins).
+Every group of cover points is hit in full. ``full.drain_push_held`` is
+excluded as unreachable and was not hit (section Unreachable bins).
 
 The least covered files, lines and branches together:
 
@@ -260,17 +241,18 @@ The least covered files, lines and branches together:
 File                           Covered  Total  Percent
 =============================  =======  =====  =======
 ``ewh_mshr_respond.sv``        34       39     87.2
+``ewh_scrub_queue.sv``         64       69     92.8
 ``ewh_wb_buffer.sv``           60       64     93.8
 ``ewh_lsu.sv``                 17       18     94.4
-``ewh_load_pipe.sv``           78       82     95.1
+``ewh_load_pipe.sv``           83       87     95.4
 ``ewh_mshr_request.sv``        22       23     95.7
+``ewh_scrub.sv``               38       39     97.4
 ``ewh_tx_mgr.sv``              86       88     97.7
-``ewh_drain.sv``               92       94     97.9
+``ewh_drain.sv``               101      103    98.1
 ``ewh_apb_regs.sv``            117      119    98.3
-``ewh_age_fair.sv``            108      109    99.1
 =============================  =======  =====  =======
 
-Every other file under ``rtl/`` is covered in full.
+The report lists ten files. ``ewh_age_fair.sv`` misses one branch as well, and every other file under ``rtl/`` is covered in full.
 
 Mutants
 -------
