@@ -61,7 +61,7 @@ This is release 1.1. The VERSION register reads 0x0000_0101.
 
 ## Measured results
 
-Figures of the top-level tests come from `make test` on the RTL of this tree (the .ci/run of 32ed4d0, 157 passed and the 3 known failures), with the seed of dv/tests/tests.list, unless a row says otherwise. Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (149 passed and the 3 known failures), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Every make fairness figure was measured on the RTL of this tree (00fc282). Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -83,7 +83,7 @@ Figures of the top-level tests come from `make test` on the RTL of this tree (th
 | fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.914 (lowest 265, highest 290) and 13 at seed 61; worst of 5 seeds 0.888 (seed 63), 14 (seed 64) and 260 (seed 62) | make test (fairness_all_predictor_16_1) and make fairness (_1 to _5) |
 | fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.951 (lowest 251, highest 264) and 13 at seed 61; worst of 5 seeds 0.951 (seed 61), 16 (seed 65) and 247 (seeds 62 and 63) | make test (fairness_all_predictor_1024_1) and make fairness (_1 to _5) |
 | one counter under requester wins, for contrast | none | 0.909 and 9 conflict aborts | make test (fairness_single_requester_wins) |
-| load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
+| load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 00fc282 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
 | cells after synthesis, with error protection and the data scrub (tag array 100,136, MSHR 78,425, write-back buffer 40,941, scrub 7,473, scrub queue 2,077) | none | 446,777 | make synth (00fc282) |
@@ -91,11 +91,11 @@ Figures of the top-level tests come from `make test` on the RTL of this tree (th
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 354,585 cells (00fc282) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 354,585 cells (00fc282), 1 min 55 s under Icarus; on the netlist of ee678b7 a copy with two response data bits swapped failed it, and a copy with a status bit and data bit 0 swapped passed because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | +38.4 ps, no failing endpoint, with the SECDED checks, the data scrub and the aborts of every holder of a lost line, before placement (known issues) | make synth (00fc282) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.0% and 98.5% (692 of 706, 898 of 912) | make coverage, in the .ci/run of 32ed4d0 |
-| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage, in the .ci/run of 32ed4d0 |
-| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 32ed4d0 |
+| RTL line and branch coverage (Verilator points) | 90% | 98.0% and 98.5% (693 of 707, 900 of 914) | make coverage, in the .ci/run of 80af4b5 |
+| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage, in the .ci/run of 80af4b5 |
+| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 80af4b5 |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 8 of 8 runs pass, the longest (pipe-scrub, the data scrub) 152 s, and the planted-fault run of the scrub's install cancel stops at its check. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 59 rows. On this tree the 25 rows on files changed by the scrub and the lost-word aborts that run a unit bench or eqy were run by `dv/mutants/run.sh`: 24 killed and M36 proved equivalent by eqy (941 s), with M59 still running when this was written. M22 and M60 are waived (known issues), and M39 and M47 are proved equivalent by eqy. The whole table ran on the RTL before the data scrub, where every other row was killed; the mutant stage of the .ci/run of 32ed4d0 had not finished when this was written. No rows are drawn on the new lines yet | make mutants (dv/mutants/run.sh), in .ci/run |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 67 of 67 rows run: 63 killed, and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). The 8 rows M63 to M70 are drawn on the lines of the data scrub and the aborts of every holder of a lost line | make mutants (dv/mutants/run.sh), in the .ci/run of 80af4b5 |
 
 ## Documents
 
