@@ -137,7 +137,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | Random error runs flip data bits only, and count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, with the scoreboard unchanged. Tag flips and stuck bits are not used at random, because tag scrubs and the retiring of ways are not built. The runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made, not an exact count. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
-| The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. These runs were not repeated on this tree, because K and HOLD_CAP do not act with the predictor off. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
+| The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. make fairness on the RTL of this tree gave the same figures at every seed. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
 | CI on 2 cores is not within 75 minutes | See Building and testing for the measured runs. The top-level suite now runs once, on the coverage model, the unit benches and the array backdoor of the testbench were rewritten so that Verilator builds each task once (the MSHR bench from 835 s to 223 s of build time), the model checker of the testbench is cheaper per load, and the mutant rows build under ccache at one fixed path with the cache filled first (unit rows 9 to 99 s, top-level rows 78 to 104 s after the first). Three cores were busy for the whole 116 minutes of the run above. Most of the work is the suite on the coverage model, whose test times added up to 9,692 s in that run, and of that the five every-counter fairness runs took 7,671 s; the plain model runs them at 600 to 700 simulated cycles a second for four caches (a profile puts 62% of the simulation time in the RTL). Two cores cannot finish it within 75 minutes. A 2-core machine would also exceed the 120 minutes of CI. This was the second attempt at the target. The longest test, fairness_all_predictor_1024_1, took 3,117 s on the coverage model of the loaded 3-core run, against the 3,600 s limit of one test. |
 | fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. In the CI run of 14bc6f1 it reached the 900 s wall-clock limit of one test before the end of its window, on a machine that also ran a synthesis and two layouts, so that run gave no figure. |
