@@ -306,50 +306,9 @@ class ewh_model;
     return 0;
   endfunction
 
-  function void legal_values(paddr_t addr, int agent, longint order, longint first, longint last,
-                             ref logic [7:0] values[$]);
-    paddr_t chunk = chunk_of(addr);
-    int index = int'(addr[3:0]);
-    ewh_store_record own;
-    longint limit = -1;
-    bit any_before = 0;
-
-    values.delete();
-    own = null;
-    if (history.exists(chunk)) begin
-      foreach (history[chunk][i]) begin
-        ewh_store_record record = history[chunk][i];
-        if (!record.mask[index]) continue;
-        if (record.agent == agent && record.order <= order) begin
-          if (own == null || record.order > own.order ||
-              (record.order == own.order && record.id > own.id))
-            own = record;
-        end
-        if (record.hi < first) begin
-          any_before = 1;
-          if (record.lo > limit) limit = record.lo;
-        end
-      end
-    end
-
-    if (!any_before && own == null) values.push_back(base_byte(addr));
-    if (!history.exists(chunk)) return;
-    foreach (history[chunk][i]) begin
-      ewh_store_record record = history[chunk][i];
-      logic [7:0] value;
-      if (!record.mask[index]) continue;
-      if (record.lo > last) continue;
-      if (any_before && record.hi < limit) continue;
-      if (record.agent == agent) begin
-        if (record != own) continue;
-      end else if (own != null && record.hi < own.lo) continue;
-      value = record.byte_at(index);
-      if (!(value inside {values})) values.push_back(value);
-    end
-  endfunction
-
-  // The same rules as legal_values for every byte of a chunk, in two passes over its history
-  // instead of two per byte. The callers take a chunk's bytes from chunk_values.
+  // Legal values of every byte of a chunk, in two passes over its history: the thread's own
+  // newest store, or else the base byte, then every store that could still be seen. The
+  // callers take a chunk's bytes from chunk_values.
   function void legal_chunk(paddr_t chunk, int agent, longint order, longint first, longint last);
     ewh_store_record own[16];
     longint limit[16];
