@@ -2067,6 +2067,12 @@ tag and data syndromes no longer count. The table is cleared by reset only.
 When the table is full, ERR_STATUS.RETIRE_FULL is set, and a recurring error
 is then scrubbed again, counted and logged, but its way is not retired.
 
+Entries are filled in order from entry 0. RETIRED_COUNT gives the number in
+use, and RETIRED_WAY i reads the set and way of entry i with VALID set once
+the entry is filled, and zero before. A way enters the table in the cycle in
+which the retire operation invalidates it, and from the next cycle no victim
+selection picks it.
+
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2117,8 +2123,8 @@ ignore writes.
    * - 0x004
      - VERSION
      - RO
-     - 0x0000_0101
-     - [15:8] major release, [7:0] minor release (release 1.1)
+     - 0x0000_0102
+     - [15:8] major release, [7:0] minor release (release 1.2)
    * - 0x008
      - CONTROL
      - RW
@@ -2261,6 +2267,17 @@ ignore writes.
      - RW
      - 0
      - [0] ARMED, [1] TAG, [2] TWO, [14:8] FIRST, [22:16] SECOND
+   * - 0x0A8
+     - RETIRED_COUNT
+     - RO
+     - 0
+     - [3:0] entries of the retired-way table in use, 0 to 8
+   * - 0x0C0 + 0x4*i
+     - RETIRED_WAY
+     - RO
+     - 0
+     - entry i of the retired-way table, i from 0 to 7: [6:0] SET, [10:8]
+       WAY, [31] VALID
 
 The commit, abort and held counters are 32 bits and wrap. A commit counts at
 its commit point and an abort at its abort cycle. The held counters count in
@@ -2273,8 +2290,8 @@ An access is answered with PSLVERR, and changes nothing, in these cases:
 
 * a write to a read-only register;
 * a read or write of an offset not in the table, which includes every offset
-  with bits [1:0] nonzero and the gaps at 0x034 to 0x03C and 0x0A8 to
-  0xFFC;
+  with bits [1:0] nonzero and the gaps at 0x034 to 0x03C, 0x0AC to 0x0BC
+  and 0x0E0 to 0xFFC;
 * a write to CONTROL, BUDGET, WAY_MASK, PREDICTOR or HOLD_CAP while either
   thread is active;
 * a write to BUDGET whose bits [10:0] are below 16 or above 1,024;
