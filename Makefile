@@ -49,8 +49,8 @@ unit:
 dv:
 	$(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) test
 
-# five-seed fairness runs with the retry predictor on, and the contrast seeds without it, outside CI.
-# The every-counter runs with the predictor take far longer than the 900 s that one test is given.
+# five-seed fairness runs with the retry predictor on, and the contrast runs without it, outside CI.
+# The every-counter runs with the predictor take far longer than the 1,200 s that one CI test is given.
 fairness:
 	TEST_SECONDS=10800 $(MAKE) --no-print-directory -C dv BUILD=$(BUILD)/dv REDUCED=$(REDUCED) TESTS=$(CURDIR)/dv/tests/fairness.list test
 

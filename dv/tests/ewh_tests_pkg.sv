@@ -370,6 +370,8 @@ package ewh_tests_pkg;
       "fairness_all_predictor_1024_3",
       "fairness_all_predictor_1024_4",
       "fairness_all_predictor_1024_5",
+      "fairness_all_predictor_16_short",
+      "fairness_all_predictor_1024_short",
       "fairness_all_requester_wins": begin
         test_fairness_older_wins test = new(env);
         return test;

@@ -9,9 +9,10 @@ logs=$4
 jobs=${JOBS:-$(nproc)}
 stop_on_fail=${EWH_STOP_ON_FAIL:-0}
 # Wall-clock limit of one test. The testbench's own cycle watchdog catches a hang first. The
-# every-counter fairness runs with the predictor have taken up to 2,938 s on the coverage
-# model of a loaded machine, so the limit is an hour.
-seconds_limit=${TEST_SECONDS:-3600}
+# longest tests of the CI list (the short every-counter fairness runs) take about 170 s on the
+# plain model of a loaded 8-core machine, and a few times that on the coverage model on 2 cores.
+# make fairness gives its long windows more.
+seconds_limit=${TEST_SECONDS:-1200}
 coverage_data=${COVERAGE_DATA:-}
 mkdir -p "$logs"
 

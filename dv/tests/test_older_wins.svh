@@ -223,6 +223,7 @@ class test_fairness_older_wins extends ewh_older_wins_test;
   int unsigned             budget;
   bit                      every_counter;
   bit                      requester_wins;
+  bit                      abort_bound_only;
   longint                  warmup;
   longint                  window;
   int unsigned             think_max                = 20;
@@ -237,6 +238,7 @@ class test_fairness_older_wins extends ewh_older_wins_test;
     if (!$value$plusargs("budget=%d", budget)) budget = 16;
     every_counter  = $test$plusargs("every_counter");
     requester_wins = $test$plusargs("requester_wins");
+    abort_bound_only = $test$plusargs("abort_bound_only");
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 5000;
     if (!$value$plusargs("window=%d", window)) window = every_counter ? 200000 : 60000;
     for (int k = 0; k < 8; k++) counters[k] = line_address(2 * k, 2400) + 8 * (k % 2);
@@ -325,6 +327,12 @@ class test_fairness_older_wins extends ewh_older_wins_test;
              low,
              high
              ));
+    // A window too short for the 200-commit floor checks the counters and the conflict-abort
+    // bound only, and its commit ratio is printed without a target.
+    if (abort_bound_only) begin
+      measured("lowest over highest commit count", real'(low) / real'(high));
+      return;
+    end
     if (low < 200)
       env.error("test", $sformatf(
                 "lowest thread committed %0d transactions in the window, fewer than the 200 the measurement needs",

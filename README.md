@@ -76,12 +76,13 @@ Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (14
 | fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 1,024: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_1024_1) and make fairness (_1 to _5) |
-| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 61 at seed 61, 66 over seeds 61 to 65 (seed 65), missed (known issues) | make test and make fairness (fairness_all_16_1 to _5) |
-| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 29 at seed 61, 33 over seeds 61 to 65 (seed 64), missed (known issues) | make test and make fairness (fairness_all_1024_1 to _5) |
+| fairness, every counter, budget 16: most conflict aborts of one transaction | 16 | 61 at seed 61, 66 over seeds 61 to 65 (seed 65), missed (known issues) | make fairness (fairness_all_16_1 to _5) |
+| fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 29 at seed 61, 33 over seeds 61 to 65 (seed 64), missed (known issues) | make fairness (fairness_all_1024_1 to _5) |
 | fairness with the retry predictor, one counter, budget 16, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.890 and 4 at seed 61; 0.867 (seed 62) and 4 over five seeds | make test (fairness_single_predictor_16_1) and make fairness (_1 to _5) |
 | fairness with the retry predictor, one counter, budget 1,024, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.900 and 3 at seed 61; 0.806 (seed 62) and 5 over five seeds (seeds 62 and 63) | make test (fairness_single_predictor_1024_1) and make fairness (_1 to _5) |
-| fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.914 (lowest 265, highest 290) and 13 at seed 61; worst of 5 seeds 0.888 (seed 63), 14 (seed 64) and 260 (seed 62) | make test (fairness_all_predictor_16_1) and make fairness (_1 to _5) |
-| fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.951 (lowest 251, highest 264) and 13 at seed 61; worst of 5 seeds 0.951 (seed 61), 16 (seed 65) and 247 (seeds 62 and 63) | make test (fairness_all_predictor_1024_1) and make fairness (_1 to _5) |
+| fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.914 (lowest 265, highest 290) and 13 at seed 61; worst of 5 seeds 0.888 (seed 63), 14 (seed 64) and 260 (seed 62) | make fairness (fairness_all_predictor_16_1 to _5) |
+| fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.951 (lowest 251, highest 264) and 13 at seed 61; worst of 5 seeds 0.951 (seed 61), 16 (seed 65) and 247 (seeds 62 and 63) | make fairness (fairness_all_predictor_1024_1 to _5) |
+| the same workload in CI, 200,000-cycle window at seed 61, predictor on: most conflict aborts of one transaction at budgets 16 and 1,024 (the window is too short for the 200-commit floor, so its commit ratio is printed and not checked; the ratio and floor are checked by make fairness alone) | 16 | 12 and 13 (commit ratios 0.860 and 0.941, no target), on f120b70 | make test (fairness_all_predictor_16_short, fairness_all_predictor_1024_short) |
 | one counter under requester wins, for contrast | none | 0.909 and 9 conflict aborts | make test (fairness_single_requester_wins) |
 | load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 00fc282 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
@@ -121,12 +122,12 @@ Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (14
 | make cfg | lint of every configuration field at a second legal value and at an illegal one |
 | make lint elab dv REDUCED=1 | the reduced build (32 sets, 8 MSHR entries) |
 | make model | the Murphi models with rumur (outside CI) |
-| make fairness | the fairness runs at seeds 1 to 5 with the retry predictor on at its reset values, and the every-counter runs at seeds 1 to 5 without it (outside CI) |
+| make fairness | the fairness runs at seeds 1 to 5 with the retry predictor on at its reset values, the every-counter runs at seeds 1 to 5 without it and the requester-wins contrast run (outside CI); the every-counter commit floor and ratio are measured here only |
 | make synth, make pnr, make layouts | ASAP7 synthesis of the block, unit layouts and their table (outside CI), see doc/physical.rst |
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 3,600 s of wall clock (dv/tests/run_tests.sh), because fairness_all_predictor_16_1 and fairness_all_predictor_1024_1 run 1,000,000 and 1,500,000 cycles. The one-counter fairness runs at seeds 2 to 5 are measurement runs of make fairness, and CI keeps seed 1 of each. The .ci/run of 80af4b5 passed (513 passed, 0 failed, 3 known failures) in 6,958 s (116 minutes) under `taskset -c 2,3,7`, three cores of a machine that also ran the fairness runs of make fairness and the 2-core run below; no 8-core run of this tree was measured. `taskset -c 0,1 bash .ci/run` on a clean clone of 715fead, which runs the same checks as 80af4b5, passed with the same counts in 10,149 s (169 minutes) beside that run: the suite ended at 97 minutes (fairness_all_predictor_1024_1 2,951 s, fairness_all_predictor_16_1 1,892 s), the unit testbenches at 103 and the mutant rows at 169. On three cores the low-priority work waits for the suite, so the stages ended at about: lint, elaboration, the configuration sweep and the proofs 8 minutes, the coverage model 12, the suite 66 (fairness_all_predictor_1024_1 3,117 s), the reduced build and its tests 67, the unit testbenches 71, the mutant rows 116.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. The .ci/run of 80af4b5 passed (513 passed, 0 failed, 3 known failures) in 6,958 s (116 minutes) under `taskset -c 2,3,7`, three cores of a machine that also ran the fairness runs of make fairness and the 2-core run below; no 8-core run of this tree was measured. `taskset -c 0,1 bash .ci/run` on a clean clone of 715fead, which runs the same checks as 80af4b5, passed with the same counts in 10,149 s (169 minutes) beside that run: the suite ended at 97 minutes (fairness_all_predictor_1024_1 2,951 s, fairness_all_predictor_16_1 1,892 s), the unit testbenches at 103 and the mutant rows at 169. On three cores the low-priority work waits for the suite, so the stages ended at about: lint, elaboration, the configuration sweep and the proofs 8 minutes, the coverage model 12, the suite 66 (fairness_all_predictor_1024_1 3,117 s), the reduced build and its tests 67, the unit testbenches 71, the mutant rows 116.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
