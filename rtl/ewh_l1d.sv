@@ -110,6 +110,7 @@ module ewh_l1d
   abort_req_t [NumThreads-1:0] drain_abort;
   abort_req_t [NumThreads-1:0] mshr_abort;
   abort_req_t [NumThreads-1:0] store_abort;
+  abort_req_t [NumThreads-1:0] scrub_abort;
   reserve_t [ReserveSources-1:0][NumThreads-1:0] reserve;
   mode_cfg_t mode;
   logic mode_write;
@@ -285,6 +286,7 @@ module ewh_l1d
       abort_req[thread][SourceDrain] = drain_abort[thread];
       abort_req[thread][SourceMshr]  = mshr_abort[thread];
       abort_req[thread][SourceStore] = store_abort[thread];
+      abort_req[thread][SourceScrub] = scrub_abort[thread];
     end
   end
 
@@ -759,7 +761,8 @@ module ewh_l1d
       .ctrl_update_o(agent_update[AgentScrub]),
       .access_o(agent_access[AgentScrub]),
       .macro_rdata_i(macro_rdata),
-      .macro_rmeta_i(macro_rmeta)
+      .macro_rmeta_i(macro_rmeta),
+      .abort_o(scrub_abort)
   );
 
   assign agent_lookup[AgentScrub] = 1'b0;

@@ -424,10 +424,11 @@ package ewh_pkg;
     SourceLoad   = 3'd1,
     SourceDrain  = 3'd2,
     SourceMshr   = 3'd3,
-    SourceStore  = 3'd4
+    SourceStore  = 3'd4,
+    SourceScrub  = 3'd5
   } abort_source_e;
 
-  localparam int unsigned AbortSources = 5;
+  localparam int unsigned AbortSources = 6;
 
   // refusal tracker users
   localparam int unsigned TrackerPorts = 4;
@@ -631,8 +632,8 @@ package ewh_pkg;
   localparam int unsigned ScrubSources = 4;
   localparam int unsigned ScrubEntryWidth = $clog2(ScrubDataEntries);
 
-  // end of a data scrub pass: free the entry, keep it with its word known lost, or hold it
-  // until an R bit clears
+  // end of a data scrub pass: free the entry or keep it with its word known lost; the scrub
+  // unit no longer returns a hold, which the queue still accepts
   typedef enum logic [1:0] {
     ScrubFree  = 2'd0,
     ScrubAgain = 2'd1,

@@ -11,7 +11,7 @@ module ewh_scrub
     // verilator lint_on SYNCASYNCNET
 
     // verilator lint_off UNUSEDSIGNAL
-    // the row is named by set, way and chunk
+    // the row is named by set, way and chunk, the holders' aborts by line
     input  scrub_op_t                  op_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                       op_lost_i,
@@ -34,7 +34,9 @@ module ewh_scrub
     output state_update_t                               ctrl_update_o,
     output line_access_t                                access_o,
     input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
-    input  chunk_meta_t    [Macros-1:0]                 macro_rmeta_i
+    input  chunk_meta_t    [Macros-1:0]                 macro_rmeta_i,
+
+    output abort_req_t [NumThreads-1:0] abort_o
 );
 
   typedef logic [EntryWidth-1:0] index_t;
@@ -49,6 +51,7 @@ module ewh_scrub
     set_t       set;
     way_t       way;
     logic [1:0] chunk;
+    line_addr_t line;
   } op_t;
 
   typedef struct packed {
@@ -99,6 +102,7 @@ module ewh_scrub
   logic kept;
   logic clean;
   logic [NumThreads-1:0] draining;
+  logic drop;
   state_update_t update;
   line_access_t early_access;
   late_t late_next;
@@ -116,6 +120,7 @@ module ewh_scrub
   assign active_write = (probe_i.write & ~draining) != '0;
   assign kept = !invalid && !active_write && (probe_i.state == MesiM || probe_i.write != '0);
   assign clean = !invalid && !active_write && !kept;
+  assign drop = c2_q.valid && !c2_q.cancel && c2_q.lost && clean;
 
   always_comb begin
     update = '0;
@@ -131,17 +136,14 @@ module ewh_scrub
     late_next.outcome = ScrubFree;
 
     if (c2_q.valid && !c2_q.cancel && !invalid) begin
-      if (c2_q.lost && clean) begin
+      if (drop) begin
         // the home node holds the line, so it is dropped rather than poisoned
-        if (probe_i.read != '0) begin
-          late_next.outcome = ScrubHold;
-        end else begin
-          update.valid = 1'b1;
-          update.set = c2_q.set;
-          update.way = c2_q.way;
-          update.state_write = 1'b1;
-          update.state = MesiI;
-        end
+        update.valid = 1'b1;
+        update.set = c2_q.set;
+        update.way = c2_q.way;
+        update.state_write = 1'b1;
+        update.state = MesiI;
+        update.read_clear = probe_i.read;
       end else if (!(c2_q.lost && active_write)) begin
         late_next.read = 1'b1;
         early_access.valid = 1'b1;
@@ -153,6 +155,34 @@ module ewh_scrub
   end
 
   assign ctrl_update_o = update;
+
+  // A clean line has no W bit, so its holders are the threads with R. The abort is registered
+  // like the other error aborts, and a thread that commits or aborts in this cycle drops it by
+  // its epoch or by being inactive.
+  abort_req_t [NumThreads-1:0] abort_d;
+  abort_req_t [NumThreads-1:0] abort_q;
+
+  always_comb begin
+    abort_d = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (drop && probe_i.read[thread] && tx_state_i[thread].active) begin
+        abort_d[thread].valid = 1'b1;
+        abort_d[thread].cause = CauseError;
+        abort_d[thread].line = c2_q.line;
+        abort_d[thread].epoch = tx_state_i[thread].epoch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= abort_d;
+    end
+  end
+
+  assign abort_o = abort_q;
 
   // C3: correct both words and write them back
   logic [WordsPerChunk-1:0] found;
@@ -256,6 +286,7 @@ module ewh_scrub
       c1_d.set = op_i.set;
       c1_d.way = op_i.way;
       c1_d.chunk = op_i.chunk;
+      c1_d.line = op_i.line;
     end
   end
 
@@ -283,8 +314,28 @@ module ewh_scrub
 
   // state changes only from C2, and only the invalidation of a clean line
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctrl_update_o.valid |-> c2_q.valid && c2_q.lost && clean &&
-                                           probe_i.read == '0 && !ctrl_update_o.tag_write);
+                   ctrl_update_o.valid |-> drop && !ctrl_update_o.tag_write &&
+                                           ctrl_update_o.state == MesiI);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drop |-> ctrl_update_o.valid && !early_access.valid);
+
+  // every active holder of a dropped line aborts in the next cycle, and no other thread
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_abort_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     drop && probe_i.read[thread] && tx_state_i[thread].active |=>
+                     abort_o[thread].valid && abort_o[thread].cause == CauseError &&
+                     abort_o[thread].line == $past(c2_q.line) &&
+                     abort_o[thread].epoch == $past(tx_state_i[thread].epoch));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     abort_o[thread].valid |-> $past(drop && probe_i.read[thread] &&
+                                                     tx_state_i[thread].active));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     abort_o[thread].valid || abort_o[thread] == '0);
+  end
+
+  // a pass never waits on an R bit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_o.valid |-> done_o.outcome != ScrubHold);
 
   // the two macro slots keep every install off the row between the read and the write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
