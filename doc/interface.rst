@@ -625,12 +625,12 @@ again.
 
 A data scrub addresses its row by set and way, not by tag. It reads the
 state, R and W bits of that way directly, so a tag error in the set does not
-hold it back. It makes no ownership or conflict check, so it never aborts a
-transaction, is never refused, sends no request to the home node and never
-sets or clears an R or W bit, whatever the R and W bits of the line are. It
-reads both words of the row, corrects them and, when either had an error,
-writes them back with a clean code, unless the line's state calls for another
-outcome below. A scrub raises no error report of its own.
+hold it back. It makes no ownership or conflict check, so it is never
+refused, uses no refusal budget, sends no request to the home node and never
+sets an R or W bit, whatever the R and W bits of the line are. It reads both
+words of the row, corrects them and, when either had an error, writes them
+back with a clean code, unless the line's state calls for another outcome
+below. A scrub raises no error report of its own.
 
 .. list-table::
    :header-rows: 1
@@ -644,9 +644,9 @@ outcome below. A scrub raises no error report of its own.
      - nothing
    * - clean (S, or E with no W bit)
      - row corrected
-     - line invalidated with nothing written, once no thread holds an R
-       bit on it; the next load refetches the line from the home node, so
-       no data is lost
+     - line invalidated with nothing written, and every active transaction
+       with an R bit on it aborts; the next load refetches the line from the
+       home node, so no data is lost
    * - M with no W bit, or with the W bit of a thread that is draining a
        committed transaction
      - row corrected
@@ -659,10 +659,16 @@ outcome below. A scrub raises no error report of its own.
 
 When a scrub of a clean line finds an uncorrectable word that its reports
 did not show (a second bit failed after a correctable report), it writes
-nothing and stays queued, and its next pass invalidates the line. A clean
-line on which a thread holds an R bit is invalidated only after that bit has
-been cleared by the thread's commit or abort, and its scrub waits in the
-queue until then without delaying any other scrub.
+nothing and stays queued, and its next pass invalidates the line.
+
+The invalidation of a clean line is the only case in which a scrub aborts a
+transaction. Every thread whose transaction has its R bit on the line in
+cycle s, the scrub's read of the state, aborts with ``CauseError`` and the
+line address, under both conflict policies. A clean line has no W bit. The
+abort follows the rules of section Aborts with cycle s as its decision
+cycle, so the abort cycle is s+1. A thread whose outer COMMIT reaches its
+commit point in cycle s or earlier counts as committed and does not abort.
+The R bits of the line are cleared with the invalidation.
 
 A fill that installs a line into a way drops every queued data scrub of that
 set and way, and the reports of the old line that are still on their way to
@@ -678,8 +684,8 @@ macro (section Load port ready). For a report raised in cycle r (r = t+4 for
 a load accepted in cycle t), the row is rewritten, or the line invalidated,
 no later than cycle r+5+``ReserveWait`` when no other data scrub is queued,
 and no later than cycle r+15+3 × ``ReserveWait`` in any case, except for a
-scrub that waits for an R bit or needs a second pass. A load accepted after
-that cycle no longer finds the error.
+scrub that needs a second pass. A load accepted after that cycle no longer
+finds the error.
 
 Not yet built:
 
@@ -2085,7 +2091,9 @@ a dirty line without a W bit of an active transaction keeps its place with
 the lost word poisoned, and a line with a W bit of an active transaction is
 left to that transaction, whose abort invalidates it. The home node then
 holds the data from before the transaction (WriteClean rule). A data scrub
-aborts no transaction itself.
+that invalidates a clean line also aborts every active transaction with an R
+bit on it, for example one that read another word of the line after the
+error was found.
 
 A tag whose three copies are all uncorrectable has lost its line address.
 The tag scrub then invalidates the way and aborts every active transaction

@@ -375,14 +375,14 @@ macro read, so a report is never older than that.
 
 Each of the 3 data entries holds the set, way, chunk, the line of the report
 and four flags: lost (an uncorrectable word is known), busy (handed to
-ewh_scrub), held (waiting for an R bit to clear) and stale (an install met
-the entry while it was busy). A report whose set, way and chunk match an
-entry is merged, and an uncorrectable report sets lost on an entry that is
-not busy. Of the reports that match no entry, the one of lowest index is
-written into the lowest free entry. Reports are compared with each other
-only through that one write, so a second new report of the same row in the
-same cycle is dropped. The fourth entry takes the tag-scrub input and
-presents it on the tag-scrub output, both tied off at the top.
+ewh_scrub), held (a hold outcome, which ewh_scrub no longer returns) and
+stale (an install met the entry while it was busy). A report whose set, way
+and chunk match an entry is merged, and an uncorrectable report sets lost on
+an entry that is not busy. Of the reports that match no entry, the one of
+lowest index is written into the lowest free entry. Reports are compared
+with each other only through that one write, so a second new report of the
+same row in the same cycle is dropped. The fourth entry takes the tag-scrub
+input and presents it on the tag-scrub output, both tied off at the top.
 
 A fill install (a control update with ``tag_write`` set) drops every entry
 of its set and way that is not busy and marks a busy one stale. Reports of
@@ -413,8 +413,9 @@ t          request, grant; the entry is marked busy. An install of the same
 C1 (t+1)   no array access. An install of the same set and way in this
            cycle cancels the operation
 C2 (t+2)   state, R and W bits of the way read from the state flops;
-           decision, invalidation of a clean line with a known lost word,
-           or macro read of the row (first slot)
+           decision, invalidation of a clean line with a known lost word
+           and abort requests of its active R holders, or macro read of
+           the row (first slot)
 C3 (t+3)   both words decoded; the corrected row, with each uncorrectable
            word poisoned, is written back in the second slot when the
            decision of C2 allows it and a syndrome was nonzero; the outcome
@@ -431,9 +432,9 @@ thread that is not draining.
 State in C2                 Lost word known     Otherwise
 ==========================  ==================  ============================
 invalid, or cancelled       done                done
-clean, no R bit             invalidate, done    read; in C3 write, or again
-                                                when a word is uncorrectable
-clean, an R bit             held                as above
+clean                       invalidate, abort   read; in C3 write, or again
+                            the active R        when a word is uncorrectable
+                            holders, done
 kept                        read; in C3 write   read; in C3 write
 left                        done                read; in C3 write, or done
                                                 when a word is uncorrectable
@@ -441,8 +442,13 @@ left                        done                read; in C3 write, or done
 
 "Again" sets lost and returns the entry to the queue, whose next pass
 invalidates the line. The invalidation is a state update in C2 like any
-other agent's (state I, no R or W change), so the load pipes and the
-control lookups see it through the usual clash and bypass paths.
+other agent's (state I, the R bits of the way cleared, no W change), so the
+load pipes and the control lookups see it through the usual clash and bypass
+paths. Its abort requests (``abort_o``, source ``SourceScrub``) are
+registered in C2 with each thread's epoch of that cycle and reach the
+managers in C3. A thread that commits or aborts in C2 is no longer active in
+C3, or has a new epoch, so its request is dropped. The scrub reads no
+``committing`` input.
 
 The write in C3 cannot meet another writer of the row. A fill install writes
 its tag and state in its C2 and its data in C3 and claims all four macros of
@@ -936,6 +942,8 @@ The decision and abort cycles of each source can be found on these signals
        error
    * - ``u_mshr.abort_o[t].valid``
      - Cancel acceptance + 1, or the fill's request
+   * - ``u_scrub.abort_o[t].valid``
+     - the scrub's state read + 1 (its C3)
    * - ``g_thread[t].u_store_buffer.abort_o.valid``
      - device-store acceptance + 1
    * - ``g_thread[t].u_tx_mgr.interrupt_q``

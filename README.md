@@ -133,7 +133,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 
 | issue | reason |
 | --- | --- |
-| Error protection is only partly built | The codes, their storage, correction where a word is used, poison, the error registers, the data scrub and the aborts of every holder of a line with an uncorrectable word are built. Tag scrubs, the retired-way table, the replay or retry of an operation on a tag error and the loss of all three tag copies are not. A tag error is reported, but the lookup still compares the raw tag, so a single-bit tag error can make a lookup miss or hit another line. A data scrub that finds an uncorrectable word of a clean line on which a transaction holds R waits for that transaction to end, and aborts no transaction itself. ERR_STATUS never sets FATAL or RETIRE_FULL. The pipeline model carries the data scrub but not the tag scrub or the retire operation. The data scrub is a fourth control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. |
+| Error protection is only partly built | The codes, their storage, correction where a word is used, poison, the error registers, the data scrub and the aborts of every holder of a line with an uncorrectable word are built. Tag scrubs, the retired-way table, the replay or retry of an operation on a tag error and the loss of all three tag copies are not. A tag error is reported, but the lookup still compares the raw tag, so a single-bit tag error can make a lookup miss or hit another line. A data scrub that invalidates a clean line with a lost word aborts the transactions with R on it, but the pipeline model still holds such a scrub until the R bit clears (doc/models.rst). ERR_STATUS never sets FATAL or RETIRE_FULL. The pipeline model carries the data scrub but not the tag scrub or the retire operation. The data scrub is a fourth control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. |
 | Random error runs flip data bits only, and count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, with the scoreboard unchanged. Tag flips and stuck bits are not used at random, because tag scrubs and the retiring of ways are not built. The runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made, not an exact count. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
