@@ -1498,11 +1498,11 @@ The home node must keep the poison bits with the data it stores, and return
 them with the fill of every later request. It must clear a word's poison only
 when that word is written unpoisoned.
 
-Not yet built:
-
-* A snoop of a clean line with an uncorrectable word answers as for an
-  invalid line (no data) because clean data is never sent, and the line
-  keeps its state in this cache until a load finds the word.
+A snoop of a clean line reads none of its words, because clean data is never
+sent, so an uncorrectable word of a clean line never reaches a snoop answer.
+The snoop answers as for any clean line, and the line keeps its state until
+a load, the drain or a scrub finds the word. A cache that answers SnpShared
+stays a sharer, so a later writer's SnpUnique still invalidates the line.
 
 Snoop answers
 ~~~~~~~~~~~~~
