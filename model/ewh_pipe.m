@@ -519,6 +519,7 @@ var
   activeW: boolean;
   writeMerge: boolean;
   causeBefore: array[Thread] of boolean;
+  scrubAborts: array[Thread] of boolean;
   rBefore: array[Thread] of boolean;
   wBefore: array[Thread] of boolean;
 begin
@@ -577,12 +578,15 @@ begin
   scrubAgain := false;
   ClearScrubLate(sc3Next);
   causeBefore := cause;
+  for t: Thread do
+    scrubAborts[t] := false;
+  end;
   rBefore := way.r;
   wBefore := way.w;
 
   -- Scrub C2: the way's state, R and W bits read from the flops, then the
-  -- invalidation of a clean line with a known lost word, a hold while an R
-  -- bit is on it, or the read of the row
+  -- invalidation of a clean line with a known lost word, which aborts every
+  -- active thread with R on it, or the read of the row
   if sc2.valid then
     alias op: sc2 do
       sc3Next.valid := true;
@@ -598,10 +602,12 @@ begin
           error "scrub applied an error found before an install of its way";
         end;
         if op.lost & sc3Next.clean then
-          if exists t: Thread do way.r[t] end then
-            sc3Next.hold := true;
-          else
-            scrubInvalidate := true;
+          scrubInvalidate := true;
+          for t: Thread do
+            if way.r[t] & tx[t] = Active & !committing[t] then
+              cause[t] := true;
+              scrubAborts[t] := true;
+            end;
           end;
         elsif !(op.lost & activeW) then
           sc3Next.read := true;
@@ -625,8 +631,10 @@ begin
     scrubWrite := sc3.read & sc3.err != Good & (!lostWord | sc3.kept);
     scrubAgain := lostWord & sc3.clean;
   end;
-  if cause != causeBefore then
-    error "scrub aborted a transaction";
+  for t: Thread do
+    if cause[t] != causeBefore[t] & !scrubAborts[t] then
+      error "scrub aborted a transaction that holds no R on a dropped line";
+    end;
   end;
 
   -- age compares of C1 and K1, registered for the decision of the next cycle
@@ -1005,6 +1013,9 @@ begin
       error "write set invalidated by a scrub";
     end;
     way.state := I;
+    for t: Thread do
+      way.r[t] := false;
+    end;
     scrubbedOut[way.tag] := true;
     undefine way.data;
     RowGone();
@@ -1024,7 +1035,8 @@ begin
       way.data.line := sc3.line;
     end;
   end;
-  if way.r != rBefore | way.w != wBefore then
+  -- only the drop of a clean line clears its R bits, whose holders abort
+  if (way.r != rBefore & !scrubInvalidate) | way.w != wBefore then
     error "scrub changed an R or W bit";
   end;
 

@@ -758,6 +758,7 @@ module ewh_l1d
       .probe_i(scrub_probe),
       .install_i(ctrl_update),
       .tx_state_i(tx_state),
+      .committing_i(tx_committing),
       .ctrl_update_o(agent_update[AgentScrub]),
       .access_o(agent_access[AgentScrub]),
       .macro_rdata_i(macro_rdata),

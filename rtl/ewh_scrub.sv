@@ -12,29 +12,30 @@ module ewh_scrub
 
     // verilator lint_off UNUSEDSIGNAL
     // the row is named by set, way and chunk, the holders' aborts by line
-    input  scrub_op_t                  op_i,
+    input  scrub_op_t                    op_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       op_lost_i,
+    input  logic                         op_lost_i,
     input  logic        [EntryWidth-1:0] op_entry_i,
-    output logic                       take_o,
-    output scrub_done_t                done_o,
+    output logic                         take_o,
+    output scrub_done_t                  done_o,
 
     output ctrl_req_t ctrl_req_o,
     input  logic      ctrl_gnt_i,
 
-    output set_t           probe_set_o,
-    output way_t           probe_way_o,
+    output set_t                            probe_set_o,
+    output way_t                            probe_way_o,
     // verilator lint_off UNUSEDSIGNAL
     // the state, R and W bits are read
-    input  lookup_result_t probe_i,
-    input  state_update_t  install_i,
+    input  lookup_result_t                  probe_i,
+    input  state_update_t                   install_i,
     input  tx_state_t      [NumThreads-1:0] tx_state_i,
+    input  logic           [NumThreads-1:0] committing_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output state_update_t                               ctrl_update_o,
-    output line_access_t                                access_o,
-    input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
-    input  chunk_meta_t    [Macros-1:0]                 macro_rmeta_i,
+    output state_update_t                              ctrl_update_o,
+    output line_access_t                               access_o,
+    input  logic          [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t   [Macros-1:0]                 macro_rmeta_i,
 
     output abort_req_t [NumThreads-1:0] abort_o
 );
@@ -77,10 +78,10 @@ module ewh_scrub
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  op_t c1_q;
-  op_t c2_q;
+  op_t   c1_q;
+  op_t   c2_q;
   late_t c3_q;
-  logic busy;
+  logic  busy;
 
   // request, one operation in flight
   assign busy = c1_q.valid || c2_q.valid || c3_q.valid;
@@ -157,18 +158,18 @@ module ewh_scrub
   assign ctrl_update_o = update;
 
   // A clean line has no W bit, so its holders are the threads with R. The abort is registered
-  // like the other error aborts, and a thread that commits or aborts in this cycle drops it by
-  // its epoch or by being inactive.
+  // like the other error aborts. A thread at its commit point in this cycle counts as committed,
+  // and one that aborts in this cycle drops the request by its epoch.
   abort_req_t [NumThreads-1:0] abort_d;
   abort_req_t [NumThreads-1:0] abort_q;
 
   always_comb begin
     abort_d = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if (drop && probe_i.read[thread] && tx_state_i[thread].active) begin
+      if (drop && probe_i.read[thread] && tx_state_i[thread].active && !committing_i[thread]) begin
         abort_d[thread].valid = 1'b1;
         abort_d[thread].cause = CauseError;
-        abort_d[thread].line = c2_q.line;
+        abort_d[thread].line  = c2_q.line;
         abort_d[thread].epoch = tx_state_i[thread].epoch;
       end
     end
@@ -202,8 +203,9 @@ module ewh_scrub
     word_meta_t meta;
 
     assign meta = macro_rmeta_i[row_macro(c3_q.set, c3_q.chunk)][word];
-    assign raw = {meta.poison,
-                  macro_rdata_i[row_macro(c3_q.set, c3_q.chunk)][WordWidth*word+:WordWidth]};
+    assign raw = {
+      meta.poison, macro_rdata_i[row_macro(c3_q.set, c3_q.chunk)][WordWidth*word+:WordWidth]
+    };
 
     ewh_secded_dec #(
         .PayloadWidth(DataPayloadWidth),
@@ -322,13 +324,17 @@ module ewh_scrub
   // every active holder of a dropped line aborts in the next cycle, and no other thread
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_abort_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     drop && probe_i.read[thread] && tx_state_i[thread].active |=>
+                     drop && probe_i.read[thread] && tx_state_i[thread].active &&
+                     !committing_i[thread] |=>
                      abort_o[thread].valid && abort_o[thread].cause == CauseError &&
-                     abort_o[thread].line == $past(c2_q.line) &&
-                     abort_o[thread].epoch == $past(tx_state_i[thread].epoch));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     abort_o[thread].valid |-> $past(drop && probe_i.read[thread] &&
-                                                     tx_state_i[thread].active));
+                     abort_o[thread].line == $past(
+        c2_q.line
+    ) && abort_o[thread].epoch == $past(
+        tx_state_i[thread].epoch
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o[thread].valid |-> $past(
+        drop && probe_i.read[thread] && tx_state_i[thread].active && !committing_i[thread]
+    ));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      abort_o[thread].valid || abort_o[thread] == '0);
   end
@@ -338,8 +344,9 @@ module ewh_scrub
                    done_o.valid |-> done_o.outcome != ScrubHold);
 
   // the two macro slots keep every install off the row between the read and the write
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c3_q.valid && c3_q.read |-> !installs(install_i, c3_q.set, c3_q.way));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c3_q.valid && c3_q.read |-> !installs(
+      install_i, c3_q.set, c3_q.way
+  ));
 
   // outputs merged by OR at the top are zero while not valid
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_o.valid || access_o == '0);

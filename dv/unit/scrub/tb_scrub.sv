@@ -22,6 +22,7 @@ module tb_scrub;
   lookup_result_t way_state;
   state_update_t install;
   tx_state_t [NumThreads-1:0] tx_state;
+  logic [NumThreads-1:0] committing;
   logic [Macros-1:0][ChunkWidth-1:0] macro_rdata;
   chunk_meta_t [Macros-1:0] macro_rmeta;
 
@@ -72,6 +73,7 @@ module tb_scrub;
       .probe_i(probe),
       .install_i(install),
       .tx_state_i(tx_state),
+      .committing_i(committing),
       .ctrl_update_o(update),
       .access_o(access),
       .macro_rdata_i(macro_rdata),
@@ -103,6 +105,7 @@ module tb_scrub;
     logic [NumThreads-1:0] write;
     logic [NumThreads-1:0] active;
     logic [NumThreads-1:0] draining;
+    logic [NumThreads-1:0] committing;
     bit                    lost;
     bit                    cancel;
     data_e                 data;
@@ -130,7 +133,8 @@ module tb_scrub;
     clean = !active_write && item.write == '0 && item.state inside {MesiS, MesiE};
     if (item.lost && clean) begin
       result.invalidate = 1'b1;
-      result.aborts = item.read & item.active;
+      // a thread at its commit point counts as committed
+      result.aborts = item.read & item.active & ~item.committing;
       return result;
     end
     if (item.lost && active_write) return result;
@@ -218,6 +222,7 @@ module tb_scrub;
     way_state.state = item.state;
     way_state.read = item.read;
     way_state.write = item.write;
+    committing = item.committing;
     for (int thread = 0; thread < NumThreads; thread++) begin
       tx_state[thread] = '0;
       tx_state[thread].active = item.active[thread];
@@ -343,6 +348,7 @@ module tb_scrub;
     item.lost = lost;
     item.cancel = cancel;
     item.data = data;
+    item.committing = '0;
     return item;
   endfunction
 
@@ -360,6 +366,7 @@ module tb_scrub;
     way_state = '0;
     install = '0;
     tx_state = '0;
+    committing = '0;
     macro_rdata = '0;
     macro_rmeta = '0;
 
@@ -376,6 +383,9 @@ module tb_scrub;
     run_case(item_of(MesiS, 2'b00, 2'b00, 2'b11, 2'b00, 1, 0, DataDouble), "S, no R");
     run_case(item_of(MesiE, 2'b11, 2'b00, 2'b11, 2'b00, 1, 1, DataDouble),
              "E, both R, cancelled by an install");
+    item = item_of(MesiS, 2'b11, 2'b00, 2'b11, 2'b00, 1, 0, DataDouble);
+    item.committing = 2'b10;
+    run_case(item, "S, both R, thread 1 at its commit point");
     finish_group("clean line with a known lost word", errors_before);
 
     // lines that are not clean keep their holders
@@ -408,6 +418,7 @@ module tb_scrub;
                 item = item_of(mesi_e'(state), 2'(read), 2'(write), 2'(active),
                                2'(write) & ~2'(active), bit'(lost), bit'($urandom_range(9) == 0),
                                data_e'(data));
+                item.committing = 2'(active) & 2'($urandom_range(3));
                 run_case(item, $sformatf("state %0d R %b W %b active %b lost %0d data %0d",
                                          state, item.read, item.write, item.active, lost, data));
               end
