@@ -53,9 +53,9 @@ Target                Model           Checks
                                       writes, loads and aborts: no value read
                                       before an install written back (DR-38),
                                       no dirty or W line dropped, R and W
-                                      untouched, no abort, a held scrub waits
-                                      for an R bit, and the checks of
-                                      ``pipe-local``
+                                      untouched except by the drop of a clean
+                                      line, whose active R holders alone
+                                      abort, and the checks of ``pipe-local``
 ``pipe-scrub-fault``  ``ewh_pipe.m``  ``pipe-scrub`` without the install's
                                       cancel of a scrub, which must stop at the
                                       DR-38 check
@@ -100,10 +100,10 @@ Run                   Configuration                                   States    
 ``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
                       interrupts other than the capacity abort, no
                       partial chunks
-``pipe-scrub``        as ``pipe-kept-local`` without kept lines,      1,417,538   17,791,571   152 s   passed
+``pipe-scrub``        as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   303 s   passed
                       with one row's bit flips and the data scrub,
                       transactions of thread 0 only
-``pipe-scrub-fault``  as ``pipe-scrub`` without the install's         98,168      713,345      5 s     fault
+``pipe-scrub-fault``  as ``pipe-scrub`` without the install's         103,157     729,944      6 s     fault
                       cancel                                                                           found
 ====================  ==============================================  ==========  ===========  ======  ======
 
@@ -112,7 +112,10 @@ met, ``pipe-scrub-fault`` stops at its planted fault, and ``make model``
 exits with status 0 after about 1,090 seconds, compilation included. The
 earlier figures of the same runs, at a load average of 5 to 13, were 10 s,
 44 s, 69 s, 89 s, 54 s, 11 s and 89 s in the order of the table, with the
-same state counts. Before
+same state counts. The ``pipe-scrub`` and ``pipe-scrub-fault`` figures were
+taken with 4 verifier threads at a load average of 22 to 25, after the drop
+of a clean line began to abort its R holders, and ``pipe-scrub`` passes the
+default limit of 300 s only on a machine with fewer other jobs. Before
 decision 23 the same runs took at most 111 s at a load average of 8 to 20.
 At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
 took 127 s. The message model's runs include the rule
@@ -1218,18 +1221,21 @@ grant      entry marked busy, its lost flag taken; an install in this cycle
            cancels the scrub
 C1         an install in this cycle cancels the scrub
 C2         state, R and W bits of the way read from the flops; a clean line
-           (S, or E without W) with a known lost word is invalidated when no
-           R bit is on it and held otherwise; the row is read unless the word
+           (S, or E without W) with a known lost word is invalidated with its
+           R bits cleared, and every thread with R on it that is active and
+           not at its commit point aborts with cause error; the row is read
+           unless the word
            is known lost and the line is clean or has the W bit of an active
            transaction
 C3         the row written back corrected, an uncorrectable word poisoned,
            when a syndrome was nonzero and no word was lost or the line was
            kept (M, or W of a draining thread) in C2; a lost word of a clean
-           line sends the entry round again with lost set; the outcome frees,
-           holds or keeps the entry
+           line sends the entry round again with lost set; the outcome frees
+           or keeps the entry
 =========  ====================================================================
 
-A commit or abort of either thread lets every held entry go. An install
+No pass holds its entry on an R bit any more, so the held flag of the queue
+is never set in this run. An install
 drops the entry when it is not busy and marks it stale when it is, and a
 stale entry is dropped at the end of its pass. The slots of the control
 port are kept as follows: no install comes in the scrub's C2 or C3, no load

@@ -2003,8 +2003,11 @@ cover "clean line invalidated by a scrub"
   (sc2.valid & !sc2.cancel & sc2.lost & (way.state = S | way.state = E) &
    !(exists t: Thread do way.w[t] | way.r[t] end));
 
-cover "scrub held by an R bit"
-  Scrub = 0 | (scrubEntry.valid & scrubEntry.held);
+cover "clean line dropped under an active R holder"
+  Scrub = 0 |
+  (sc2.valid & !sc2.cancel & sc2.lost & (way.state = S | way.state = E) &
+   !(exists t: Thread do way.w[t] end) &
+   exists t: Thread do way.r[t] & tx[t] = Active end);
 
 cover "second pass of a scrub"
   Scrub = 0 | (sc3.valid & sc3.read & sc3.err = Lost & sc3.clean);
