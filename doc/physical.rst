@@ -1231,6 +1231,16 @@ after 4.4 minutes and was killed by the kernel's out-of-memory handler at
 10.0 GB, 17 minutes into the step, while test builds and a synthesis ran on
 the same machine. So this run gives no routed result either.
 
+A fourth layout, of the store buffer of f120b70 (unchanged since 00fc282),
+ran with the same settings: 32,239 cells, global routing with no overflow
+(37 % of M2 and 36 % of M3 used) and +4.9 ps of setup slack at WC after
+global routing, with no hold violation. The detailed router again reported
+no violation at 10 % and 20 % of its first iteration, but its memory grew
+from 3.8 GB to 7.4 GB between those two points, and the kernel's
+out-of-memory handler killed it at 8.9 GB, 44 minutes into the step, while
+top-level test builds ran beside it. The store buffer's layout is therefore
+a miss, with global routing as its best result.
+
 The two earlier attempts are recorded as a miss. Both attempts were stopped by hand in detailed routing to free
 memory for test runs, so the timing log that make layouts reads was never
 written. The layout of 021d6db ran with ``NUM_CORES=4`` on a machine shared
@@ -1279,7 +1289,8 @@ The units below were not laid out on commit 9afa7e3.
      - Not laid out on this RTL. The reduced ewh_tag_array layout of
        5dc2594 left no result.
    * - ewh_store_buffer
-     - Missed after two attempts (above).
+     - Missed after four attempts (above). Best result: global routing with
+       no overflow and +4.9 ps of setup slack at WC (f120b70).
 
 The ewh_fabric layout of 9afa7e3 stopped in IO placement. The unit has
 2,500 ports, and at 40 % utilization its die (59.8 µm square) offers 2,428
