@@ -7,6 +7,9 @@ const
   Keep: 1;
   Interrupts: 1;
   Scrub: 0;
+  Tags: 0;
+  ScrubBound: 11;
+  RetireBound: 12;
 
 type
   Thread: 0..1;
@@ -23,7 +26,9 @@ type
   -- limit. Older 0 is requester wins, which keeps no tracker and no ages.
   -- Keep 0 leaves out the lines kept for a winner's retry, and Interrupts 0
   -- the interrupts of the local run. Scrub 1 adds bit flips in one row of
-  -- the way, and the data scrub, to the local run.
+  -- the way, and the data scrub, to the local run. Tags 1 adds errors in
+  -- the way's tag copies and the tag scrub, and Tags 2 also the retire
+  -- operation.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -40,6 +45,16 @@ type
 
   -- the way's row: clean, a single-bit error, or an uncorrectable word
   RowError: enum {Good, Flip, Lost};
+
+  -- tag copies of load port 0, load port 1 and the control port
+  Copy: 0..2;
+
+  -- raw is the line that the stored tag of a copy in error matches, and is
+  -- undefined when it matches neither
+  TagCopy: record
+    err: RowError;
+    raw: Line;
+  end;
 
   -- ghost contents of the way: committed data or the speculative data of a
   -- thread, and in the scrub run the line that the row was written for
@@ -72,6 +87,7 @@ type
     older: boolean;
     allowed: boolean;
     other: boolean;
+    tagError: boolean;
   end;
 
   -- age[t] is the live order of a snoop's requester against thread t
@@ -92,6 +108,7 @@ type
     older: array[Thread] of boolean;
     allowed: boolean;
     miss: boolean;
+    tagError: boolean;
   end;
 
   -- The scrub queue's entry of the row, and the scrub from its grant to C2
@@ -125,6 +142,32 @@ type
     err: RowError;
     poison: boolean;
     fresh: boolean;
+  end;
+
+  -- The queue's tag entry of the way, and the tag scrub or retire operation
+  -- in flight. The stage is the one that the operation is in for the
+  -- cycle. err and line are the registered decode of the last copy read,
+  -- and outcome is the retire's decision of C2, which the queue takes in C3.
+  -- age counts the cycles since the entry was written.
+  TagEntry: record
+    valid: boolean;
+    busy: boolean;
+    retire: boolean;
+    age: 0..RetireBound;
+  end;
+
+  TagStage: enum {ReadC1, ReadC2, Hold0, Port0C1, Port0C2, Hold1, Port1C1, Port1C2,
+                  WriteGrant, WriteC1, WriteC2, RetireC1, RetireC2, RetireC3};
+  TagOutcome: enum {Retired, Again, Demoted};
+
+  TagOp: record
+    valid: boolean;
+    stage: TagStage;
+    retire: boolean;
+    cancel: boolean;
+    err: RowError;
+    line: Line;
+    outcome: TagOutcome;
   end;
 
   Miss: record
@@ -207,16 +250,38 @@ var
   sc2: ScrubOp;
   sc3: ScrubLate;
 
+  -- tag copies of the way, the queue's tag entry, one tag operation in
+  -- flight, the completed tag scrub that the queue remembers, and the
+  -- retired-way table's entry of the way
+  copies: array[Copy] of TagCopy;
+  tagEntry: TagEntry;
+  tg: TagOp;
+  remembered: boolean;
+  retired: boolean;
+
   -- ghosts
   dirty: boolean;
   consumed: array[Thread] of array[Line] of boolean;
   owned: array[Thread] of array[Line] of boolean;
   stale: array[Thread] of boolean;
   scrubbedOut: array[Line] of boolean;
+  flipSinceScrub: boolean;
+  loadRetry: array[Thread] of boolean;
+  snoopRetry: array[Line] of boolean;
 
 function Present(l: Line): boolean;
 begin
   return way.state != I & !isundefined(way.tag) & way.tag = l;
+end;
+
+-- the raw compare of a copy, which a port makes beside the check
+function CopyHit(c: array[Copy] of TagCopy; k: Copy; l: Line): boolean;
+begin
+  if c[k].err = Good then
+    return !isundefined(way.tag) & way.tag = l;
+  else
+    return !isundefined(c[k].raw) & c[k].raw = l;
+  end;
 end;
 
 function Other(t: Thread): Thread;
@@ -294,6 +359,26 @@ procedure ClearScrubLate(var op: ScrubLate);
 begin
   undefine op;
   op.valid := false;
+end;
+
+procedure ClearTagOp(var op: TagOp);
+begin
+  undefine op;
+  op.valid := false;
+end;
+
+procedure ClearTagEntry(var e: TagEntry);
+begin
+  undefine e;
+  e.valid := false;
+end;
+
+procedure TagsWritten();
+begin
+  for k: Copy do
+    undefine copies[k];
+    copies[k].err := Good;
+  end;
 end;
 
 procedure RowWritten();
@@ -461,6 +546,47 @@ begin
   end;
 end;
 
+-- A committed drain holds W on the way until its end.
+function DrainHolds(): boolean;
+begin
+  return exists t: Thread do way.w[t] & tx[t] = Committed end;
+end;
+
+function TagIn(s: TagStage): boolean;
+begin
+  return tg.valid & tg.stage = s;
+end;
+
+-- The queue presents its tag entry, which is granted in the cycle it is
+-- presented. A retire claims the line's macros, so it waits for the second
+-- slot of a read-merge-write granted in the cycle before, and for a
+-- committed drain of the way to end.
+function TagReady(): boolean;
+begin
+  return Tags >= 1 & tagEntry.valid & !tagEntry.busy &
+         (tagEntry.retire ->
+          (!DrainHolds() & !(k1.valid & !k1.snoop & !k1.own & k1.partial)));
+end;
+
+-- the read grant, or the write pass granted in its request cycle
+function CtlFree(): boolean;
+begin
+  return !TagReady() & !TagIn(WriteGrant);
+end;
+
+-- no install in the C2 of a tag pass on the control port
+function FillFree(): boolean;
+begin
+  return !TagIn(ReadC2) & !TagIn(WriteC2) & !TagIn(RetireC2);
+end;
+
+-- a pass that reads load port 0's copy holds that port's ready low in the
+-- cycle before it takes the lookup
+function LoadReady(): boolean;
+begin
+  return !TagIn(Hold0);
+end;
+
 -- one clock edge
 
 procedure Clock(ev: Event; abortIn: AbortIn);
@@ -521,6 +647,20 @@ var
   causeBefore: array[Thread] of boolean;
   rBefore: array[Thread] of boolean;
   wBefore: array[Thread] of boolean;
+  copiesBefore: array[Copy] of TagCopy;
+  tagGrant: boolean;
+  tagReport: boolean;
+  tagInterlock: boolean;
+  tagWrite: boolean;
+  tagDone: boolean;
+  tagNext: TagStage;
+  tagInvalidate: boolean;
+  captured: array[Copy] of TagCopy;
+  reportMerged: boolean;
+  retireNow: boolean;
+  writeBack: boolean;
+  fillWaits: boolean;
+  drainWait: boolean;
 begin
   txAccept := tx;
   before := tracker;
@@ -544,6 +684,17 @@ begin
   if !isundefined(way.tag) then
     tagRead := way.tag;
   end;
+  copiesBefore := copies;
+  tagGrant := TagReady();
+  drainWait := Tags = 2 & tagEntry.valid & !tagEntry.busy & tagEntry.retire & DrainHolds();
+  tagReport := false;
+  tagWrite := false;
+  tagDone := false;
+  undefine tagNext;
+  tagInvalidate := false;
+  retireNow := false;
+  writeBack := false;
+  fillWaits := false;
 
   for t: Thread do
     abortNow[t] := tx[t] = Active & abortReg[t];
@@ -629,6 +780,65 @@ begin
     error "scrub aborted a transaction";
   end;
 
+  -- Tag operation: the decode of a pass's C2, the write of all three
+  -- copies, and the retire's decision and state update in C2
+  if tg.valid then
+    alias op: tg do
+      switch op.stage
+      case ReadC2:
+        if way.state = I then
+          tagDone := true;
+        elsif op.err = Lost then
+          tagNext := Hold0;
+        else
+          tagNext := WriteGrant;
+        end;
+      case Port0C2:
+        tagNext := op.err = Lost ? Hold1 : WriteGrant;
+      case Port1C2:
+        if op.err = Lost then
+          error "tag lost in every copy";
+        end;
+        tagNext := WriteGrant;
+      case WriteC2:
+        if !op.cancel & way.state != I then
+          if way.tag != op.line then
+            error "tag scrub wrote back a tag read before an install";
+          end;
+          tagWrite := true;
+        end;
+        tagDone := true;
+      case RetireC2:
+        activeW := exists t: Thread do way.w[t] & tx[t] = Active & !committing[t] end;
+        writeBack := way.state = M & !activeW;
+        if exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end then
+          op.outcome := Again;
+        elsif way.state = I then
+          op.outcome := Retired;
+          retireNow := true;
+        elsif writeBack & op.err = Lost then
+          op.outcome := Demoted;
+          writeBack := false;
+        else
+          if op.err != Lost & way.tag != op.line then
+            error "retire flushed a line installed after its tag read";
+          end;
+          for t: Thread do
+            if (way.r[t] | way.w[t]) & tx[t] = Active & !committing[t] then
+              cause[t] := true;
+            end;
+          end;
+          tagInvalidate := true;
+          retireNow := true;
+          op.outcome := Retired;
+        end;
+        tagNext := RetireC3;
+      case RetireC3:
+        tagDone := true;
+      end;
+    end;
+  end;
+
   -- age compares of C1 and K1, registered for the decision of the next cycle
   for p: Port do
     loadQuery[p] := false;
@@ -670,16 +880,28 @@ begin
       snoopAt := op.line;
       snoopUnique := op.unique;
       snoopPresent := Present(op.line);
+      if Tags >= 1 then
+        snoopPresent := op.tagHit & way.state != I;
+      end;
       if fillNow then
         -- the fill takes the control port, and the snoop asks again
         snoopLine := false;
         Unpin(4, op.line, op.pinned);
+      elsif Tags >= 1 & op.tagError & way.state != I then
+        -- SnpRetry with no state change and no budget used
+        snoopLine := false;
+        Unpin(4, op.line, op.pinned);
+        tagReport := true;
+        snoopRetry[op.line] := true;
       elsif exists t: Thread do
               (tx[t] = Committed | committing[t]) & snoopPresent & way.w[t]
             end then
         -- SnpRetry for a committed drain, no budget used
         Unpin(4, op.line, op.pinned);
       else
+        if snoopPresent != Present(op.line) then
+          error "snoop looked up a wrong tag";
+        end;
         refused := false;
         beaten := false;
         for t: Thread do
@@ -716,6 +938,7 @@ begin
           -- SnpRefuse, a final answer
           Unpin(4, op.line, op.pinned);
           release[4][op.line] := true;
+          snoopRetry[op.line] := false;
         else
           for t: Thread do
             if tx[t] = Active & !committing[t] &
@@ -730,6 +953,7 @@ begin
           snoopAnswers := true;
           Unpin(4, op.line, op.pinned);
           release[4][op.line] := true;
+          snoopRetry[op.line] := false;
         end;
       end;
     end;
@@ -743,15 +967,24 @@ begin
         if !Live(op.thread, op.current, abortNow) then
           -- dropped, no response
           Unpin(op.thread, op.line, op.pinned);
-        elsif (snoopLine & snoopAt = op.line) | fillNow | scrubInvalidate |
+        elsif (snoopLine & snoopAt = op.line) | fillNow | scrubInvalidate | tagInvalidate |
+              (tagWrite & way.tag = op.line) |
               (k2.valid & !k2.snoop & k2.thread != op.thread & k2.line = op.line) |
               (k3.valid & !k3.miss & k3.thread != op.thread & k3.line = op.line) |
               KeptFrom(keptNow, op.thread, op.line) then
           -- replay, also for the other thread's store to the line in K2 or K3
           -- and on a line kept from the thread
           Unpin(op.thread, op.line, op.pinned);
+        elsif Tags >= 1 & op.tagError & way.state != I then
+          -- LoadReplay with no R bit, no miss and no abort
+          Unpin(op.thread, op.line, op.pinned);
+          tagReport := true;
+          loadRetry[op.thread] := true;
         else
           hit := op.tagHit & way.state != I;
+          if Tags >= 1 & !hit & Present(op.line) then
+            error "load missed a line that is present";
+          end;
           if hit then
             if way.tag != op.line then
               error "load hit with a stale tag";
@@ -802,6 +1035,7 @@ begin
               Unpin(op.thread, op.line, op.pinned);
               release[op.thread][op.line] := true;
               LetGo(u, op.line, WonByLoad);
+              loadRetry[op.thread] := false;
             end;
           else
             if !miss[op.line].valid then
@@ -813,6 +1047,7 @@ begin
             Unpin(op.thread, op.line, op.pinned);
             release[op.thread][op.line] := true;
             LetGo(u, op.line, WonByLoad);
+            loadRetry[op.thread] := false;
           end;
         end;
       end;
@@ -865,8 +1100,15 @@ begin
         -- dirty state the check could not see, and on a line kept from the
         -- thread
         Unpin(op.thread + 2, op.line, op.pinned);
+      elsif Tags >= 1 & op.tagError & way.state != I then
+        -- no state change and no data write, and the operation is retried
+        Unpin(op.thread + 2, op.line, op.pinned);
+        tagReport := true;
       else
         hit := op.tagHit & way.state != I;
+        if Tags >= 1 & hit != Present(op.line) then
+          error "store looked up a wrong tag";
+        end;
         if committing[u] then
           conflict := hit & way.w[u];
         else
@@ -1028,6 +1270,34 @@ begin
     error "scrub changed an R or W bit";
   end;
 
+  -- the tag scrub's write of all three copies, and the retire's flush and
+  -- invalidation in C2
+  if tagWrite then
+    TagsWritten();
+    flipSinceScrub := false;
+  end;
+  if tagInvalidate then
+    if writeBack & way.data.spec then
+      error "speculative data written back by a retire";
+    end;
+    if dirty & !writeBack then
+      error "committed data lost by a retire";
+    end;
+    way.state := I;
+    dirty := false;
+    undefine way.data;
+    for t: Thread do
+      way.r[t] := false;
+      way.w[t] := false;
+    end;
+  end;
+  if retireNow then
+    if !flipSinceScrub then
+      error "way retired without an error after its tag scrub";
+    end;
+    retired := true;
+  end;
+
   -- snoop state change in the decision cycle, a loser's W line answered as
   -- invalid and cleared at once
   if snoopAnswers & snoopPresent then
@@ -1056,7 +1326,12 @@ begin
   end;
 
   -- fill install, victim chosen now
-  if fillNow then
+  if fillNow & Tags >= 1 & copiesBefore[2].err != Good & way.state != I then
+    -- no install, and the line waits in its fill buffer
+    fillWaits := true;
+    tagReport := true;
+  end;
+  if fillNow & !fillWaits then
     alias m: miss[ev.line] do
       -- W never joins the other thread's read set on a line. The fill cannot
       -- be refused, so the younger of requester and holder aborts. A fill
@@ -1077,7 +1352,20 @@ begin
         end;
       end;
 
-      if !held then
+      if !held & retired then
+        -- The victim is another way of the set, which the model does not
+        -- follow. An R bit set there is kept as a signature bit.
+        if m.target = TxLoad & Live(m.thread, m.current, abortNow) &
+           tx[m.thread] = Active then
+          signature[m.thread][ev.line] := true;
+          newConsumed[m.thread][ev.line] := true;
+        end;
+        for t: Thread do
+          LetGo(t, ev.line, WonByFill);
+        end;
+        undefine m;
+        m.valid := false;
+      elsif !held then
         victim := way.state != I & way.tag != ev.line;
         keepR := Present(ev.line);
         if victim then
@@ -1091,8 +1379,11 @@ begin
         undefine way.data;
         way.data.spec := false;
         dirty := false;
+        installNow := true;
+        if Tags >= 1 then
+          TagsWritten();
+        end;
         if Scrub = 1 then
-          installNow := true;
           way.data.line := ev.line;
           scrubbedOut[ev.line] := false;
           RowWritten();
@@ -1309,6 +1600,116 @@ begin
     end;
   end;
 
+  -- The tag entry: the report, the end of the operation, the stage of the
+  -- next cycle with the reads of C1, the grant, then the install.
+  if Tags >= 1 then
+    -- An install cancels a tag scrub at any time from its read grant to the
+    -- C1 of its write pass (DR-38).
+    tagInterlock := installNow;
+
+    -- a report of the way is merged into the entry it holds
+    reportMerged := tagReport & tagEntry.valid;
+    if tg.valid then
+      if tagDone then
+        if tg.retire then
+          switch tg.outcome
+          case Retired:
+            ClearTagEntry(tagEntry);
+          case Again:
+            tagEntry.busy := false;
+            tagEntry.age := 0;
+            drainWait := true;
+          case Demoted:
+            tagEntry.busy := false;
+            tagEntry.retire := false;
+          end;
+        else
+          ClearTagEntry(tagEntry);
+          flipSinceScrub := false;
+          if Tags = 2 then
+            remembered := true;
+          end;
+        end;
+        ClearTagOp(tg);
+      else
+        if !isundefined(tagNext) then
+          tg.stage := tagNext;
+        else
+          switch tg.stage
+          case ReadC1:
+            tg.stage := ReadC2;
+          case Hold0:
+            tg.stage := Port0C1;
+          case Port0C1:
+            tg.stage := Port0C2;
+          case Hold1:
+            tg.stage := Port1C1;
+          case Port1C1:
+            tg.stage := Port1C2;
+          case WriteGrant:
+            tg.stage := WriteC1;
+          case WriteC1:
+            tg.stage := WriteC2;
+          case RetireC1:
+            tg.stage := RetireC2;
+          end;
+        end;
+        if tagInterlock & !tg.retire then
+          tg.cancel := true;
+        end;
+
+        -- A C1 read in the cycle of an install takes the new tag from the
+        -- update.
+        switch tg.stage
+        case ReadC2, RetireC2:
+          tg.err := installNow ? Good : copiesBefore[2].err;
+          undefine tg.line;
+          if tg.err != Lost then
+            tg.line := way.tag;
+          end;
+        case Port0C2, Port1C2:
+          tg.err := copiesBefore[tg.stage = Port0C2 ? 0 : 1].err;
+          undefine tg.line;
+          if tg.err != Lost then
+            tg.line := way.tag;
+          end;
+        end;
+      end;
+    end;
+    if tagGrant then
+      tg.valid := true;
+      tg.retire := tagEntry.retire;
+      tg.stage := tg.retire ? RetireC1 : ReadC1;
+      tg.cancel := !tg.retire & tagInterlock;
+      tagEntry.busy := true;
+    end;
+
+    -- The age counts every cycle except those in which a retire waits for a
+    -- committed drain, and starts again from the outcome of a retire that
+    -- met one.
+    if tagEntry.valid & !drainWait then
+      if tagEntry.age = (Tags = 2 ? RetireBound : ScrubBound) then
+        error "tag entry not done within the bound";
+      end;
+      tagEntry.age := tagEntry.age + 1;
+    end;
+
+    if tagReport & !reportMerged & !tagEntry.valid then
+      tagEntry.valid := true;
+      tagEntry.busy := false;
+      tagEntry.retire := Tags = 2 & remembered;
+      tagEntry.age := 0;
+    end;
+    if installNow & tagEntry.valid & !tagEntry.busy then
+      ClearTagEntry(tagEntry);
+    end;
+
+    -- the errors of an invalid way no longer count
+    if way.state = I then
+      TagsWritten();
+    end;
+  end;
+
   -- A transactional load or ownership lookup is not retried once its
   -- transaction has ended, so its line is let go.
   for t: Thread do
@@ -1336,12 +1737,22 @@ begin
   end;
 
   -- pipeline registers
+  -- a lookup in C1 in the cycle of a tag scrub's write takes the new
+  -- codeword from the update
+  captured := copiesBefore;
+  if tagWrite then
+    captured := copies;
+  end;
   -- a tag read in the cycle of a fill install of its set returns the old tag,
   -- so the operation replays
   for p: Port do
     c2[p] := c1[p];
     if c2[p].valid then
       c2[p].tagHit := !isundefined(tagRead) & tagRead = c2[p].line;
+      if Tags >= 1 then
+        c2[p].tagHit := CopyHit(captured, p, c2[p].line);
+        c2[p].tagError := captured[p].err != Good;
+      end;
       if fillNow then
         ClearLoad(c2[p]);
       end;
@@ -1352,6 +1763,10 @@ begin
   k2 := k1;
   if k2.valid & !k2.snoop then
     k2.tagHit := !isundefined(tagRead) & tagRead = k2.line;
+  end;
+  if k2.valid & Tags >= 1 then
+    k2.tagHit := CopyHit(captured, 2, k2.line);
+    k2.tagError := captured[2].err != Good;
   end;
   if k2.valid then
     if fillNow then
@@ -1595,6 +2010,18 @@ begin
   for l: Line do
     scrubbedOut[l] := false;
   end;
+  TagsWritten();
+  ClearTagEntry(tagEntry);
+  ClearTagOp(tg);
+  remembered := false;
+  retired := false;
+  flipSinceScrub := false;
+  for l: Line do
+    snoopRetry[l] := false;
+  end;
+  for t: Thread do
+    loadRetry[t] := false;
+  end;
 end;
 
 -- Each cycle takes at most one new event, or a load beside a store of the
@@ -1625,7 +2052,8 @@ ruleset a: AbortIn do
   ruleset t: Thread; l: Line; other: boolean; scrub: boolean do
     rule "load"
       a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !Overflows(t, l) &
-      (other -> Scrub = 1) & (other | RowFree()) & (scrub -> (other & ScrubReady()))
+      (other -> Scrub = 1) & (other | RowFree()) & (scrub -> (other & ScrubReady())) &
+      LoadReady()
     ==>
     var
       ev: Event;
@@ -1654,7 +2082,7 @@ ruleset a: AbortIn do
 
   ruleset l: Line; unique: boolean; position: Position do
     rule "snoop"
-      a = 2 & (!k1.valid | (k1.snoop & k1.line != l & unique)) & Scope != 0 &
+      a = 2 & (!k1.valid | (k1.snoop & k1.line != l & unique)) & Scope != 0 & CtlFree() &
       ((Older = 1 & position >= Nearest) | (Older = 0 & position = 0)) &
       (exists t: Thread do tx[t] = Active end) &
       (Present(l) | miss[l].valid | exists t: Thread do signature[t][l] end)
@@ -1679,7 +2107,7 @@ ruleset a: AbortIn do
       (a = 2 | (tx[a] = Active & !abortReg[a] & Scope != 1 & Interrupts = 1)) &
       miss[l].valid &
       (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end)) &
-      !sc2.valid & !sc3.valid & (scrub -> ScrubReady())
+      !sc2.valid & !sc3.valid & FillFree() & (scrub -> ScrubReady())
     ==>
     var
       ev: Event;
@@ -1694,7 +2122,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line do
     rule "ownership lookup"
-      a = 2 & tx[t] = Active & !owned[t][l] & !Held(t, l) & !k1.valid &
+      a = 2 & tx[t] = Active & !owned[t][l] & !Held(t, l) & !k1.valid & CtlFree() &
       (Scope != 1 | t = 1) & !Overflows(t, l)
     ==>
     var
@@ -1711,7 +2139,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread; l: Line; partial: boolean do
     rule "store drain"
-      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid & RowFree() &
+      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid & RowFree() & CtlFree() &
       ((tx[t] = Idle & Interrupts = 1) | !partial) &
       (tx[t] != Idle | Scope = 2 | (Scope = 0 & t = 1))
     ==>
@@ -1731,7 +2159,7 @@ ruleset a: AbortIn do
   -- of the same line meets it with C2 in the cycle of K2.
   ruleset t: Thread; l: Line; own: boolean; partial: boolean do
     rule "load and store"
-      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) &
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) & CtlFree() &
       (Interrupts = 1 | !partial) & RowFree() &
       (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
                !Held(Other(t), l) & !Overflows(Other(t), l))) &
@@ -1753,7 +2181,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread do
     rule "begin"
-      a = 2 & tx[t] = Idle & !CtlBusy(t) & (Scrub = 1 -> t = 0) &
+      a = 2 & tx[t] = Idle & !CtlBusy(t) & ((Scrub = 1 | Tags >= 1) -> t = 0) &
       !(exists l: Line do
           owned[t][l] | (miss[l].valid & miss[l].thread = t & miss[l].target = PlainStore)
         end) &
@@ -1805,6 +2233,37 @@ ruleset e: RowError do
   ==>
   begin
     way.err := e;
+  end;
+end;
+
+-- A single-bit or double-bit flip in one tag copy of a valid way, as the
+-- backdoor makes it. The stored tag of load port 0's copy can match the
+-- other line, and every other copy in error matches neither. A copy takes a
+-- second bit only after a single one. A flip starts only when every copy
+-- holds the tag and no tag operation is queued, except that in the tag
+-- scrub run load port 0's copy can lose its tag beside a lost control copy,
+-- which sends the pass on to load port 1's copy.
+ruleset k: Copy; e: RowError; matches: boolean do
+  rule "tag flip"
+    Tags >= 1 & way.state != I & e != Good & copies[k].err != Lost &
+    !(copies[k].err = Flip & e = Flip) & (matches -> (k = 0 & copies[k].err = Good)) &
+    (copies[k].err = Good ->
+     ((!tagEntry.valid & forall j: Copy do copies[j].err = Good end) |
+      (Tags = 1 & k = 0 & e = Lost & copies[2].err = Lost & copies[1].err = Good)))
+  ==>
+  begin
+    if copies[k].err = Good then
+      undefine copies[k].raw;
+      if matches then
+        for l: Line do
+          if l != way.tag then
+            copies[k].raw := l;
+          end;
+        end;
+      end;
+    end;
+    copies[k].err := e;
+    flipSinceScrub := true;
   end;
 end;
 
@@ -2008,3 +2467,94 @@ cover "lost word of a write set left by a scrub"
 cover "refetch after a scrub"
   Scrub = 0 |
   exists l: Line do c2[0].valid & c2[0].line = l & scrubbedOut[l] & !Present(l) end;
+
+-- the tag runs
+
+invariant "retired way holds no line"
+  retired -> way.state = I;
+
+liveness "tag entries end"
+  !tagEntry.valid;
+
+liveness "loads retried on a tag error complete"
+  forall t: Thread do !loadRetry[t] end;
+
+liveness "snoops retried on a tag error complete"
+  forall l: Line do !snoopRetry[l] end;
+
+cover "load replayed on a tag error"
+  Tags = 0 | (c2[0].valid & c2[0].tagError & way.state != I);
+
+cover "load beside a load copy that matches the other line"
+  Tags = 0 |
+  (c2[0].valid & c2[0].tagError & c2[0].tagHit & way.state != I & way.tag != c2[0].line);
+
+cover "store drain retried on a tag error"
+  Tags = 0 | (k2.valid & !k2.snoop & k2.tagError & way.state != I);
+
+cover "snoop answered SnpRetry on a tag error"
+  Tags = 0 | Scope = 0 | (k2.valid & k2.snoop & k2.tagError & way.state != I);
+
+cover "fill held on a tag error"
+  Tags = 0 |
+  (copies[2].err != Good & way.state != I & FillFree() & exists l: Line do miss[l].valid end);
+
+cover "install in the grant cycle of a tag scrub"
+  Tags = 0 |
+  (TagReady() & !tagEntry.retire &
+   exists l: Line do
+     miss[l].valid & (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
+   end);
+
+cover "install in the write grant cycle of a tag scrub"
+  Tags = 0 |
+  (TagIn(WriteGrant) &
+   exists l: Line do
+     miss[l].valid & (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
+   end);
+
+cover "install in the C1 cycle of a retire"
+  Tags < 2 |
+  (TagIn(RetireC1) &
+   exists l: Line do
+     miss[l].valid & (way.state = I | way.tag = l | !(exists t: Thread do way.w[t] end))
+   end);
+
+cover "tag scrub written"
+  Tags = 0 | (TagIn(WriteC2) & !tg.cancel & way.state != I);
+
+cover "tag scrub cancelled by an install"
+  Tags = 0 | (TagIn(WriteC2) & tg.cancel);
+
+cover "tag read from load port 0's copy"
+  Tags = 0 | TagIn(Port0C2);
+
+cover "tag read from load port 1's copy"
+  Tags != 1 | TagIn(Port1C2);
+
+cover "tag scrub of an invalid way"
+  Tags = 0 | (TagIn(ReadC2) & way.state = I);
+
+cover "load in C2 beside a tag write of its line"
+  Tags = 0 | (TagIn(WriteC2) & !tg.cancel & c2[0].valid & Present(c2[0].line));
+
+cover "retire of a dirty line"
+  Tags < 2 | (TagIn(RetireC2) & tg.err != Lost & dirty & !DrainHolds());
+
+cover "retire aborts a transaction"
+  Tags < 2 |
+  (TagIn(RetireC2) & way.state != I &
+   exists t: Thread do (way.r[t] | way.w[t]) & tx[t] = Active & !abortReg[t] end);
+
+cover "retire of a line with the W bit of an active transaction"
+  Tags < 2 |
+  (TagIn(RetireC2) & way.state != I & exists t: Thread do way.w[t] & tx[t] = Active end);
+
+cover "retire waits for a committed drain"
+  Tags < 2 | (tagEntry.valid & tagEntry.retire & DrainHolds());
+
+cover "retire demoted by a lost control copy"
+  Tags < 2 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
+
+cover "fill after the retire"
+  Tags < 2 | (retired & exists l: Line do miss[l].valid end);
