@@ -8,7 +8,8 @@ THREADS ?= 3
 RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
 
 .PHONY: all msg msg-requester msg-older pipe pipe-local pipe-remote pipe-kept-local \
-        pipe-kept-remote pipe-kept-older pipe-scrub pipe-scrub-fault clean
+        pipe-kept-remote pipe-kept-older pipe-scrub pipe-scrub-fault pipe-tagscrub \
+        pipe-tagscrub-remote pipe-tagscrub-fault pipe-retire clean
 .SECONDARY:
 
 all: msg pipe
@@ -22,7 +23,7 @@ msg-older: $(BUILD)/ewh_msg_older
 	@$(call check,ewh_msg_older)
 
 pipe: pipe-local pipe-remote pipe-kept-local pipe-kept-remote pipe-kept-older pipe-scrub \
-      pipe-scrub-fault
+      pipe-scrub-fault pipe-tagscrub pipe-tagscrub-remote pipe-tagscrub-fault pipe-retire
 
 pipe-local: $(BUILD)/ewh_pipe_local
 	@$(call check,ewh_pipe_local)
@@ -47,6 +48,20 @@ pipe-scrub: $(BUILD)/ewh_pipe_scrub
 pipe-scrub-fault: $(BUILD)/ewh_pipe_scrub_fault
 	@$(call check-fault,ewh_pipe_scrub_fault,scrub applied an error found before an install of its way)
 
+pipe-tagscrub: $(BUILD)/ewh_pipe_tagscrub
+	@$(call check,ewh_pipe_tagscrub)
+
+pipe-tagscrub-remote: $(BUILD)/ewh_pipe_tagscrub_remote
+	@$(call check,ewh_pipe_tagscrub_remote)
+
+# the tag scrub run without the install's cancel of a tag scrub in flight,
+# which must stop at the DR-38 check
+pipe-tagscrub-fault: $(BUILD)/ewh_pipe_tagscrub_fault
+	@$(call check-fault,ewh_pipe_tagscrub_fault,tag scrub wrote back a tag read before an install)
+
+pipe-retire: $(BUILD)/ewh_pipe_retire
+	@$(call check,ewh_pipe_retire)
+
 # one policy a run, chosen by the constant Runs of the message model
 $(BUILD)/ewh_msg_requester.m: ewh_msg.m
 	@mkdir -p $(BUILD)
@@ -57,39 +72,57 @@ $(BUILD)/ewh_msg_older.m: ewh_msg.m
 	sed 's/^  Runs: [0-9];$$/  Runs: 1;/' $< > $@
 
 # local conflicts, or snoops beside transactional accesses, chosen by Scope,
-# then the policy, the kept lines, the interrupts and the data scrub
+# then the policy, the kept lines, the interrupts, the data scrub and the tag
+# runs
 pipe = sed -e 's/^  Scope: [0-9];$$/  Scope: $(1);/' -e 's/^  Older: [0-9];$$/  Older: $(2);/' \
   -e 's/^  Keep: [0-9];$$/  Keep: $(3);/' -e 's/^  Interrupts: [0-9];$$/  Interrupts: $(4);/' \
-  -e 's/^  Scrub: [0-9];$$/  Scrub: $(5);/' $(6) $< > $@
+  -e 's/^  Scrub: [0-9];$$/  Scrub: $(5);/' -e 's/^  Tags: [0-9];$$/  Tags: $(6);/' $(7) $< > $@
 
 $(BUILD)/ewh_pipe_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,1,0,1,0)
+	$(call pipe,0,1,0,1,0,0)
 
 $(BUILD)/ewh_pipe_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,1,0,1,0)
+	$(call pipe,1,1,0,1,0,0)
 
 $(BUILD)/ewh_pipe_kept_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,1,1,0)
+	$(call pipe,0,0,1,1,0,0)
 
 $(BUILD)/ewh_pipe_kept_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,0,1,1,0)
+	$(call pipe,1,0,1,1,0,0)
 
 $(BUILD)/ewh_pipe_kept_older.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,1,1,0,0)
+	$(call pipe,0,1,1,0,0,0)
 
 $(BUILD)/ewh_pipe_scrub.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,1,1)
+	$(call pipe,0,0,0,1,1,0)
 
 $(BUILD)/ewh_pipe_scrub_fault.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,1,1,-e 's/^    interlock := installNow;$$/    interlock := false;/')
+	$(call pipe,0,0,0,1,1,0,-e 's/^    interlock := installNow;$$/    interlock := false;/')
 	grep -q '^    interlock := false;$$' $@
+
+$(BUILD)/ewh_pipe_tagscrub.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,1)
+
+$(BUILD)/ewh_pipe_tagscrub_remote.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,1,0,0,1,0,1)
+
+$(BUILD)/ewh_pipe_tagscrub_fault.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,1,-e 's/^    tagInterlock := installNow;$$/    tagInterlock := false;/')
+	grep -q '^    tagInterlock := false;$$' $@
+
+$(BUILD)/ewh_pipe_retire.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,2)
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMURFLAGS) --output $@ $<
@@ -140,5 +173,6 @@ endef
 clean:
 	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe_local ewh_pipe_remote \
 	  ewh_pipe_kept_local ewh_pipe_kept_remote ewh_pipe_kept_older ewh_pipe_scrub \
-	  ewh_pipe_scrub_fault,\
+	  ewh_pipe_scrub_fault ewh_pipe_tagscrub ewh_pipe_tagscrub_remote ewh_pipe_tagscrub_fault \
+	  ewh_pipe_retire,\
 	  $(BUILD)/$(model) $(BUILD)/$(model).m $(BUILD)/$(model).c $(BUILD)/$(model).log)

@@ -2181,7 +2181,7 @@ ruleset a: AbortIn do
 
   ruleset t: Thread do
     rule "begin"
-      a = 2 & tx[t] = Idle & !CtlBusy(t) & ((Scrub = 1 | Tags >= 1) -> t = 0) &
+      a = 2 & tx[t] = Idle & !CtlBusy(t) & ((Scrub = 1 | (Tags >= 1 & Scope = 0)) -> t = 0) &
       !(exists l: Line do
           owned[t][l] | (miss[l].valid & miss[l].thread = t & miss[l].target = PlainStore)
         end) &
@@ -2242,11 +2242,13 @@ end;
 -- second bit only after a single one. A flip starts only when every copy
 -- holds the tag and no tag operation is queued, except that in the tag
 -- scrub run load port 0's copy can lose its tag beside a lost control copy,
--- which sends the pass on to load port 1's copy.
+-- which sends the pass on to load port 1's copy. The snoop run flips one
+-- bit of the control copy only.
 ruleset k: Copy; e: RowError; matches: boolean do
   rule "tag flip"
     Tags >= 1 & way.state != I & e != Good & copies[k].err != Lost &
     !(copies[k].err = Flip & e = Flip) & (matches -> (k = 0 & copies[k].err = Good)) &
+    (Scope = 1 -> (k = 2 & e = Flip)) &
     (copies[k].err = Good ->
      ((!tagEntry.valid & forall j: Copy do copies[j].err = Good end) |
       (Tags = 1 & k = 0 & e = Lost & copies[2].err = Lost & copies[1].err = Good)))
@@ -2483,10 +2485,10 @@ liveness "snoops retried on a tag error complete"
   forall l: Line do !snoopRetry[l] end;
 
 cover "load replayed on a tag error"
-  Tags = 0 | (c2[0].valid & c2[0].tagError & way.state != I);
+  Tags = 0 | Scope = 1 | (c2[0].valid & c2[0].tagError & way.state != I);
 
 cover "load beside a load copy that matches the other line"
-  Tags = 0 |
+  Tags = 0 | Scope = 1 |
   (c2[0].valid & c2[0].tagError & c2[0].tagHit & way.state != I & way.tag != c2[0].line);
 
 cover "store drain retried on a tag error"
@@ -2527,10 +2529,10 @@ cover "tag scrub cancelled by an install"
   Tags = 0 | (TagIn(WriteC2) & tg.cancel);
 
 cover "tag read from load port 0's copy"
-  Tags = 0 | TagIn(Port0C2);
+  Tags = 0 | Scope = 1 | TagIn(Port0C2);
 
 cover "tag read from load port 1's copy"
-  Tags != 1 | TagIn(Port1C2);
+  Tags != 1 | Scope = 1 | TagIn(Port1C2);
 
 cover "tag scrub of an invalid way"
   Tags = 0 | (TagIn(ReadC2) & way.state = I);
