@@ -12,7 +12,8 @@ registered one cycle ahead of the decision. Every abort cause is decided in
 one cycle and applied in the next, and a winning load, drain operation or
 fill keeps its line from the thread it aborted until its retry has
 performed. One run adds bit errors in a row of the way and the data
-scrub. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
+scrub, and three add errors in the way's tag copies, the tag scrub and the
+retire operation. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
 top-level test.
 
@@ -59,17 +60,36 @@ Target                Model           Checks
 ``pipe-scrub-fault``  ``ewh_pipe.m``  ``pipe-scrub`` without the install's
                                       cancel of a scrub, which must stop at the
                                       DR-38 check
+``pipe-tagscrub``     ``ewh_pipe.m``  tag errors in the three copies beside
+                                      loads, drain operations and installs: no
+                                      answer from a wrong tag, no tag written
+                                      back over an install (DR-38), every
+                                      retried load and every tag entry ends,
+                                      the entry's bound, and the checks of
+                                      ``pipe-local``
+``pipe-tagscrub-      ``ewh_pipe.m``  the same for snoops beside a reading and a
+remote``                              writing thread, with SnpRetry on a tag
+                                      error
+``pipe-tagscrub-      ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
+fault``                               cancel of a tag scrub, which must stop at
+                                      the DR-38 check
+``pipe-retire``       ``ewh_pipe.m``  a recurring tag error retires the way: no
+                                      flush under a wrong tag, no committed or
+                                      speculative data lost or written back,
+                                      holders aborted, the retired way never
+                                      holds a line again, and the checks of
+                                      ``pipe-tagscrub``
 ====================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
 verifier threads in ``THREADS`` (3 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
-model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts`` and ``Scrub`` in the
-pipeline model), and the Makefile sets them in a copy placed in the build
-folder. The planted fault of ``pipe-scrub-fault`` is one line of such a copy
-changed by ``sed``, and the target passes only if the run stops at the
-named error.
+model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub`` and
+``Tags`` in the pipeline model), and the Makefile sets them in a copy placed
+in the build folder. The planted faults of ``pipe-scrub-fault`` and
+``pipe-tagscrub-fault`` are each one line of such a copy changed by ``sed``,
+and the target passes only if the run stops at the named error.
 
 Results
 -------
@@ -1371,3 +1391,223 @@ chunk and an interrupt, and a plain load shows the effect.
 * Fix: the scrub queue registers the release, and a hold outcome that
   arrives in the cycle after a release leaves the entry queued with lost
   set. The scrub-queue unit testbench expects that outcome.
+
+Tag scrub and retire runs
+-------------------------
+
+Contents
+~~~~~~~~
+
+``pipe-tagscrub``, ``pipe-tagscrub-remote`` and ``pipe-retire`` add the
+way's three tag copies and their errors to the pipeline model under
+requester wins, without kept lines and without the data scrub. They follow
+the specification (chapter Interface, sections Tag checks, Scrubbing and Way
+retirement) and the cycles of the tag scrub in the microarchitecture
+(chapter Microarchitecture, section Tag scrub). ``pipe-tagscrub`` and
+``pipe-retire`` are local runs without interrupts, in which thread 0 begins
+transactions, loads and takes ownership and thread 1 makes plain stores of
+whole chunks. ``pipe-tagscrub-remote`` is the snoop run, with transactional
+loads of thread 0 and transactional stores of thread 1.
+
+Each copy holds the way's tag with a state of its own: clean, a single-bit
+error or uncorrectable. A flip rule puts an error into one copy of a valid
+way between two cycles, as the testbench backdoor does. A flip starts only
+when every copy is clean and no tag entry is queued, and a copy takes a
+second bit only after a single one. In ``pipe-tagscrub`` load port 0's copy
+can also lose its tag beside an uncorrectable control copy, so that a scrub
+reads all three copies in turn. The stored tag of load port 0's copy in
+error can match the other line, so that its raw compare hits a line that
+the way does not hold. Every other copy in error matches no line.
+
+Load port 0 reads its own copy in C1 and the control port reads the
+control copy in K1, each registering the raw compare and whether the
+way's codeword is in error. A lookup whose way is valid in C2 and in error
+is not used, with the outcomes of section Tag checks:
+
+=====================  =====================================================
+Operation              Outcome of a tag error
+=====================  =====================================================
+load                   replayed, with no R bit, no miss and no abort
+ownership lookup or    no state change and no data write, and the drain
+store write            may send it again
+fill install           no install, the fill stays in its buffer
+snoop                  SnpRetry, no state change and no budget used
+=====================  =====================================================
+
+Every such lookup reports the way to the queue's tag entry in its C2 cycle,
+and a report of a way that the entry holds is merged. The tag scrub and the
+retire operation use the stages below. The control port grants a tag pass
+in the first cycle in which the entry is presented, ahead of every other
+agent, and takes no other control-port operation in that cycle.
+
+==============  ============================================================
+Stage           Action in the model
+==============  ============================================================
+read grant      entry marked busy
+read C1         control copy read
+read C2         an invalid way ends the scrub, an uncorrectable control copy
+                sends it to load port 0's copy, otherwise the write pass is
+                requested
+port 0          no load accepted in the first cycle, the copy read in the
+                second, decoded in the third, and an uncorrectable copy sends
+                the scrub on to load port 1's copy in the same three cycles
+write grant     granted in its request cycle
+write C1        lookup for the way's live state
+write C2        the corrected tag written to all three copies when the way
+                is valid and no install met the scrub, and the entry freed
+retire grant    entry marked busy
+retire C1       control copy read, with the tag of an install of that cycle
+retire C2       decision and state update on the live state flops
+retire C3       outcome to the queue
+==============  ============================================================
+
+An install of the way in any cycle from the read grant to the write pass's
+C1 cancels the scrub, which then writes nothing. No install comes in the C2
+of a pass on the control port. An install drops an entry that is not busy.
+
+In ``pipe-retire`` the queue remembers a completed tag scrub of the way,
+whatever the pass found, and a report that makes a new entry after that is
+queued as a retire. The retire decides in C2, in this order:
+
+===============================================  ==========================
+State of the way in C2                           Retire
+===============================================  ==========================
+W bit of a draining thread or of one at its      again, after the drain
+commit point                                     ends
+invalid                                          retired
+M with no W bit of an active transaction and     demoted to a tag scrub
+an uncorrectable control copy
+otherwise                                        written back when in M with
+                                                 no W bit of an active
+                                                 transaction, invalidated
+                                                 with its R and W bits
+                                                 cleared, and retired
+===============================================  ==========================
+
+Every active thread that is not at its commit point and holds an R or W
+bit on the way is sent an abort of cause error, which lands in C3. From the
+cycle after C2 the way is in the retired-way table, and every later fill
+installs into another way of the set, which the model does not follow. A
+transactional load's R bit there is kept as a signature bit.
+
+Rules taken
+~~~~~~~~~~~
+
+1. A report reaches the entry in the lookup's C2 cycle, one cycle ahead of
+   the block, and the entry is freed at the end of the write cycle instead
+   of the cycle after it. A lookup in C2 in the write cycle therefore still
+   merges its report into the busy entry, and a lookup in C1 in the write
+   cycle registers the new codeword, as in the block.
+2. A cancelled scrub runs its remaining stages and writes nothing.
+3. A merged report does not turn the entry into a retire. Only a report
+   that makes a new entry after a completed tag scrub does.
+4. The retire's rules of the table above are those of the retire operation
+   under construction. The specification's rule that a line in M is written
+   back would, for a line with the W bit of an active transaction, send its
+   speculative data to the home node, so the model writes back only a line
+   with no such bit. The specification gives no rule for a W bit of a
+   draining thread, and the model's retire waits for the drain, because
+   the committed stores still to drain need the line.
+
+Left out
+~~~~~~~~
+
+* The loss of all three copies (FATAL), tag injection, the reservation after
+  ``ReserveWait`` cycles, and the tag entry's full case. A tag pass is never
+  held off by another agent.
+* The data scrub beside the tag scrub, and retires that a recurring data
+  error starts. The history of completed scrubs is the one way's, and it is
+  never pushed out by other scrubs.
+* The table's full and last-way cases and the write-back buffer's room. A
+  retire always finds room.
+* Interrupts and partial chunks in the local runs, and transactions of
+  thread 1 there. Without partial chunks the retire's wait for the second
+  slot of a read-merge-write never arises. With interrupts
+  ``pipe-tagscrub`` explored about 2,000,000 states in 150 seconds and had
+  not finished its liveness check at 240 seconds (two verifier threads,
+  load average about 10).
+* Load port 1, whose copy is read only by the scrub, a copy that matches the
+  other line outside load port 0's copy, and in ``pipe-retire`` a second
+  copy in error. The snoop run flips one bit of the control copy only. With
+  uncorrectable control copies as well it explored 1,650,000 states in 165
+  seconds and had not finished its liveness check at 290 seconds (three
+  verifier threads, load average about 17).
+* The lines that fills install into the other ways after a retire. Their W
+  bits, data and state are not followed, and snoops are not run beside a
+  retire.
+
+Properties
+~~~~~~~~~~
+
+======================================  ==========  ========================================
+Property                                Kind        Meaning
+======================================  ==========  ========================================
+load hit with a stale tag, load         assertion   A load that is used hits exactly when
+missed a line that is present                       the way holds its line.
+store looked up a wrong tag             assertion   The same for a drain operation in K2.
+snoop looked up a wrong tag             assertion   The same for a snoop that is answered.
+tag scrub wrote back a tag read before  assertion   A scrub's write never puts back a tag
+an install                                          that an install has replaced (DR-38).
+retire flushed a line installed after   assertion   A retire flushes and invalidates the
+its tag read                                        line whose tag it read.
+committed data lost by a retire         assertion   A retire never invalidates a dirty line
+                                                    without its WriteBack.
+speculative data written back by a      assertion   A retire's WriteBack never carries
+retire                                              speculative data.
+way retired without an error after its  assertion   A retire follows a flip made after the
+tag scrub                                           last completed tag scrub, so a report
+                                                    of a read made before the scrub's write
+                                                    never retires a way.
+tag lost in every copy                  assertion   A scrub finds the tag in one copy.
+retired way holds no line               invariant   The retired way stays invalid.
+tag entry not done within the bound     assertion   The entry is freed within 11 cycles of
+                                                    its report in ``pipe-tagscrub`` and 12
+                                                    in ``pipe-retire``, leaving out the
+                                                    cycles in which a retire waits for a
+                                                    committed drain.
+tag entries end                         liveness    Every tag entry can end.
+loads retried on a tag error complete   liveness    A thread whose load was replayed on a
+                                                    tag error can complete a load.
+snoops retried on a tag error complete  liveness    A line whose snoop was answered
+                                                    SnpRetry on a tag error can have a
+                                                    snoop answered otherwise.
+checks of ``pipe-local``                as above    Read set kept, owned entries pinned,
+                                                    write set owned here only, committed
+                                                    data lost by an abort or a snoop, and
+                                                    the others.
+scenarios                               cover       Each is reached: a load replayed, a
+                                                    load beside a copy that matches the
+                                                    other line, a drain operation retried,
+                                                    a snoop answered SnpRetry, a fill held,
+                                                    an install in the read grant and the
+                                                    write grant cycles, a scrub written,
+                                                    a scrub cancelled, reads of load port
+                                                    0's and 1's copies, a scrub of an
+                                                    invalid way, a load in C2 beside a tag
+                                                    write of its line, and in
+                                                    ``pipe-retire`` a retire of a dirty
+                                                    line, of a W line, one that aborts, one
+                                                    that waits for a drain, one demoted,
+                                                    one beside an install in its C1, and a
+                                                    fill after a retire.
+======================================  ==========  ========================================
+
+The bounds follow from the stages. A report in cycle r is granted in r+1,
+and the write comes in r+6, or 3 cycles later for each load-port copy read,
+so the entry is freed by r+12. A retire demoted in its C3 at r+4 is granted
+again as a scrub in r+5 with one load-port copy to read, and writes by r+13.
+The liveness properties hold when the loads, snoops and fills are sent
+again, which the model leaves to its inputs. Each retry on a tag error
+therefore waits for at most one tag scrub, or one scrub and one retire.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``pipe-tagscrub-fault`` is ``pipe-tagscrub`` with the install's cancel of a
+tag scrub removed (the line ``tagInterlock := installNow;`` made ``false``
+in the copy). In the trace found, line B is in the way and load port 0's
+copy takes a single-bit error. A load of B is replayed and reports it, and
+the scrub's read grant comes in the cycle in which a fill installs line A.
+The scrub reads A's tag, and B is installed again in the C1 cycle of the
+scrub's write pass. The write pass then writes A's tag over B, and the run
+stops at the check "tag scrub wrote back a tag read before an install".
