@@ -23,63 +23,63 @@ of 300 seconds. A run fails on an error, a deadlock, a cover that is never
 reached, a failed liveness property, or the time limit. Generated C,
 verifiers and logs are written to ``build/model``.
 
-====================  ==============  ============================================
-Target                Model           Checks
-====================  ==============  ============================================
-``make model``        both            runs ``msg`` and ``pipe``
-``msg-requester``     ``ewh_msg.m``   requester wins: single writer, data value,
-                                      no speculative data outside a cache,
-                                      deadlock
-``msg-older``         ``ewh_msg.m``   older wins: the same, with the refusal
-                                      budget, the immediate refusal, Cancel
-                                      and the commit of the oldest transaction
-``pipe-local``        ``ewh_pipe.m``  local conflicts: read set kept, no aborted
-                                      store in a valid line, write set held by
-                                      one cache, older wins on registered ages
-                                      and tracker answers, registered aborts,
-                                      committed reads current
-``pipe-remote``       ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                      writing thread, with the snoop's tracker
-                                      take one cycle after its decision
-``pipe-kept-local``   ``ewh_pipe.m``  local conflicts under requester wins with
-                                      kept lines: the checks of ``pipe-local``,
-                                      the aborted thread off its kept line, one
-                                      abort of a holder per winning operation,
-                                      and every kept line can end
-``pipe-kept-remote``  ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                      writing thread
-``pipe-kept-older``   ``ewh_pipe.m``  local conflicts under older wins with kept
-                                      lines and without interrupts
-``pipe-scrub``        ``ewh_pipe.m``  the data scrub beside installs, drain
-                                      writes, loads and aborts: no value read
-                                      before an install written back (DR-38),
-                                      no dirty or W line dropped, R and W
-                                      untouched, no abort, a held scrub waits
-                                      for an R bit, and the checks of
-                                      ``pipe-local``
-``pipe-scrub-fault``  ``ewh_pipe.m``  ``pipe-scrub`` without the install's
-                                      cancel of a scrub, which must stop at the
-                                      DR-38 check
-``pipe-tagscrub``     ``ewh_pipe.m``  tag errors in the three copies beside
-                                      loads, drain operations and installs: no
-                                      answer from a wrong tag, no tag written
-                                      back over an install (DR-38), every
-                                      retried load and every tag entry ends,
-                                      the entry's bound, and the checks of
-                                      ``pipe-local``
-``pipe-tagscrub-      ``ewh_pipe.m``  the same for snoops beside a reading and a
-remote``                              writing thread, with SnpRetry on a tag
-                                      error
-``pipe-tagscrub-      ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
-fault``                               cancel of a tag scrub, which must stop at
-                                      the DR-38 check
-``pipe-retire``       ``ewh_pipe.m``  a recurring tag error retires the way: no
-                                      flush under a wrong tag, no committed or
-                                      speculative data lost or written back,
-                                      holders aborted, the retired way never
-                                      holds a line again, and the checks of
-                                      ``pipe-tagscrub``
-====================  ==============  ============================================
+========================  ==============  ============================================
+Target                    Model           Checks
+========================  ==============  ============================================
+``make model``            both            runs ``msg`` and ``pipe``
+``msg-requester``         ``ewh_msg.m``   requester wins: single writer, data value,
+                                          no speculative data outside a cache,
+                                          deadlock
+``msg-older``             ``ewh_msg.m``   older wins: the same, with the refusal
+                                          budget, the immediate refusal, Cancel
+                                          and the commit of the oldest transaction
+``pipe-local``            ``ewh_pipe.m``  local conflicts: read set kept, no aborted
+                                          store in a valid line, write set held by
+                                          one cache, older wins on registered ages
+                                          and tracker answers, registered aborts,
+                                          committed reads current
+``pipe-remote``           ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                          writing thread, with the snoop's tracker
+                                          take one cycle after its decision
+``pipe-kept-local``       ``ewh_pipe.m``  local conflicts under requester wins with
+                                          kept lines: the checks of ``pipe-local``,
+                                          the aborted thread off its kept line, one
+                                          abort of a holder per winning operation,
+                                          and every kept line can end
+``pipe-kept-remote``      ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                          writing thread
+``pipe-kept-older``       ``ewh_pipe.m``  local conflicts under older wins with kept
+                                          lines and without interrupts
+``pipe-scrub``            ``ewh_pipe.m``  the data scrub beside installs, drain
+                                          writes, loads and aborts: no value read
+                                          before an install written back (DR-38),
+                                          no dirty or W line dropped, R and W
+                                          untouched, no abort, a held scrub waits
+                                          for an R bit, and the checks of
+                                          ``pipe-local``
+``pipe-scrub-fault``      ``ewh_pipe.m``  ``pipe-scrub`` without the install's
+                                          cancel of a scrub, which must stop at the
+                                          DR-38 check
+``pipe-tagscrub``         ``ewh_pipe.m``  tag errors in the three copies beside
+                                          loads, drain operations and installs: no
+                                          answer from a wrong tag, no tag written
+                                          back over an install (DR-38), every
+                                          retried load and every tag entry ends,
+                                          the entry's bound, and the checks of
+                                          ``pipe-local``
+``pipe-tagscrub-remote``  ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                          writing thread, with SnpRetry on a tag
+                                          error
+``pipe-tagscrub-fault``   ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
+                                          cancel of a tag scrub, which must stop at
+                                          the DR-38 check
+``pipe-retire``           ``ewh_pipe.m``  a recurring tag error retires the way: no
+                                          flush under a wrong tag, no committed or
+                                          speculative data lost or written back,
+                                          holders aborted, the retired way never
+                                          holds a line again, and the checks of
+                                          ``pipe-tagscrub``
+========================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
@@ -99,33 +99,43 @@ The figures below are from ``make model`` (three verifier threads, limit
 one-minute load average of 7 to 37. The time is wall-clock time, and for
 the runs with kept lines it includes the liveness check.
 
-====================  ==============================================  ==========  ===========  ======  ======
-Run                   Configuration                                   States      Rules fired  Time    Result
-====================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``     three caches, two lines, 5 steps                234,767     950,581      22 s    passed
-``msg-older``         as above, budget 2, tracker of one entry,       1,001,752   3,591,377    78 s    passed
-                      progress bound 6
-``pipe-local``        one set, one way, two lines, two threads, one   725,402     7,270,931    89 s    passed
-                      load pipe, tracker of one entry, no snoops,
-                      loads of thread 0, plain stores of thread 1,
-                      registered aborts, load beside a store,
-                      ownership miss from K3, no kept lines
-``pipe-remote``       as above with snoops and no interrupts, loads   819,093     7,750,469    98 s    passed
-                      of thread 0 and stores of thread 1, late
-                      tracker take, back-to-back snoops
-``pipe-kept-local``   as ``pipe-local`` under requester wins, with    260,276     2,575,248    62 s    passed
-                      kept lines
-``pipe-kept-remote``  as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
-                      kept lines
-``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
-                      interrupts other than the capacity abort, no
-                      partial chunks
-``pipe-scrub``        as ``pipe-kept-local`` without kept lines,      1,417,538   17,791,571   152 s   passed
-                      with one row's bit flips and the data scrub,
-                      transactions of thread 0 only
-``pipe-scrub-fault``  as ``pipe-scrub`` without the install's         98,168      713,345      5 s     fault
-                      cancel                                                                           found
-====================  ==============================================  ==========  ===========  ======  ======
+========================  ==============================================  ==========  ===========  ======  ======
+Run                       Configuration                                   States      Rules fired  Time    Result
+========================  ==============================================  ==========  ===========  ======  ======
+``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      22 s    passed
+``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    78 s    passed
+                          progress bound 6
+``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    89 s    passed
+                          load pipe, tracker of one entry, no snoops,
+                          loads of thread 0, plain stores of thread 1,
+                          registered aborts, load beside a store,
+                          ownership miss from K3, no kept lines
+``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    98 s    passed
+                          of thread 0 and stores of thread 1, late
+                          tracker take, back-to-back snoops
+``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    62 s    passed
+                          kept lines
+``pipe-kept-remote``      as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
+                          kept lines
+``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
+                          interrupts other than the capacity abort, no
+                          partial chunks
+``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,417,538   17,791,571   152 s   passed
+                          with one row's bit flips and the data scrub,
+                          transactions of thread 0 only
+``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         98,168      713,345      5 s     fault
+                          cancel                                                                           found
+``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    69 s    passed
+                          interrupts, with flips in the three tag
+                          copies and the tag scrub
+``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    115 s   passed
+                          with single-bit flips in the control copy
+                          and the tag scrub
+``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      107,026     453,063      2 s     fault
+                          cancel                                                                           found
+``pipe-retire``           as ``pipe-tagscrub`` with the retire            620,683     4,022,243    59 s    passed
+                          operation and one copy in error at a time
+========================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
 met, ``pipe-scrub-fault`` stops at its planted fault, and ``make model``
@@ -137,6 +147,13 @@ decision 23 the same runs took at most 111 s at a load average of 8 to 20.
 At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
 took 127 s. The message model's runs include the rule
 that a request keeps the transactional flag of its allocation.
+
+The four tag runs were added later, and their figures come from one ``make
+-C model pipe`` at a load average of 6 to 12. In it the earlier pipeline
+runs gave the same state counts in 48 s, 54 s, 31 s, 8 s, 93 s and 86 s, and
+``pipe-scrub-fault`` stopped after 102,218 states, because the count at
+which a run stops depends on the timing of the verifier threads. The
+message model was not run again, because its source is unchanged.
 
 Message model
 -------------
@@ -1597,8 +1614,10 @@ and the write comes in r+6, or 3 cycles later for each load-port copy read,
 so the entry is freed by r+12. A retire demoted in its C3 at r+4 is granted
 again as a scrub in r+5 with one load-port copy to read, and writes by r+13.
 The liveness properties hold when the loads, snoops and fills are sent
-again, which the model leaves to its inputs. Each retry on a tag error
-therefore waits for at most one tag scrub, or one scrub and one retire.
+again, which the model leaves to its inputs. A count of the replays of one
+load is not bounded in ``pipe-tagscrub``, because the flip rule can put a new
+error into the way after every scrub, so the bound is checked on the entry
+only.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1611,3 +1630,20 @@ the scrub's read grant comes in the cycle in which a fill installs line A.
 The scrub reads A's tag, and B is installed again in the C1 cycle of the
 scrub's write pass. The write pass then writes A's tag over B, and the run
 stops at the check "tag scrub wrote back a tag read before an install".
+The other faults were run on copies that are not kept.
+
+=======================================  ======================================  ==========
+Fault                                    Check that fires                        States
+=======================================  ======================================  ==========
+no cancel of a tag scrub by an install   tag scrub wrote back a tag read         see Results
+(``pipe-tagscrub-fault``)                before an install
+no bypass of an install in the retire's  retire flushed a line installed after   398,726
+C1, in ``pipe-retire``                   its tag read
+a load's tag error ignored in C2, in     load missed a line that is present      4,617
+``pipe-tagscrub``
+=======================================  ======================================  ==========
+
+In the second, a retire is granted for line B and line A is installed into
+the way in the retire's C1 cycle. The retire's C2 would flush A under B's
+tag, so the block's C1 bypass of the control copy is what keeps a retire
+off a line installed under it.
