@@ -1641,9 +1641,15 @@ no bypass of an install in the retire's  retire flushed a line installed after  
 C1, in ``pipe-retire``                   its tag read
 a load's tag error ignored in C2, in     load missed a line that is present      4,617
 ``pipe-tagscrub``
+every line in M written back by a        speculative data written back by a      367,750
+retire, in ``pipe-retire``               retire
+no wait for a committed drain, in        owned entries pinned                    301,951
+``pipe-retire``
 =======================================  ======================================  ==========
 
 In the second, a retire is granted for line B and line A is installed into
 the way in the retire's C1 cycle. The retire's C2 would flush A under B's
 tag, so the block's C1 bypass of the control copy is what keeps a retire
-off a line installed under it.
+off a line installed under it. The last two take the specification's
+retire rules as written, and are the reason for the model's reading of
+them (Rules taken, item 4).
