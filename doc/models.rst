@@ -1518,9 +1518,9 @@ Rules taken
 2. A cancelled scrub runs its remaining stages and writes nothing.
 3. A merged report does not turn the entry into a retire. Only a report
    that makes a new entry after a completed tag scrub does.
-4. The retire's rules of the table above are those of the retire operation
-   under construction. The specification's rule that a line in M is written
-   back would, for a line with the W bit of an active transaction, send its
+4. The retire's rules in the table above go beyond the specification in
+   two places. The specification's rule that a line in M is written back
+   would, for a line with the W bit of an active transaction, send its
    speculative data to the home node, so the model writes back only a line
    with no such bit. The specification gives no rule for a W bit of a
    draining thread, and the model's retire waits for the drain, because
