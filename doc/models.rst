@@ -12,7 +12,8 @@ registered one cycle ahead of the decision. Every abort cause is decided in
 one cycle and applied in the next, and a winning load, drain operation or
 fill keeps its line from the thread it aborted until its retry has
 performed. One run adds bit errors in a row of the way and the data
-scrub. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
+scrub, and three add errors in the way's tag copies, the tag scrub and the
+retire operation. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
 top-level test.
 
@@ -22,7 +23,6 @@ of 300 seconds. A run fails on an error, a deadlock, a cover that is never
 reached, a failed liveness property, or the time limit. Generated C,
 verifiers and logs are written to ``build/model``.
 
-====================  ==============  ============================================
 Target                Model           Checks
 ====================  ==============  ============================================
 ``make model``        both            runs ``msg`` and ``pipe``
@@ -60,16 +60,74 @@ Target                Model           Checks
                                       cancel of a scrub, which must stop at the
                                       DR-38 check
 ====================  ==============  ============================================
+=======
+========================  ==============  ============================================
+Target                    Model           Checks
+========================  ==============  ============================================
+``make model``            both            runs ``msg`` and ``pipe``
+``msg-requester``         ``ewh_msg.m``   requester wins: single writer, data value,
+                                          no speculative data outside a cache,
+                                          deadlock
+``msg-older``             ``ewh_msg.m``   older wins: the same, with the refusal
+                                          budget, the immediate refusal, Cancel
+                                          and the commit of the oldest transaction
+``pipe-local``            ``ewh_pipe.m``  local conflicts: read set kept, no aborted
+                                          store in a valid line, write set held by
+                                          one cache, older wins on registered ages
+                                          and tracker answers, registered aborts,
+                                          committed reads current
+``pipe-remote``           ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                          writing thread, with the snoop's tracker
+                                          take one cycle after its decision
+``pipe-kept-local``       ``ewh_pipe.m``  local conflicts under requester wins with
+                                          kept lines: the checks of ``pipe-local``,
+                                          the aborted thread off its kept line, one
+                                          abort of a holder per winning operation,
+                                          and every kept line can end
+``pipe-kept-remote``      ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                          writing thread
+``pipe-kept-older``       ``ewh_pipe.m``  local conflicts under older wins with kept
+                                          lines and without interrupts
+``pipe-scrub``            ``ewh_pipe.m``  the data scrub beside installs, drain
+                                          writes, loads and aborts: no value read
+                                          before an install written back (DR-38),
+                                          no dirty or W line dropped, R and W
+                                          untouched except by the drop of a clean
+                                          line, whose active R holders alone
+                                          abort, and the checks of ``pipe-local``
+``pipe-scrub-fault``      ``ewh_pipe.m``  ``pipe-scrub`` without the install's
+                                          cancel of a scrub, which must stop at the
+                                          DR-38 check
+``pipe-tagscrub``         ``ewh_pipe.m``  tag errors in the three copies beside
+                                          loads, drain operations and installs: no
+                                          answer from a wrong tag, no tag written
+                                          back over an install (DR-38), every
+                                          retried load and every tag entry ends,
+                                          the entry's bound, and the checks of
+                                          ``pipe-local``
+``pipe-tagscrub-remote``  ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                          writing thread, with SnpRetry on a tag
+                                          error
+``pipe-tagscrub-fault``   ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
+                                          cancel of a tag scrub, which must stop at
+                                          the DR-38 check
+``pipe-retire``           ``ewh_pipe.m``  a recurring tag error retires the way: no
+                                          flush under a wrong tag, no committed or
+                                          speculative data lost or written back,
+                                          holders aborted, the retired way never
+                                          holds a line again, and the checks of
+                                          ``pipe-tagscrub``
+========================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
 verifier threads in ``THREADS`` (3 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
-model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts`` and ``Scrub`` in the
-pipeline model), and the Makefile sets them in a copy placed in the build
-folder. The planted fault of ``pipe-scrub-fault`` is one line of such a copy
-changed by ``sed``, and the target passes only if the run stops at the
-named error.
+model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub`` and
+``Tags`` in the pipeline model), and the Makefile sets them in a copy placed
+in the build folder. The planted faults of ``pipe-scrub-fault`` and
+``pipe-tagscrub-fault`` are each one line of such a copy changed by ``sed``,
+and the target passes only if the run stops at the named error.
 
 Results
 -------
@@ -79,33 +137,43 @@ The figures below are from ``make model`` (three verifier threads, limit
 one-minute load average of 7 to 37. The time is wall-clock time, and for
 the runs with kept lines it includes the liveness check.
 
-====================  ==============================================  ==========  ===========  ======  ======
-Run                   Configuration                                   States      Rules fired  Time    Result
-====================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``     three caches, two lines, 5 steps                234,767     950,581      22 s    passed
-``msg-older``         as above, budget 2, tracker of one entry,       1,001,752   3,591,377    78 s    passed
-                      progress bound 6
-``pipe-local``        one set, one way, two lines, two threads, one   725,402     7,270,931    89 s    passed
-                      load pipe, tracker of one entry, no snoops,
-                      loads of thread 0, plain stores of thread 1,
-                      registered aborts, load beside a store,
-                      ownership miss from K3, no kept lines
-``pipe-remote``       as above with snoops and no interrupts, loads   819,093     7,750,469    98 s    passed
-                      of thread 0 and stores of thread 1, late
-                      tracker take, back-to-back snoops
-``pipe-kept-local``   as ``pipe-local`` under requester wins, with    260,276     2,575,248    62 s    passed
-                      kept lines
-``pipe-kept-remote``  as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
-                      kept lines
-``pipe-kept-older``   as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
-                      interrupts other than the capacity abort, no
-                      partial chunks
-``pipe-scrub``        as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   303 s   passed
-                      with one row's bit flips and the data scrub,
-                      transactions of thread 0 only
-``pipe-scrub-fault``  as ``pipe-scrub`` without the install's         103,157     729,944      6 s     fault
-                      cancel                                                                           found
-====================  ==============================================  ==========  ===========  ======  ======
+========================  ==============================================  ==========  ===========  ======  ======
+Run                       Configuration                                   States      Rules fired  Time    Result
+========================  ==============================================  ==========  ===========  ======  ======
+``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      22 s    passed
+``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    78 s    passed
+                          progress bound 6
+``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    89 s    passed
+                          load pipe, tracker of one entry, no snoops,
+                          loads of thread 0, plain stores of thread 1,
+                          registered aborts, load beside a store,
+                          ownership miss from K3, no kept lines
+``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    98 s    passed
+                          of thread 0 and stores of thread 1, late
+                          tracker take, back-to-back snoops
+``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    62 s    passed
+                          kept lines
+``pipe-kept-remote``      as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
+                          kept lines
+``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
+                          interrupts other than the capacity abort, no
+                          partial chunks
+``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   303 s   passed
+                          with one row's bit flips and the data scrub,
+                          transactions of thread 0 only
+``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         103,157     729,944      6 s     fault
+                          cancel                                                                           found
+``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    69 s    passed
+                          interrupts, with flips in the three tag
+                          copies and the tag scrub
+``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    115 s   passed
+                          with single-bit flips in the control copy
+                          and the tag scrub
+``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      107,026     453,063      2 s     fault
+                          cancel                                                                           found
+``pipe-retire``           as ``pipe-tagscrub`` with the retire            620,683     4,022,243    59 s    passed
+                          operation and one copy in error at a time
+========================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
 met, ``pipe-scrub-fault`` stops at its planted fault, and ``make model``
@@ -120,6 +188,13 @@ decision 23 the same runs took at most 111 s at a load average of 8 to 20.
 At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
 took 127 s. The message model's runs include the rule
 that a request keeps the transactional flag of its allocation.
+
+The four tag runs were added later, and their figures come from one ``make
+-C model pipe`` at a load average of 6 to 12. In it the earlier pipeline
+runs gave the same state counts in 48 s, 54 s, 31 s, 8 s, 93 s and 86 s, and
+``pipe-scrub-fault`` stopped after 102,218 states, because the count at
+which a run stops depends on the timing of the verifier threads. The
+message model was not run again, because its source is unchanged.
 
 Message model
 -------------
@@ -1312,10 +1387,14 @@ row written since the read        assertion   No store is written into the row b
 dirty line invalidated            assertion   A scrub invalidates no line whose committed
                                               data exists only in the way, and no line with
                                               a W bit or speculative data.
-R and W untouched                 assertion   The scrub's stages change no R or W bit.
-no abort by a scrub               assertion   The scrub's stages register no abort.
+R and W untouched                 assertion   The scrub's stages change no W bit, and no R
+                                              bit except those of a dropped clean line.
+aborts of a drop                  assertion   The scrub aborts only threads with R on a
+                                              clean line that it drops, active and not at
+                                              their commit point.
 held scrub waits for an R bit     invariant   A held entry's line is valid with an R bit on
-                                              it.
+                                              it. No pass holds its entry any more, so this
+                                              holds trivially.
 checks of ``pipe-local``          as above    Read set kept (also for a load in C2 beside
                                               the invalidation), owned entries pinned, write
                                               set owned here only and the others.
@@ -1345,7 +1424,7 @@ copies that are not kept.
 =====================================  ====================================  ==========
 Fault                                  Check that fires                      States
 =====================================  ====================================  ==========
-no cancel of a granted scrub by an     error found before an install         98,168
+no cancel of a granted scrub by an     error found before an install         103,157
 install (``pipe-scrub-fault``)
 a hold decided in C2 beside a commit   held scrub waits for an R bit         336,524
 or abort holds the entry (the former   (Case PIPE-10)
@@ -1377,3 +1456,248 @@ chunk and an interrupt, and a plain load shows the effect.
 * Fix: the scrub queue registers the release, and a hold outcome that
   arrives in the cycle after a release leaves the entry queued with lost
   set. The scrub-queue unit testbench expects that outcome.
+
+Tag scrub and retire runs
+-------------------------
+
+Contents
+~~~~~~~~
+
+``pipe-tagscrub``, ``pipe-tagscrub-remote`` and ``pipe-retire`` add the
+way's three tag copies and their errors to the pipeline model under
+requester wins, without kept lines and without the data scrub. They follow
+the specification (chapter Interface, sections Tag checks, Scrubbing and Way
+retirement) and the cycles of the tag scrub in the microarchitecture
+(chapter Microarchitecture, section Tag scrub). ``pipe-tagscrub`` and
+``pipe-retire`` are local runs without interrupts, in which thread 0 begins
+transactions, loads and takes ownership and thread 1 makes plain stores of
+whole chunks. ``pipe-tagscrub-remote`` is the snoop run, with transactional
+loads of thread 0 and transactional stores of thread 1.
+
+Each copy holds the way's tag with a state of its own: clean, a single-bit
+error or uncorrectable. A flip rule puts an error into one copy of a valid
+way between two cycles, as the testbench backdoor does. A flip starts only
+when every copy is clean and no tag entry is queued, and a copy takes a
+second bit only after a single one. In ``pipe-tagscrub`` load port 0's copy
+can also lose its tag beside an uncorrectable control copy, so that a scrub
+reads all three copies in turn. The stored tag of load port 0's copy in
+error can match the other line, so that its raw compare hits a line that
+the way does not hold. Every other copy in error matches no line.
+
+Load port 0 reads its own copy in C1 and the control port reads the
+control copy in K1, each registering the raw compare and whether the
+way's codeword is in error. A lookup whose way is valid in C2 and in error
+is not used, with the outcomes of section Tag checks:
+
+=====================  =====================================================
+Operation              Outcome of a tag error
+=====================  =====================================================
+load                   replayed, with no R bit, no miss and no abort
+ownership lookup or    no state change and no data write, and the drain
+store write            may send it again
+fill install           no install, the fill stays in its buffer
+snoop                  SnpRetry, no state change and no budget used
+=====================  =====================================================
+
+Every such lookup reports the way to the queue's tag entry in its C2 cycle,
+and a report of a way that the entry holds is merged. The tag scrub and the
+retire operation use the stages below. The control port grants a tag pass
+in the first cycle in which the entry is presented, ahead of every other
+agent, and takes no other control-port operation in that cycle.
+
+==============  ============================================================
+Stage           Action in the model
+==============  ============================================================
+read grant      entry marked busy
+read C1         control copy read
+read C2         an invalid way ends the scrub, an uncorrectable control copy
+                sends it to load port 0's copy, otherwise the write pass is
+                requested
+port 0          no load accepted in the first cycle, the copy read in the
+                second, decoded in the third, and an uncorrectable copy sends
+                the scrub on to load port 1's copy in the same three cycles
+write grant     granted in its request cycle
+write C1        lookup for the way's live state
+write C2        the corrected tag written to all three copies when the way
+                is valid and no install met the scrub, and the entry freed
+retire grant    entry marked busy
+retire C1       control copy read, with the tag of an install of that cycle
+retire C2       decision and state update on the live state flops
+retire C3       outcome to the queue
+==============  ============================================================
+
+An install of the way in any cycle from the read grant to the write pass's
+C1 cancels the scrub, which then writes nothing. No install comes in the C2
+of a pass on the control port. An install drops an entry that is not busy.
+
+In ``pipe-retire`` the queue remembers a completed tag scrub of the way,
+whatever the pass found, and a report that makes a new entry after that is
+queued as a retire. The retire decides in C2, in this order:
+
+===============================================  ==========================
+State of the way in C2                           Retire
+===============================================  ==========================
+W bit of a draining thread or of one at its      again, after the drain
+commit point                                     ends
+invalid                                          retired
+M with no W bit of an active transaction and     demoted to a tag scrub
+an uncorrectable control copy
+otherwise                                        written back when in M with
+                                                 no W bit of an active
+                                                 transaction, invalidated
+                                                 with its R and W bits
+                                                 cleared, and retired
+===============================================  ==========================
+
+Every active thread that is not at its commit point and holds an R or W
+bit on the way is sent an abort of cause error, which lands in C3. From the
+cycle after C2 the way is in the retired-way table, and every later fill
+installs into another way of the set, which the model does not follow. A
+transactional load's R bit there is kept as a signature bit.
+
+Rules taken
+~~~~~~~~~~~
+
+1. A report reaches the entry in the lookup's C2 cycle, one cycle ahead of
+   the block, and the entry is freed at the end of the write cycle instead
+   of the cycle after it. A lookup in C2 in the write cycle therefore still
+   merges its report into the busy entry, and a lookup in C1 in the write
+   cycle registers the new codeword, as in the block.
+2. A cancelled scrub runs its remaining stages and writes nothing.
+3. A merged report does not turn the entry into a retire. Only a report
+   that makes a new entry after a completed tag scrub does.
+4. The retire's rules in the table above go beyond the specification in
+   two places. The specification's rule that a line in M is written back
+   would, for a line with the W bit of an active transaction, send its
+   speculative data to the home node, so the model writes back only a line
+   with no such bit. The specification gives no rule for a W bit of a
+   draining thread, and the model's retire waits for the drain, because
+   the committed stores still to drain need the line.
+
+Left out
+~~~~~~~~
+
+* The loss of all three copies (FATAL), tag injection, the reservation after
+  ``ReserveWait`` cycles, and the tag entry's full case. A tag pass is never
+  held off by another agent.
+* The data scrub beside the tag scrub, and retires that a recurring data
+  error starts. The history of completed scrubs is the one way's, and it is
+  never pushed out by other scrubs.
+* The table's full and last-way cases and the write-back buffer's room. A
+  retire always finds room.
+* Interrupts and partial chunks in the local runs, and transactions of
+  thread 1 there. Without partial chunks the retire's wait for the second
+  slot of a read-merge-write never arises. With interrupts
+  ``pipe-tagscrub`` explored about 2,000,000 states in 150 seconds and had
+  not finished its liveness check at 240 seconds (two verifier threads,
+  load average about 10).
+* Load port 1, whose copy is read only by the scrub, a copy that matches the
+  other line outside load port 0's copy, and in ``pipe-retire`` a second
+  copy in error. The snoop run flips one bit of the control copy only. With
+  uncorrectable control copies as well it explored 1,650,000 states in 165
+  seconds and had not finished its liveness check at 290 seconds (three
+  verifier threads, load average about 17).
+* The lines that fills install into the other ways after a retire. Their W
+  bits, data and state are not followed, and snoops are not run beside a
+  retire.
+
+Properties
+~~~~~~~~~~
+
+======================================  ==========  ========================================
+Property                                Kind        Meaning
+======================================  ==========  ========================================
+load hit with a stale tag, load         assertion   A load that is used hits exactly when
+missed a line that is present                       the way holds its line.
+store looked up a wrong tag             assertion   The same for a drain operation in K2.
+snoop looked up a wrong tag             assertion   The same for a snoop that is answered.
+tag scrub wrote back a tag read before  assertion   A scrub's write never puts back a tag
+an install                                          that an install has replaced (DR-38).
+retire flushed a line installed after   assertion   A retire flushes and invalidates the
+its tag read                                        line whose tag it read.
+committed data lost by a retire         assertion   A retire never invalidates a dirty line
+                                                    without its WriteBack.
+speculative data written back by a      assertion   A retire's WriteBack never carries
+retire                                              speculative data.
+way retired without an error after its  assertion   A retire follows a flip made after the
+tag scrub                                           last completed tag scrub, so a report
+                                                    of a read made before the scrub's write
+                                                    never retires a way.
+tag lost in every copy                  assertion   A scrub finds the tag in one copy.
+retired way holds no line               invariant   The retired way stays invalid.
+tag entry not done within the bound     assertion   The entry is freed within 11 cycles of
+                                                    its report in ``pipe-tagscrub`` and 12
+                                                    in ``pipe-retire``, leaving out the
+                                                    cycles in which a retire waits for a
+                                                    committed drain.
+tag entries end                         liveness    Every tag entry can end.
+loads retried on a tag error complete   liveness    A thread whose load was replayed on a
+                                                    tag error can complete a load.
+snoops retried on a tag error complete  liveness    A line whose snoop was answered
+                                                    SnpRetry on a tag error can have a
+                                                    snoop answered otherwise.
+checks of ``pipe-local``                as above    Read set kept, owned entries pinned,
+                                                    write set owned here only, committed
+                                                    data lost by an abort or a snoop, and
+                                                    the others.
+scenarios                               cover       Each is reached: a load replayed, a
+                                                    load beside a copy that matches the
+                                                    other line, a drain operation retried,
+                                                    a snoop answered SnpRetry, a fill held,
+                                                    an install in the read grant and the
+                                                    write grant cycles, a scrub written,
+                                                    a scrub cancelled, reads of load port
+                                                    0's and 1's copies, a scrub of an
+                                                    invalid way, a load in C2 beside a tag
+                                                    write of its line, and in
+                                                    ``pipe-retire`` a retire of a dirty
+                                                    line, of a W line, one that aborts, one
+                                                    that waits for a drain, one demoted,
+                                                    one beside an install in its C1, and a
+                                                    fill after a retire.
+======================================  ==========  ========================================
+
+The bounds follow from the stages. A report in cycle r is granted in r+1,
+and the write comes in r+6, or 3 cycles later for each load-port copy read,
+so the entry is freed by r+12. A retire demoted in its C3 at r+4 is granted
+again as a scrub in r+5 with one load-port copy to read, and writes by r+13.
+The liveness properties hold when the loads, snoops and fills are sent
+again, which the model leaves to its inputs. A count of the replays of one
+load is not bounded in ``pipe-tagscrub``, because the flip rule can put a new
+error into the way after every scrub, so the bound is checked on the entry
+only.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``pipe-tagscrub-fault`` is ``pipe-tagscrub`` with the install's cancel of a
+tag scrub removed (the line ``tagInterlock := installNow;`` made ``false``
+in the copy). In the trace found, line B is in the way and load port 0's
+copy takes a single-bit error. A load of B is replayed and reports it, and
+the scrub's read grant comes in the cycle in which a fill installs line A.
+The scrub reads A's tag, and B is installed again in the C1 cycle of the
+scrub's write pass. The write pass then writes A's tag over B, and the run
+stops at the check "tag scrub wrote back a tag read before an install".
+The other faults were run on copies that are not kept.
+
+=======================================  ======================================  ==========
+Fault                                    Check that fires                        States
+=======================================  ======================================  ==========
+no cancel of a tag scrub by an install   tag scrub wrote back a tag read         see Results
+(``pipe-tagscrub-fault``)                before an install
+no bypass of an install in the retire's  retire flushed a line installed after   398,726
+C1, in ``pipe-retire``                   its tag read
+a load's tag error ignored in C2, in     load missed a line that is present      4,617
+``pipe-tagscrub``
+every line in M written back by a        speculative data written back by a      367,750
+retire, in ``pipe-retire``               retire
+no wait for a committed drain, in        owned entries pinned                    301,951
+``pipe-retire``
+=======================================  ======================================  ==========
+
+In the second, a retire is granted for line B and line A is installed into
+the way in the retire's C1 cycle. The retire's C2 would flush A under B's
+tag, so the block's C1 bypass of the control copy is what keeps a retire
+off a line installed under it. The last two take the specification's
+retire rules as written, and are the reason for the model's reading of
+them (Rules taken, item 4).
