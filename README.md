@@ -127,7 +127,7 @@ Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (14
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. The .ci/run of 80af4b5 passed (513 passed, 0 failed, 3 known failures) in 6,958 s (116 minutes) under `taskset -c 2,3,7`, three cores of a machine that also ran the fairness runs of make fairness and the 2-core run below; no 8-core run of this tree was measured. `taskset -c 0,1 bash .ci/run` on a clean clone of 715fead, which runs the same checks as 80af4b5, passed with the same counts in 10,149 s (169 minutes) beside that run: the suite ended at 97 minutes (fairness_all_predictor_1024_1 2,951 s, fairness_all_predictor_16_1 1,892 s), the unit testbenches at 103 and the mutant rows at 169. On three cores the low-priority work waits for the suite, so the stages ended at about: lint, elaboration, the configuration sweep and the proofs 8 minutes, the coverage model 12, the suite 66 (fairness_all_predictor_1024_1 3,117 s), the reduced build and its tests 67, the unit testbenches 71, the mutant rows 116.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 0,1 bash .ci/run` on a clean clone of 6a59c67, the commit that moved the long fairness runs to make fairness, passed (513 passed, 0 failed, no known failure) in 3,845 s (64 minutes), with every other process of the machine confined to cores 2 to 7, where test builds, tests, model checking and a layout kept a load average of about 20, so the figure is an upper bound for an idle 2-core machine. Its stages ended at about: lint 0.3 minutes, elaboration 1, the proofs 5, the configuration sweep 6, the suite on the coverage model 20, the reduced build and its tests 23, the unit testbenches 26, the coverage report 45 (it waits for the plain model that the mutant rows share) and the mutant rows 64. Line and branch coverage (98.0% and 98.5%) and the cover points (112 of 112) were the same as with the long runs in the suite. No 8-core run of this tree was timed.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
@@ -140,8 +140,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. make fairness on the RTL of this tree gave the same figures at every seed. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
-| CI on 2 cores is not within 75 minutes | On 2 cores the .ci/run of 715fead took 169 minutes and on 3 cores that of 80af4b5 took 116 (Building and testing), against 75. The top-level suite now runs once, on the coverage model, the unit benches and the array backdoor of the testbench were rewritten so that Verilator builds each task once (the MSHR bench from 835 s to 223 s of build time), the model checker of the testbench is cheaper per load, and the mutant rows build under ccache at one fixed path with the cache filled first (unit rows 9 to 99 s, top-level rows 78 to 104 s after the first). Three cores were busy for the whole 116 minutes of the run above. Most of the work is the suite on the coverage model, whose test times added up to 9,692 s in that run, and of that the five every-counter fairness runs took 7,671 s; the plain model runs them at 600 to 700 simulated cycles a second for four caches (a profile puts 62% of the simulation time in the RTL). Two cores cannot finish it within 75 minutes. A 2-core machine would also exceed the 120 minutes of CI. This was the second attempt at the target. The longest test, fairness_all_predictor_1024_1, took 3,117 s on the coverage model of the loaded 3-core run, against the 3,600 s limit of one test. |
-| fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. In the CI run of 14bc6f1 it reached the 900 s wall-clock limit of one test before the end of its window, on a machine that also ran a synthesis and two layouts, so that run gave no figure. |
+| fairness_all_requester_wins fails its commit floor | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee: one thread committed no transaction in the 200,000-cycle window (seed 61), so the run fails the 200-commit floor that every fairness run checks. It is a run of make fairness, outside CI. |
 | Timing at 320 MHz is shown before placement only | make synth on 00fc282, with the SECDED checks, the data scrub and the aborts of every holder of a line with a lost word, leaves no failing endpoint after pre-placement buffering (+38.4 ps, down from +150.9 ps on ee678b7 before the scrub). The whole block is not placed or routed, so wire delay after placement is not measured (doc/physical.rst). |
 | Layout is unit by unit and partial | On 9afa7e3 ewh_tx_mgr and ewh_apb_regs meet every target (make pnr, doc/physical.rst), and ewh_signature did on 5dc2594. Input delays are taken from the clock at a flop of the design (syn/constraints.sdc), because the flops that drive a unit's inputs in the block sit on the same clock tree. ewh_store_buffer is a miss after two attempts at 40% utilization. A third layout at 28% utilization, on a revision of error protection that is not kept, and 0.45 placement density passed global routing with no overflow and met setup and hold there (+5.0 ps), and its detailed router reported no violation at 20% of the first iteration, but the kernel killed it for memory at 10.0 GB while test builds and a synthesis ran beside it, so it has no routed result. A fourth, of f120b70 with the same settings, ended the same way at 8.9 GB, 44 minutes into detailed routing, after global routing with no overflow and +4.9 ps of setup slack at WC. Its layout of 021d6db routed globally without overflow and was stopped by hand at 40% of the second detailed-routing iteration with 9,811 router violations (10.4 GB, about 27 minutes an iteration), so no timing log was written. ewh_drain, ewh_fill, ewh_lsu and ewh_mshr were not laid out, because their RTL changed with the kept lines. ewh_fabric stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk now gives it 30%, and its second layout passed global routing without a setup or hold violation and was still in detailed routing (2,432 router violations after the first iteration) when this was written. ewh_signature, ewh_snoop and ewh_wb_buffer were not started, because layouts run one at a time. The second ewh_age_fair layout was still in detailed routing when this was written, with 5 router violations after its sixth iteration (4,120 after the first) and no setup or hold violation after global routing. The reduced ewh_tag_array and ewh_mshr were not laid out on this RTL. Error protection changes the tag and data arrays, the load pipes, the drain, the fill path, the MSHR file, the write-back buffer, the snoop unit and the register block, so no unit was laid out on this RTL, and the units are laid out again once error protection is complete. |
 | The netlist has run one directed program only | make -C syn gate-smoke runs syn/gate_smoke_tb.sv on the reduced netlist of make synth REDUCED=1 under Icarus, from X: thread 0 of one ewh_l1d with a scripted home node, covering misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On 00fc282 (354,585 cells, with the data scrub) it passes its 214 checks in 293 cycles, as on the RTL of ee678b7, where each step came in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). It failed on a copy of the ee678b7 netlist with two data bits of the port 0 load response swapped. No error is injected, so the error paths, poison and the scrub are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
