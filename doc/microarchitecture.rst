@@ -462,6 +462,75 @@ scrub is granted by r+2+``ReserveWait`` and writes in C3, by
 r+5+``ReserveWait``. Each of the two other data entries can go first, each
 taking up to ``ReserveWait``+5 cycles from request to the next request.
 
+Tag scrub
+---------
+
+A tag error found by any of the three lookup ports (``ReportTag0``,
+``ReportTag1`` and ``ReportTagControl``) is taken into the kept entry of
+ewh_scrub_queue as a ``ScrubTag`` operation with the set, the way and the
+line of the lookup. Of the reports of one cycle the lowest index is taken.
+A report of the way that the entry already holds is merged, and any other
+report that meets a full entry is dropped, so it is only counted. An install
+(a fill's control update with ``tag_write`` set) drops the entry when it is
+not busy, and reports of the installed way from the installs of the last two
+cycles are dropped as for data entries.
+
+ewh_tag_scrub runs one operation at a time. It shares the control-port slot
+of ``AgentScrub`` with the data scrub and goes first when both ask. Its
+requests name the tag port and no macros, so they are granted in the cycle
+they are made unless another agent holds a reservation. An operation is a
+read pass and a write pass, each a grant of its own with a control-port
+lookup of the set, and each ends in C2 with nothing in C3.
+
+=============  ==============================================================
+Cycle          Tag scrub
+=============  ==============================================================
+g              read pass requested and granted; the entry is marked busy
+g+1 (C1)       set lookup on the control copy
+g+2 (C2)       the way's tag and check bits decoded, the corrected tag, the
+               uncorrectable flag and whether the way is valid registered
+g+3            write pass requested when the corrected tag is good, or load
+               port 0's ready held low when the control copy was
+               uncorrectable
+g+4            load port 0's lookup taken for the scrub's set
+g+5            port 0's C2: its copy of the way decoded and registered; when
+               it is uncorrectable too, load port 1 follows in g+6 to g+8
+w              write pass granted
+w+1 (C1)       set lookup on the control copy, for the way's live state
+w+2 (C2)       the corrected tag is written to all three copies as a control
+               update with ``tag_write`` set and no state change, when the
+               way is valid and no install met the operation
+w+3            the entry is freed
+=============  ==============================================================
+
+The reads of the scrub report nothing. Each copy is read by its own port,
+and the register files' outputs are decoded in C2 by the same decoders as a
+lookup's, so the scrub adds a way multiplexer behind each copy's decoders and
+no logic to the compare path. A stolen load-port lookup finds that port's
+pipe empty in C2, because no load was accepted in the cycle before.
+
+A scrub of a way that is invalid in the read pass ends there, and one whose
+way is invalid in the write pass writes nothing. A fill install of the same
+set and way at any time from the read grant to the write pass's C1 cancels
+the operation, which then writes nothing. The install has written a fresh
+codeword to all three copies, and the old tag read by the scrub is never
+written back. When all three copies are uncorrectable, the scrub writes
+nothing and raises ``lost_o`` for one cycle with the set, way and line of
+the operation, which the retire operation takes.
+
+The entry is freed in the cycle after the write. A lookup in C2 in the cycle
+of the write has read the old codeword, and its report meets the busy entry
+and is merged. A lookup in C1 in the cycle of the write takes the new
+codeword from the registered update, as for any tag write. The write is a
+tag write of the control port, so a load in C2 on its line replays, but it
+is not an install and drops no data scrub.
+
+An uncontended scrub of a report raised in cycle r is granted in r+1 and
+writes in r+6 when the control copy is correctable. Each request can wait
+``ReserveWait`` cycles until its reservation, which holds off the other
+agents, so the write comes by r+6+2*``ReserveWait``, 3 cycles later for each
+load-port copy that is read.
+
 Store buffer and drain
 ----------------------
 
