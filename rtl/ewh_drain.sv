@@ -348,6 +348,7 @@ module ewh_drain
   logic writable;
   logic performed;
   logic reserved;
+  logic tag_error2;
   logic same_win;
   logic win_busy;
   logic win;
@@ -369,10 +370,13 @@ module ewh_drain
   // a transactional operation on a line kept from its thread is retried untouched
   assign reserved = c2_q.valid && c2_q.tx && line_reserved(reserve_i, thread2, line2);
 
+  // a lookup with a tag error is not used, and the operation is retried untouched
+  assign tag_error2 = c2_q.valid && ctrl_result_i.tag_error;
+
   // a transactional write needs no check, its W bit already keeps the other thread out
   assign checked = c2_q.valid && !(c2_q.kind == OpWrite && c2_q.tx);
-  assign conflict = checked && epoch_ok2 && other_holds && !reserved;
-  assign live = c2_q.valid && epoch_ok2 && !conflict && !reserved;
+  assign conflict = checked && epoch_ok2 && other_holds && !reserved && !tag_error2;
+  assign live = c2_q.valid && epoch_ok2 && !conflict && !reserved && !tag_error2;
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
 
   // conflict decision, the conflicting operation is always retried

@@ -162,6 +162,7 @@ module ewh_fill
   logic c2_load;
   logic [NumThreads-1:0] c2_own;
   logic c2_hit;
+  logic c2_tag_error;
   logic c2_way_found;
   logic c2_install;
   logic c2_defer;
@@ -189,10 +190,14 @@ module ewh_fill
   assign c2_load = entry_load_i[c2_entry];
   assign c2_own = entry_own_i[c2_entry];
   assign c2_hit = ctrl_result_i.hit;
+
+  // a tag error leaves the lookup and the victim unused, and the fill waits in its buffer
+  assign c2_tag_error = c2_q.valid && ctrl_result_i.tag_error;
   assign c2_way_found = c2_hit || victim_i.valid;
-  assign c2_install = c2_way_found && !c2_defer;
-  assign c2_drop = !c2_way_found && c2_q.tx && !c2_live;
-  assign c2_evict = !c2_hit && victim_i.valid && (victim_i.state != MesiI) && !c2_defer;
+  assign c2_install = c2_way_found && !c2_defer && !c2_tag_error;
+  assign c2_drop = !c2_way_found && c2_q.tx && !c2_live && !c2_tag_error;
+  assign c2_evict = !c2_hit && victim_i.valid && (victim_i.state != MesiI) && !c2_defer &&
+      !c2_tag_error;
   assign c2_dirty = c2_evict && (victim_i.state == MesiM);
   assign c2_way = c2_hit ? ctrl_result_i.way : victim_i.way;
   assign c2_victim_line = {victim_i.tag, c2_set};
@@ -246,7 +251,7 @@ module ewh_fill
   assign c2_lost = |c2_holder_wins;
 
   // A fill that aborts a holder is retried, and installs once the abort has landed.
-  assign c2_defer = c2_way_found && !c2_lost && (c2_holder != '0);
+  assign c2_defer = c2_way_found && !c2_lost && (c2_holder != '0) && !c2_tag_error;
 
   logic [NumThreads-1:0] c2_abortable;
 
@@ -288,7 +293,7 @@ module ewh_fill
     end
 
     // no evictable way
-    if (!c2_way_found && !c2_drop) begin
+    if (!c2_way_found && !c2_drop && !c2_tag_error) begin
       if (c2_q.tx) begin
         c2_capacity[c2_q.thread] = 1'b1;
       end else begin
@@ -530,7 +535,7 @@ module ewh_fill
       // A retried install without a way waits for the capacity aborts it raised to take effect.
       // One that waits for a holder's abort comes back at once, to meet the line before the
       // aborted holder can begin again and read it.
-      if (c2_q.valid && !c2_way_found && !c2_drop) begin
+      if (c2_q.valid && !c2_way_found && !c2_drop && !c2_tag_error) begin
         backoff_q <= BackoffWidth'(Cfg.ReserveWait);
       end else if (backoff_q != '0) begin
         backoff_q <= backoff_q - 1'b1;

@@ -41,5 +41,6 @@ rtl/ewh_apb_regs.sv
 rtl/ewh_snoop.sv
 rtl/ewh_scrub_queue.sv
 rtl/ewh_scrub.sv
+rtl/ewh_tag_scrub.sv
 rtl/ewh_fabric.sv
 rtl/ewh_l1d.sv

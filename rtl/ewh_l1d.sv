@@ -135,6 +135,14 @@ module ewh_l1d
   set_t scrub_probe_set;
   way_t scrub_probe_way;
   lookup_result_t scrub_probe;
+  logic [LoadPorts-1:0] tag_scrub_steal;
+  set_t tag_scrub_set;
+  logic tag_scrub_quiet;
+  way_t tag_scrub_way;
+  tag_t [LoadPorts:0] tag_scrub_tag;
+  logic [LoadPorts:0] tag_scrub_lost;
+  logic [LoadPorts:0] tag_scrub_present;
+  logic [LoadPorts-1:0] tag_scrub_block;
 
   // control-port agents drive zero outside their own granted stages
   ctrl_req_t [CtrlAgents-1:0] ctrl_req;
@@ -310,6 +318,7 @@ module ewh_l1d
       .time_i(time_i),
       .load_req_valid_i(load_req_valid_i),
       .load_req_ready_o(load_req_ready_o),
+      .load_block_i(tag_scrub_block),
       .load_req_i(load_req_i),
       .load_rsp_valid_o(load_rsp_valid_o),
       .load_rsp_o(load_rsp_o),
@@ -384,6 +393,13 @@ module ewh_l1d
       .probe_set_i(scrub_probe_set),
       .probe_way_i(scrub_probe_way),
       .probe_o(scrub_probe),
+      .scrub_steal_i(tag_scrub_steal),
+      .scrub_set_i(tag_scrub_set),
+      .scrub_quiet_i(tag_scrub_quiet),
+      .scrub_way_i(tag_scrub_way),
+      .scrub_tag_o(tag_scrub_tag),
+      .scrub_lost_o(tag_scrub_lost),
+      .scrub_present_o(tag_scrub_present),
       .commit_i(tx_commit),
       .abort_i(tx_abort),
       .release_i(tx_release),
@@ -710,10 +726,29 @@ module ewh_l1d
   logic [ScrubEntryWidth-1:0] scrub_op_entry;
   logic scrub_take;
   scrub_done_t scrub_done;
-  // verilator lint_off UNUSEDSIGNAL
-  // tag scrubs are not built, so the kept entry stays empty
   scrub_op_t scrub_tag;
+  logic scrub_tag_take;
+  logic scrub_tag_done;
+  // verilator lint_off UNUSEDSIGNAL
+  // a way whose three tag copies are lost, for the retire operation
+  scrub_op_t scrub_tag_lost;
   // verilator lint_on UNUSEDSIGNAL
+
+  // only a fill installs, and the tag scrub's write drops no data scrub
+  state_update_t scrub_install;
+
+  assign scrub_install = agent_update[AgentFill];
+
+  // the tag and data scrubs share the scrub agent's slot, the tag scrub first
+  ctrl_req_t data_scrub_req;
+  ctrl_req_t tag_scrub_req;
+  logic tag_scrub_first;
+  state_update_t data_scrub_update;
+  state_update_t tag_scrub_update;
+
+  assign tag_scrub_first = tag_scrub_req.valid;
+  assign ctrl_req[AgentScrub] = tag_scrub_first ? tag_scrub_req : data_scrub_req;
+  assign agent_update[AgentScrub] = data_scrub_update | tag_scrub_update;
 
   always_comb begin
     scrub_reports[0] = ecc_report_load[0];
@@ -728,17 +763,17 @@ module ewh_l1d
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .report_i(scrub_reports),
-      .install_i(ctrl_update),
+      .install_i(scrub_install),
       .release_i((tx_commit | tx_abort) != '0),
       .op_o(scrub_op),
       .op_lost_o(scrub_op_lost),
       .op_entry_o(scrub_op_entry),
       .take_i(scrub_take),
       .done_i(scrub_done),
-      .tag_i('0),
+      .tag_report_i(ecc_reports[ReportTagControl:ReportTag0]),
       .tag_o(scrub_tag),
-      .tag_take_i(1'b0),
-      .tag_done_i(1'b0)
+      .tag_take_i(scrub_tag_take),
+      .tag_done_i(scrub_tag_done)
   );
 
   ewh_scrub u_scrub (
@@ -749,21 +784,43 @@ module ewh_l1d
       .op_entry_i(scrub_op_entry),
       .take_o(scrub_take),
       .done_o(scrub_done),
-      .ctrl_req_o(ctrl_req[AgentScrub]),
-      .ctrl_gnt_i(ctrl_gnt[AgentScrub]),
+      .ctrl_req_o(data_scrub_req),
+      .ctrl_gnt_i(ctrl_gnt[AgentScrub] && !tag_scrub_first),
       .probe_set_o(scrub_probe_set),
       .probe_way_o(scrub_probe_way),
       .probe_i(scrub_probe),
-      .install_i(ctrl_update),
+      .install_i(scrub_install),
       .tx_state_i(tx_state),
-      .ctrl_update_o(agent_update[AgentScrub]),
+      .ctrl_update_o(data_scrub_update),
       .access_o(agent_access[AgentScrub]),
       .macro_rdata_i(macro_rdata),
       .macro_rmeta_i(macro_rmeta)
   );
 
-  assign agent_lookup[AgentScrub] = 1'b0;
-  assign agent_set[AgentScrub] = '0;
+  // tag scrub
+  ewh_tag_scrub u_tag_scrub (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .op_i(scrub_tag),
+      .take_o(scrub_tag_take),
+      .done_o(scrub_tag_done),
+      .lost_o(scrub_tag_lost),
+      .ctrl_req_o(tag_scrub_req),
+      .ctrl_gnt_i(ctrl_gnt[AgentScrub] && tag_scrub_first),
+      .ctrl_lookup_o(agent_lookup[AgentScrub]),
+      .ctrl_set_o(agent_set[AgentScrub]),
+      .ctrl_quiet_o(tag_scrub_quiet),
+      .ctrl_update_o(tag_scrub_update),
+      .load_block_o(tag_scrub_block),
+      .steal_o(tag_scrub_steal),
+      .steal_set_o(tag_scrub_set),
+      .way_o(tag_scrub_way),
+      .tag_i(tag_scrub_tag),
+      .lost_i(tag_scrub_lost),
+      .present_i(tag_scrub_present),
+      .install_i(scrub_install)
+  );
+
   assign agent_tag[AgentScrub] = '0;
 
   // snoop unit

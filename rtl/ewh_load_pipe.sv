@@ -240,6 +240,7 @@ module ewh_load_pipe
   logic c2_update_tag;
   logic c2_update_clash;
   logic c2_reserved;
+  logic c2_tag_error;
   logic c2_aside;
   logic [NumThreads-1:0] c2_holder;
   thread_t c2_other;
@@ -280,7 +281,10 @@ module ewh_load_pipe
   // A line kept for an operation that aborted this thread is not touched until that
   // operation's retry has performed, so the retry cannot meet the thread a second time.
   assign c2_reserved = c2_tx_q && line_reserved(reserve_i, c2_req_q.thread, c2_line);
-  assign c2_aside = c2_update_clash || c2_reserved;
+
+  // a tag error in a counted way of the set leaves the whole lookup unused
+  assign c2_tag_error = c2_valid_q && !c2_req_q.device && tag_result_i.tag_error;
+  assign c2_aside = c2_update_clash || c2_reserved || c2_tag_error;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin

@@ -22,6 +22,7 @@ module ewh_lsu
 
     input  logic      [LoadPorts-1:0] load_req_valid_i,
     output logic      [LoadPorts-1:0] load_req_ready_o,
+    input  logic      [LoadPorts-1:0] load_block_i,
     input  load_req_t [LoadPorts-1:0] load_req_i,
     output logic      [LoadPorts-1:0] load_rsp_valid_o,
     output load_rsp_t [LoadPorts-1:0] load_rsp_o,
@@ -87,6 +88,7 @@ module ewh_lsu
 
   logic [LoadPorts-1:0] load_accept;
   logic [LoadPorts-1:0] load_hold;
+  logic [LoadPorts-1:0] load_held;
   paddr_t [LoadPorts-1:0] load_addr;
   logic [LoadPorts-1:0] load_read;
   macro_mask_t [LoadPorts-1:0] load_select;
@@ -101,6 +103,7 @@ module ewh_lsu
 
   assign older_wins  = mode_i.policy == PolicyOlderWins;
   assign load_accept = load_req_valid_i & load_req_ready_o;
+  assign load_held = load_hold | load_block_i;
 
   always_comb begin
     for (int port = 0; port < LoadPorts; port++) begin
@@ -121,7 +124,7 @@ module ewh_lsu
       .rst_ni(rst_ni),
       .load_valid_i(load_req_valid_i),
       .load_addr_i(load_addr),
-      .load_hold_i(load_hold),
+      .load_hold_i(load_held),
       .load_ready_o(load_req_ready_o),
       .ctrl_req_i(ctrl_req_i),
       .ctrl_gnt_o(ctrl_gnt_o),

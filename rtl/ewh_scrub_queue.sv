@@ -2,6 +2,7 @@ module ewh_scrub_queue
   import ewh_pkg::*;
 #(
     parameter int unsigned Sources = 4,
+    parameter int unsigned TagSources = 3,
     localparam int unsigned DataEntries = ScrubDataEntries,
     localparam int unsigned EntryWidth = ScrubEntryWidth,
     localparam int unsigned InstallDelay = 2
@@ -25,10 +26,13 @@ module ewh_scrub_queue
     input  logic                       take_i,
     input  scrub_done_t                done_i,
 
-    input  scrub_op_t tag_i,
-    output scrub_op_t tag_o,
-    input  logic      tag_take_i,
-    input  logic      tag_done_i
+    // verilator lint_off UNUSEDSIGNAL
+    // a tag report names its set and way, and the word and syndrome are not kept
+    input  ecc_report_t [TagSources-1:0] tag_report_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output scrub_op_t                    tag_o,
+    input  logic                         tag_take_i,
+    input  logic                         tag_done_i
 );
 
   typedef logic [DataEntries-1:0] entries_t;
@@ -268,21 +272,68 @@ module ewh_scrub_queue
 
   // entry kept for tag scrubs
   scrub_op_t tag_q;
+  scrub_op_t tag_d;
   logic tag_busy_q;
+  logic tag_busy_d;
+  logic [TagSources-1:0] tag_live;
+  logic tag_new;
+  // verilator lint_off UNUSEDSIGNAL
+  // the kept entry holds the set, way and line of a report
+  ecc_report_t tag_report;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int source = 0; source < TagSources; source++) begin
+      tag_live[source] = tag_report_i[source].valid && tag_report_i[source].tag;
+      for (int stage = 0; stage <= InstallDelay; stage++) begin
+        if (same_way(installs[stage], tag_report_i[source].set, tag_report_i[source].way)) begin
+          tag_live[source] = 1'b0;
+        end
+      end
+    end
+
+    tag_new = 1'b0;
+    tag_report = '0;
+    for (int source = TagSources - 1; source >= 0; source--) begin
+      if (tag_live[source]) begin
+        tag_new = 1'b1;
+        tag_report = tag_report_i[source];
+      end
+    end
+  end
+
+  // A report that meets a held entry is merged when it names the same way and dropped when it
+  // does not. The entry is freed a cycle after the scrub's write, so a report of a lookup that
+  // read the old codeword in the write cycle is still merged.
+  always_comb begin
+    tag_d = tag_q;
+    tag_busy_d = tag_busy_q;
+    if (tag_done_i) begin
+      tag_d = '0;
+      tag_busy_d = 1'b0;
+    end else if (tag_q.valid && !tag_busy_q && !tag_take_i &&
+                 same_way(installs[0], tag_q.set, tag_q.way)) begin
+      tag_d = '0;
+    end else if (tag_q.valid) begin
+      tag_busy_d = tag_busy_q || tag_take_i;
+    end else if (tag_new) begin
+      tag_d.valid = 1'b1;
+      tag_d.kind = ScrubTag;
+      tag_d.set = tag_report.set;
+      tag_d.way = tag_report.way;
+      tag_d.chunk = '0;
+      tag_d.line_known = tag_report.line_known;
+      tag_d.line = tag_report.line;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q <= '0;
       tag_busy_q <= 1'b0;
-    end else if (tag_done_i) begin
-      tag_q <= '0;
-      tag_busy_q <= 1'b0;
-    end else if (tag_q.valid && !tag_busy_q && same_way(installs[0], tag_q.set, tag_q.way)) begin
-      tag_q <= '0;
-    end else if (tag_q.valid) begin
-      tag_busy_q <= tag_busy_q || tag_take_i;
-    end else if (tag_i.valid && tag_i.kind == ScrubTag) begin
-      tag_q <= tag_i;
+    end else begin
+      tag_q <= tag_d;
+      tag_busy_q <= tag_busy_d;
     end
   end
 
@@ -322,6 +373,12 @@ module ewh_scrub_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_o.valid && !take_i ##1 waiting[$past(op_entry_o)] |->
                    op_o.valid && op_entry_o == $past(op_entry_o));
+
+  // the kept entry is taken only while presented and ends only while busy
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_take_i |-> tag_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_done_i |-> tag_q.valid && tag_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_busy_q |-> tag_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_q.valid |-> tag_q.kind == ScrubTag);
 
   // only stale or finished entries are freed while busy
   for (genvar entry = 0; entry < DataEntries; entry++) begin : g_entry_check

@@ -238,6 +238,7 @@ module ewh_snoop
   logic [NumThreads-1:0] meets;
   logic [NumThreads-1:0] defends;
   logic [NumThreads-1:0] loses;
+  logic tag_error;
   logic retry;
   logic refused;
   logic budget_left;
@@ -268,8 +269,10 @@ module ewh_snoop
     end
   end
 
-  // a W line left by a committed transaction is held until its drain ends
-  assign retry = |committed_write;
+  // A W line left by a committed transaction is held until its drain ends. A lookup with a tag
+  // error is not used, so the snoop is answered SnpRetry without a refusal.
+  assign tag_error = c2_valid_q && ctrl_result_i.tag_error;
+  assign retry = |committed_write || tag_error;
 
   // an older holder refuses within the budget, and past it refuses only a transactional requester
   assign defends = meets & c2_older_q;
@@ -282,7 +285,7 @@ module ewh_snoop
 
   // a losing holder's W line carries speculative data and is answered as invalid
   assign speculative = |(loses & holds_write);
-  assign line_valid = ctrl_result_i.hit && !speculative;
+  assign line_valid = ctrl_result_i.hit && !speculative && !tag_error;
   assign from_cache = line_valid && (ctrl_result_i.state == MesiM);
   assign from_wb = !line_valid && wb_hit_i;
   assign change_state = ctrl_result_i.hit && !retry && !refused &&
@@ -373,7 +376,7 @@ module ewh_snoop
   end
 
   assign ctrl_tag_o = c2_valid_q ? tag_of(c2_line) : '0;
-  assign wb_lookup_o = c2_valid_q;
+  assign wb_lookup_o = c2_valid_q && !tag_error;
   assign wb_cached_o = c2_valid_q && line_valid && !retry && !refused;
   assign wb_line_o = c2_valid_q ? c2_line : '0;
   assign sig_query_line_o = c1_valid_q ? line_q[c1_entry_q] : '0;

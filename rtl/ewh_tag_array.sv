@@ -7,7 +7,8 @@ module ewh_tag_array
     parameter type state_update_t = ewh_pkg::state_update_t,
     localparam int unsigned LoadPorts = 2,
     localparam int unsigned NumThreads = Threads,
-    localparam int unsigned NumWays = Ways
+    localparam int unsigned NumWays = Ways,
+    localparam int unsigned Ports = LoadPorts + 1
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -39,6 +40,14 @@ module ewh_tag_array
     input  way_t                            probe_way_i,
     output lookup_result_t                  probe_o,
 
+    input  logic [LoadPorts-1:0] scrub_steal_i,
+    input  set_t                 scrub_set_i,
+    input  logic                 scrub_quiet_i,
+    input  way_t                 scrub_way_i,
+    output tag_t [    Ports-1:0] scrub_tag_o,
+    output logic [    Ports-1:0] scrub_lost_o,
+    output logic [    Ports-1:0] scrub_present_o,
+
     input logic [NumThreads-1:0] commit_i,
     input logic [NumThreads-1:0] abort_i,
     input logic [NumThreads-1:0] release_i,
@@ -49,7 +58,6 @@ module ewh_tag_array
 );
 
   localparam int unsigned NumSets = Sets;
-  localparam int unsigned Ports = LoadPorts + 1;
   localparam int unsigned CtrlPort = LoadPorts;
   localparam int unsigned RowWidth = 64;
   localparam int unsigned WaysPerRow = 2;
@@ -125,8 +133,20 @@ module ewh_tag_array
   set_t [Ports-1:0] lookup_set;
   tag_t [Ports-1:0] compare_tag;
 
-  assign lookup = {ctrl_lookup_i, load_lookup_i};
-  assign lookup_set = {ctrl_set_i, load_set_i};
+  // the tag scrub takes a load port's lookup in a cycle in which that port accepted nothing
+  logic [Ports-1:0] quiet;
+
+  always_comb begin
+    lookup = {ctrl_lookup_i, load_lookup_i | scrub_steal_i};
+    lookup_set = {ctrl_set_i, load_set_i};
+    quiet = {scrub_quiet_i && ctrl_lookup_i, scrub_steal_i};
+    for (int port = 0; port < LoadPorts; port++) begin
+      if (scrub_steal_i[port]) begin
+        lookup_set[port] = scrub_set_i;
+      end
+    end
+  end
+
   assign compare_tag = {ctrl_tag_i, load_tag_i};
 
   line_update_t line_update;
@@ -147,13 +167,16 @@ module ewh_tag_array
   // C2 results and the load read sets they drive
   set_t           [    Ports-1:0] c2_set_q;
   logic           [    Ports-1:0] c2_valid_q;
+  logic           [    Ports-1:0] c2_quiet_q;
   ways_t          [    Ports-1:0] hit_ways;
   lookup_result_t [    Ports-1:0] results;
   logic           [LoadPorts-1:0] read_event;
   threads_t       [LoadPorts-1:0] read_thread;
 
+  // a lookup with a tag error sets no R bit and touches no PLRU way
   for (genvar port = 0; port < LoadPorts; port++) begin : g_read_event
-    assign read_event[port]  = load_read_set_i[port] && results[port].hit;
+    assign read_event[port] = load_read_set_i[port] && results[port].hit &&
+        !results[port].tag_error;
     assign read_thread[port] = threads_t'(1) << load_thread_i[port];
   end
 
@@ -274,12 +297,14 @@ module ewh_tag_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c2_valid_q <= '0;
+      c2_quiet_q <= '0;
       c2_set_q <= '0;
       row_q <= '0;
       update_match_q <= '0;
       read_match_q <= '0;
     end else begin
       c2_valid_q <= lookup;
+      c2_quiet_q <= quiet;
       for (int port = 0; port < Ports; port++) begin
         if (lookup[port]) begin
           c2_set_q[port] <= lookup_set[port];
@@ -454,10 +479,7 @@ module ewh_tag_array
   assign ctrl_result_o = results[CtrlPort];
 
   // C2 tag check of every way beside the raw compare
-  // verilator lint_off UNUSEDSIGNAL
-  // the lookup takes the raw tag, so the corrected one is not read
   tag_t       [Ports-1:0][NumWays-1:0] corrected_tags;
-  // verilator lint_on UNUSEDSIGNAL
   tag_check_t [Ports-1:0][NumWays-1:0] syndromes;
   ways_t      [Ports-1:0]              tag_uncorrectable;
   ways_t      [Ports-1:0]              tag_corrected;
@@ -482,6 +504,15 @@ module ewh_tag_array
     end
   end
 
+  // the way that the tag scrub reads, from each copy
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      scrub_tag_o[port] = corrected_tags[port][scrub_way_i];
+      scrub_lost_o[port] = tag_uncorrectable[port][scrub_way_i];
+      scrub_present_o[port] = row_live[port][scrub_way_i].state != MesiI;
+    end
+  end
+
   // one report per copy, the lowest way in error
   ecc_report_t [Ports-1:0] report;
   ecc_report_t [Ports-1:0] report_q;
@@ -490,7 +521,7 @@ module ewh_tag_array
     for (int port = 0; port < Ports; port++) begin
       report[port] = '0;
       for (int way = NumWays - 1; way >= 0; way--) begin
-        if (tag_error[port][way]) begin
+        if (tag_error[port][way] && !c2_quiet_q[port]) begin
           report[port].valid = 1'b1;
           report[port].uncorrectable = tag_uncorrectable[port][way];
           report[port].way = way_t'(way);
@@ -521,7 +552,7 @@ module ewh_tag_array
   way_t [Ports-1:0] touch_way;
 
   for (genvar port = 0; port < LoadPorts; port++) begin : g_load_touch
-    assign touch[port] = load_touch_i[port] && results[port].hit;
+    assign touch[port] = load_touch_i[port] && results[port].hit && !results[port].tag_error;
     assign touch_set[port] = c2_set_q[port];
     assign touch_way[port] = results[port].way;
   end
@@ -631,7 +662,9 @@ module ewh_tag_array
   end
 
   for (genvar port = 0; port < Ports; port++) begin : g_port_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_ways[port]));
+    // a tag in error can equal another way's tag
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !results[port].tag_error |-> $onehot0(hit_ways[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      c2_valid_q[port] |-> row_live[port] == lines_q[c2_set_q[port]]);
   end

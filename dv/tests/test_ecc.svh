@@ -771,7 +771,9 @@ class test_ecc_reset_first_access extends ewh_ecc_test;
   endtask
 endclass
 
-// one flipped tag check bit in one copy, reported by the lookup port of that copy
+// One flipped tag check bit in one copy, reported by the lookup port of that copy. The lookup is
+// not used, so the load replays until the tag scrub has rewritten the way, and every lookup that
+// finds the flip reports it. The next load of the line hits.
 class test_ecc_tag_flip extends ewh_ecc_test;
   function new(ewh_env env);
     super.new(env);
@@ -782,6 +784,7 @@ class test_ecc_tag_flip extends ewh_ecc_test;
     way_t way;
     ewh_script steps;
     tag_copy_e copies[2] = '{CopyLoad0, CopyLoad1};
+    int reports = 0;
 
     if (env.backdoor == null) begin
       env.error("test", "the testbench has no array backdoor");
@@ -800,16 +803,27 @@ class test_ecc_tag_flip extends ewh_ecc_test;
         env.error("test", "backdoor tag flip refused");
       steps = script(0);
       steps.load_on(p, line_base(line) + 8);
+      steps.fence();
+      steps.load_on(p, line_base(line) + 16);
       run_script(steps);
-      expect_hit(steps.ops[0], p);
-      env.apb[0].read_expect(ewh_apb_driver::ErrTagCorrectedOffset, 32'(p + 1));
+      if (!steps.ops[0].answered || steps.ops[0].replays < 1)
+        env.error("test", $sformatf(
+                  "load of line %h on port %0d with a tag error: answered %0d after %0d replays",
+                  line,
+                  p,
+                  steps.ops[0].answered,
+                  steps.ops[0].replays
+                  ));
+      expect_hit(steps.ops[1], p);
+      reports += steps.ops[0].replays;
+      env.apb[0].read_expect(ewh_apb_driver::ErrTagCorrectedOffset, 32'(reports));
       env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, 32'h1);
       expect_log(0, log_value(1, copies[p], 0, 0, set_of(line), way, 0, flip_syndrome(code_bit, 1)),
                  TagOpen, line, 0);
       apb_write(0, ewh_apb_driver::ErrLogOffset, LogValid);
       apb_write(0, ewh_apb_driver::ErrStatusOffset, 32'h1);
     end
-    expect_counters(0, 2, 0, 0, 0);
+    expect_counters(0, reports, 0, 0, 0);
     finish();
   endtask
 endclass

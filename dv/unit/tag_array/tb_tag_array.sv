@@ -50,6 +50,13 @@ module tb_tag_array;
   ecc_inject_t                    inject;
   logic                           inject_done;
   ecc_report_t    [    Ports-1:0] tag_report;
+  logic           [LoadPorts-1:0] scrub_steal;
+  set_t                           scrub_set;
+  logic                           scrub_quiet;
+  way_t                           scrub_way;
+  tag_t           [    Ports-1:0] scrub_tag;
+  logic           [    Ports-1:0] scrub_lost;
+  logic           [    Ports-1:0] scrub_present;
 
   ewh_tag_array u_dut (
       .clk_i            (clk),
@@ -73,6 +80,13 @@ module tb_tag_array;
       .probe_set_i      ('0),
       .probe_way_i      ('0),
       .probe_o          (),
+      .scrub_steal_i    (scrub_steal),
+      .scrub_set_i      (scrub_set),
+      .scrub_quiet_i    (scrub_quiet),
+      .scrub_way_i      (scrub_way),
+      .scrub_tag_o      (scrub_tag),
+      .scrub_lost_o     (scrub_lost),
+      .scrub_present_o  (scrub_present),
       .commit_i         (commit),
       .abort_i          (abort),
       .release_i        (write_release),
@@ -141,11 +155,16 @@ module tb_tag_array;
   threads_t       plan_abort;
   threads_t       plan_release;
   ways_t          plan_mask;
+  logic           [LoadPorts-1:0] plan_steal;
+  logic           plan_quiet;
 
   // what the last cycle showed, for directed checks
   lookup_result_t seen_result          [    Ports];
   victim_t        seen_victim;
   threads_t       seen_candidate_write;
+  tag_t           seen_scrub_tag       [    Ports];
+  logic           [Ports-1:0] seen_scrub_lost;
+  logic           [Ports-1:0] seen_scrub_present;
 
   int unsigned    errors;
   bit             reports_allowed;
@@ -186,6 +205,8 @@ module tb_tag_array;
     plan_abort = '0;
     plan_release = '0;
     plan_mask = '1;
+    plan_steal = '0;
+    plan_quiet = 1'b0;
   endtask
 
   task automatic model_reset();
@@ -308,6 +329,8 @@ module tb_tag_array;
     ctrl_set = plan_set[CtrlPort];
     ctrl_tag = plan_tag[CtrlPort];
     ctrl_update = plan_update;
+    scrub_steal = plan_steal;
+    scrub_quiet = plan_quiet;
     commit = plan_commit;
     abort = plan_abort;
     write_release = plan_release;
@@ -369,6 +392,11 @@ module tb_tag_array;
     end
     seen_victim = victim;
     seen_candidate_write = candidate_write;
+    for (int port = 0; port < Ports; port++) begin
+      seen_scrub_tag[port] = scrub_tag[port];
+    end
+    seen_scrub_lost = scrub_lost;
+    seen_scrub_present = scrub_present;
     if (pending[CtrlPort]) begin
       check_victim(pending_set[CtrlPort], plan_mask);
     end else if (victim.valid || (candidate_write != '0)) begin
@@ -394,7 +422,7 @@ module tb_tag_array;
           plan_update.write_set;
     end
     for (int port = 0; port < LoadPorts; port++) begin
-      if (load_read_set[port]) begin
+      if (load_read_set[port] && !expected[port].tag_error) begin
         set = pending_set[port];
         way = int'(expected[port].way);
         model_next[set][way].read[plan_thread[port]] = 1'b1;
@@ -422,7 +450,7 @@ module tb_tag_array;
       touched   = 1'b0;
       touch_set = '0;
       touch_way = 0;
-      if ((port < LoadPorts) && load_touch[port]) begin
+      if ((port < LoadPorts) && load_touch[port] && !expected[port].tag_error) begin
         touched   = 1'b1;
         touch_set = pending_set[port];
         touch_way = int'(expected[port].way);
@@ -1092,6 +1120,152 @@ module tb_tag_array;
     finish_test("read_set_live", start_errors);
   endtask
 
+  // A load lookup with a tag error in its set sets no R bit and touches no PLRU way, even when
+  // the load pipe asks for both.
+  task automatic test_tag_error_unused();
+    int unsigned start_errors;
+    set_t        set;
+    way_t        victim_before;
+    start_errors = errors;
+    set = set_t'(40);
+    reports_allowed = 1'b1;
+    fill_set(set, MesiS);
+    lookup(CtrlPort, set, pool[0]);
+    victim_before = seen_victim.way;
+
+    // a flipped check bit in another way of the set
+    inject = '{
+        valid: 1'b1,
+        tag: 1'b1,
+        two: 1'b0,
+        first: CodeBitWidth'(TagWidth + 1),
+        second: '0
+    };
+    plan_update = '0;
+    plan_update.valid = 1'b1;
+    plan_update.set = set;
+    plan_update.way = victim_before ^ way_t'(4);
+    plan_update.tag_write = 1'b1;
+    plan_update.tag = pool[int'(way_t'(victim_before ^ way_t'(4)))];
+    run_cycle();
+    idle(1);
+
+    for (int port = 0; port < LoadPorts; port++) begin
+      plan_lookup[port] = 1'b1;
+      plan_set[port] = set;
+      run_cycle();
+      plan_tag[port] = pool[int'(victim_before)];
+      plan_read[port] = 1'b1;
+      plan_thread[port] = thread_t'(port);
+      plan_touch[port] = 1'b1;
+      run_cycle();
+      if (!seen_result[port].hit || !seen_result[port].tag_error) begin
+        fail($sformatf("port %0d: %s, tag error %0d", port, show(seen_result[port]),
+                       seen_result[port].tag_error));
+      end
+    end
+    lookup(CtrlPort, set, pool[int'(victim_before)]);
+    if (seen_result[CtrlPort].read != '0) begin
+      fail($sformatf("a load with a tag error set R %b", seen_result[CtrlPort].read));
+    end
+    if (seen_victim.way != victim_before) begin
+      fail($sformatf("a load with a tag error touched way %0d, victim now %0d", victim_before,
+                     seen_victim.way));
+    end
+    idle(2);
+    reports_allowed = 1'b0;
+    fill_set(set, MesiS);
+    idle(1);
+    finish_test("tag_error_unused", start_errors);
+  endtask
+
+  // The scrub's reads: a stolen load-port lookup and a control lookup give the corrected tag of
+  // the chosen way from each copy and report nothing, while the same lookup by a load reports.
+  task automatic test_scrub_read();
+    int unsigned start_errors;
+    set_t        set;
+    start_errors = errors;
+    set = set_t'(41);
+    fill_set(set, MesiE);
+    reports_allowed = 1'b1;
+
+    // tag bit 4 flipped in way 6, and two check bits in way 1
+    inject = '{valid: 1'b1, tag: 1'b1, two: 1'b0, first: CodeBitWidth'(4), second: '0};
+    install(set, 6, pool[6], MesiE);
+    idle(1);
+    inject = '{
+        valid: 1'b1,
+        tag: 1'b1,
+        two: 1'b1,
+        first: CodeBitWidth'(TagWidth),
+        second: CodeBitWidth'(TagWidth + 3)
+    };
+    install(set, 1, pool[1], MesiE);
+    idle(1);
+    for (int port = 0; port < Ports; port++) begin
+      reports[port].delete();
+    end
+
+    for (int step = 0; step < 3; step++) begin
+      int unsigned way;
+      way = (step == 0) ? 6 : (step == 1) ? 1 : 3;
+      if (step == 2) begin
+        // an invalid way is not present
+        plan_update = '0;
+        plan_update.valid = 1'b1;
+        plan_update.set = set;
+        plan_update.way = 3'd3;
+        plan_update.state_write = 1'b1;
+        plan_update.state = MesiI;
+        run_cycle();
+      end
+      plan_steal = 2'b01;
+      scrub_set = set;
+      plan_quiet = 1'b1;
+      scrub_way = way_t'(way);
+      plan_lookup[CtrlPort] = 1'b1;
+      plan_set[CtrlPort] = set;
+      plan_lookup[1] = 1'b1;
+      plan_set[1] = set;
+      run_cycle();
+
+      // port 1's lookup is the scrub's in the C2 cycle of port 1's load
+      plan_steal = 2'b10;
+      plan_tag[1] = pool[10];
+      run_cycle();
+      if ((way == 6) && ((seen_scrub_tag[CtrlPort] != pool[way]) ||
+                         (seen_scrub_tag[0] != pool[way]) || (seen_scrub_lost != '0) ||
+                         (seen_scrub_present != '1))) begin
+        fail($sformatf("way 6: tags %h %h, expected %h, lost %b, present %b", seen_scrub_tag[0],
+                       seen_scrub_tag[CtrlPort], pool[way], seen_scrub_lost, seen_scrub_present));
+      end
+      if ((way == 1) && ((seen_scrub_lost != '1) || (seen_scrub_present != '1))) begin
+        fail($sformatf("way 1: lost %b, present %b", seen_scrub_lost, seen_scrub_present));
+      end
+      if ((way == 3) && (seen_scrub_present != '0)) begin
+        fail($sformatf("invalid way 3: present %b", seen_scrub_present));
+      end
+
+      run_cycle();
+      if ((way == 6) && (seen_scrub_tag[1] != pool[way])) begin
+        fail($sformatf("copy 1: corrected tag %h, expected %h", seen_scrub_tag[1], pool[way]));
+      end
+      idle(2);
+      if ((reports[0].size() != 0) || (reports[CtrlPort].size() != 0) ||
+          (reports[1].size() != 1)) begin
+        fail($sformatf("way %0d: reports %0d %0d %0d, expected only the load's on port 1", way,
+                       reports[0].size(), reports[1].size(), reports[CtrlPort].size()));
+      end
+      for (int port = 0; port < Ports; port++) begin
+        reports[port].delete();
+      end
+    end
+    reports_allowed = 1'b0;
+    fill_set(set, MesiE);
+    idle(1);
+    finish_test("scrub_read", start_errors);
+  endtask
+
   task automatic test_random(string name, int unsigned count, bit wide);
     int unsigned start_errors;
     start_errors = errors;
@@ -1169,6 +1343,10 @@ module tb_tag_array;
     abort = '0;
     write_release = '0;
     inject = '0;
+    scrub_steal = '0;
+    scrub_set = '0;
+    scrub_quiet = 1'b0;
+    scrub_way = '0;
     clear_plan();
     rst_n = 1'b0;
     reset_dut(3);
@@ -1181,6 +1359,8 @@ module tb_tag_array;
     test_victim_choice();
     test_plru_order();
     test_read_set_live();
+    test_tag_error_unused();
+    test_scrub_read();
     test_random("random_hot_sets", 20000, 1'b0);
     test_random("random_all_sets", 10000, 1'b1);
     test_reset_mid_traffic();
