@@ -36,6 +36,10 @@ module tb_lsu;
   logic [LoadPorts-1:0] tag_read_set;
   thread_t [LoadPorts-1:0] tag_thread;
   logic [LoadPorts-1:0] tag_touch;
+  logic [LoadPorts-1:0] load_block;
+  // a set whose lookups the tag copies answer with a tag error, in the directed cases
+  bit tag_error_on;
+  set_t tag_error_set;
   ctrl_req_t [CtrlAgents-1:0] ctrl_req;
   logic [CtrlAgents-1:0] ctrl_gnt;
   state_update_t ctrl_update;
@@ -103,6 +107,7 @@ module tb_lsu;
       .time_i(time_now),
       .load_req_valid_i(load_req_valid),
       .load_req_ready_o(load_req_ready),
+      .load_block_i(load_block),
       .load_req_i(load_req),
       .load_rsp_valid_o(load_rsp_valid),
       .load_rsp_o(load_rsp),
@@ -613,6 +618,7 @@ module tb_lsu;
   function automatic lookup_result_t lookup(set_t set, tag_t tag);
     lookup_result_t result;
     result = '0;
+    result.tag_error = tag_error_on && (set == tag_error_set);
     for (int way = 0; way < NumWays; way++) begin
       if (state_m[set][way] != MesiI && tag_m[set][way] == tag) begin
         result.hit   = 1'b1;
@@ -2470,17 +2476,104 @@ module tb_lsu;
     endcase
   endtask
 
+  // A lookup with a tag error is not used: the load replays at t+4 without R, PLRU touch, miss,
+  // abort or refusal, whatever the line's state.
+  task automatic dir_tag_error(int part);
+    line_addr_t line;
+    way_t way;
+    int port;
+    port = part % LoadPorts;
+    line = new_line(NumSets);
+    tx_state = '0;
+    case (part)
+      // plain hit
+      0: way = dir_place(line, '0);
+      // transactional hit
+      1: begin
+        way = dir_place(line, '0);
+        tx_state[0].active = 1'b1;
+        tx_state[0].epoch = epoch_t'(1);
+      end
+      // a line held with W by the other thread, which a plain load would abort
+      2: begin
+        way = dir_place(line, 2'b10);
+        tx_state[1].active = 1'b1;
+        tx_state[1].epoch = epoch_t'(1);
+      end
+      // the same under older wins, where a refusal would be taken
+      3: begin
+        way = dir_place(line, 2'b10);
+        tx_state[1].active = 1'b1;
+        tx_state[1].epoch = epoch_t'(1);
+        mode.policy = PolicyOlderWins;
+        refuse_allowed = '1;
+      end
+      // a miss, which would go to the MSHR file
+      default: way = '0;
+    endcase
+    tag_error_on = 1'b1;
+    tag_error_set = set_of(line);
+    for (int step = 0; step <= 4; step++) begin
+      if (step == 0) begin
+        load_req_valid[port] = 1'b1;
+        load_req[port] = dir_load(0, 11, line);
+      end
+      dir_settle();
+      if (step == 0) check(load_req_ready[port], "tag error case: load not accepted");
+      if (step == 2) begin
+        check(!tag_read_set[port] && !tag_touch[port] && !refuse_take[port], $sformatf(
+              "tag error case %0d: read-set %0d touch %0d refusal %0d", part,
+              tag_read_set[port], tag_touch[port], refuse_take[port]));
+      end
+      if (step == 3) begin
+        check(!miss_req[port].valid && !abort[0].valid && !abort[1].valid, $sformatf(
+              "tag error case %0d: miss %0d aborts %0d %0d", part, miss_req[port].valid,
+              abort[0].valid, abort[1].valid));
+      end
+      if (step == 4) begin
+        check(load_rsp_valid[port] && load_rsp[port].id == load_id_t'(11) &&
+              load_rsp[port].status == LoadReplay, $sformatf(
+              "tag error case %0d: response %0d status %0d", part, load_rsp_valid[port],
+              load_rsp[port].status));
+      end
+      dir_clock();
+    end
+    tag_error_on = 1'b0;
+    check(read_m[set_of(line)][way] == '0 || part > 3, "tag error case: R bit set");
+    mode.policy = PolicyRequesterWins;
+    refuse_allowed = '0;
+
+    // the same line again without the error hits
+    if (part == 0) begin
+      dir_one("after the scrub", port, 0, 12, line, outcome(0, 0, -1, 0));
+    end
+
+    // a blocked port has its ready low for the cycle, the other port is unaffected
+    if (part == 4) begin
+      load_block = 2'b01;
+      load_req_valid = '1;
+      load_req[0] = dir_load(0, 13, line);
+      load_req[1] = dir_load(1, 14, new_line(NumSets));
+      dir_settle();
+      check(!load_req_ready[0] && load_req_ready[1], $sformatf(
+            "blocked port 0: ready %b", load_req_ready));
+      load_block = '0;
+      dir_clock();
+    end
+  endtask
+
   task automatic run_directed(string name, int kind);
     int errors_before;
     errors_before = errors;
     errors = 0;
     checks = 0;
     // a reset before every case
-    for (int index = 0; index < ((kind == 0) ? 6 : 4); index++) begin
+    for (int index = 0; index < ((kind == 0) ? 6 : (kind == 1) ? 4 : 5); index++) begin
       dir_start();
       // offsets -1, 0 and 1, each without and then with the state write
       if (kind == 0) dir_meet(index / 2 - 1, index % 2);
-      else dir_reserve(index);
+      else if (kind == 1) dir_reserve(index);
+      else dir_tag_error(index);
     end
     $display("%s %s: %0d checks, %0d errors", errors == 0 ? "PASS" : "FAIL", name, checks, errors);
     if (errors == 0) passed++;
@@ -2500,12 +2593,16 @@ module tb_lsu;
     checks = 0;
     gen_id = 0;
     sb_next_id = 0;
+    load_block = '0;
+    tag_error_on = 1'b0;
+    tag_error_set = '0;
     idle_inputs();
     build_code_columns();
     inject_pct = 0;
 
     directed.push_back("control_port_meet");
     directed.push_back("kept_lines");
+    directed.push_back("tag_error");
 
     row.name = "mixed";
     row.cfg = '{

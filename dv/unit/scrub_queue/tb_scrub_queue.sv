@@ -2,6 +2,7 @@ module tb_scrub_queue;
   import ewh_pkg::*;
 
   localparam int unsigned Sources = ScrubSources;
+  localparam int unsigned TagSources = 3;
   localparam int unsigned Capacity = ScrubEntries - 1;
   localparam int unsigned InstallWindow = 3;
   localparam int unsigned PhaseCycles = 20000;
@@ -18,7 +19,7 @@ module tb_scrub_queue;
   bit   last_release;
   logic take;
   scrub_done_t done;
-  scrub_op_t tag_in;
+  ecc_report_t [TagSources-1:0] tag_report;
   logic tag_take;
   logic tag_done;
 
@@ -41,7 +42,7 @@ module tb_scrub_queue;
       .op_entry_o(op_entry),
       .take_i(take),
       .done_i(done),
-      .tag_i(tag_in),
+      .tag_report_i(tag_report),
       .tag_o(tag_out),
       .tag_take_i(tag_take),
       .tag_done_i(tag_done)
@@ -82,6 +83,7 @@ module tb_scrub_queue;
   bit tag_valid;
   bit tag_busy;
   int tag_key;
+  line_addr_t tag_line;
 
   // phase settings, in percent
   int unsigned report_chance;
@@ -102,6 +104,11 @@ module tb_scrub_queue;
   int unsigned install_drops;
   int unsigned most_waiting;
   int unsigned tag_served;
+  int unsigned tag_taken;
+  int unsigned tag_merged;
+  int unsigned tag_dropped_full;
+  int unsigned tag_dropped_install;
+  int unsigned tag_install_drops;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -172,8 +179,11 @@ module tb_scrub_queue;
 
     if (tag_out.valid !== (tag_valid && !tag_busy))
       fail($sformatf("tag op valid %b, expected %b", tag_out.valid, tag_valid && !tag_busy));
-    else if (tag_out.valid && key_of(tag_out.set, tag_out.way, '0) != tag_key)
-      fail("tag op names another way");
+    else if (tag_out.valid && (key_of(tag_out.set, tag_out.way, '0) != tag_key ||
+                               tag_out.kind != ScrubTag || !tag_out.line_known ||
+                               tag_out.line != tag_line))
+      fail($sformatf("tag op set %0d way %0d kind %0d line %h, expected key %0h line %h",
+                     tag_out.set, tag_out.way, tag_out.kind, tag_out.line, tag_key, tag_line));
   endtask
 
   // inputs of this cycle and the reference after the coming edge
@@ -190,7 +200,7 @@ module tb_scrub_queue;
     release_pulse = 1'b0;
     take = 1'b0;
     done = '0;
-    tag_in = '0;
+    tag_report = '0;
     tag_take = 1'b0;
     tag_done = 1'b0;
 
@@ -220,13 +230,15 @@ module tb_scrub_queue;
     end
     release_pulse = chance(release_chance);
 
-    // tag side
-    if (!tag_valid && chance(5)) begin
-      tag_in.valid = 1'b1;
-      tag_in.kind = ScrubTag;
-      tag_in.set = random_set();
-      tag_in.way = way_t'($urandom_range(1));
-    end else if (tag_valid && !tag_busy && chance(20)) begin
+    // tag side: reports of the three lookup ports, and the tag scrub's take and done
+    for (int source = 0; source < TagSources; source++) begin
+      if (chance(report_chance / 4 + 1)) begin
+        tag_report[source] = random_report();
+        tag_report[source].tag = !chance(10);
+        tag_report[source].word = '0;
+      end
+    end
+    if (tag_valid && !tag_busy && chance(20)) begin
       tag_take = 1'b1;
     end else if (tag_valid && tag_busy && chance(20)) begin
       tag_done = 1'b1;
@@ -348,19 +360,43 @@ module tb_scrub_queue;
     if (waiting(key) && rows[key].passed_over > int'(Capacity) - 1)
       fail($sformatf("row %0h passed over %0d times", key, rows[key].passed_over));
 
-    // the tag entry
-    if (tag_done) begin
-      tag_valid = 0;
-      tag_busy = 0;
-      tag_served++;
-    end else if (tag_valid && !tag_busy && install_now &&
-                 key_of(install.set, install.way, '0) == tag_key) begin
-      tag_valid = 0;
-    end else if (tag_valid) begin
-      tag_busy = tag_busy || tag_take;
-    end else if (tag_in.valid) begin
-      tag_valid = 1;
-      tag_key = key_of(tag_in.set, tag_in.way, '0);
+    // The tag entry: the first tag report of the cycle that no install of the last three
+    // cycles met, a merge or a drop while the entry is held, and a drop by an install of its
+    // way unless the scrub takes it in that cycle.
+    begin
+      int tag_source;
+      tag_source = -1;
+      for (int source = TagSources - 1; source >= 0; source--) begin
+        bit behind_install;
+        if (!tag_report[source].valid || !tag_report[source].tag) continue;
+        behind_install = 0;
+        foreach (installs_seen[i])
+        if (installs_seen[i] == way_key(tag_report[source].set, tag_report[source].way))
+          behind_install = 1;
+        if (behind_install) tag_dropped_install++;
+        else tag_source = source;
+      end
+      if (tag_done) begin
+        tag_valid = 0;
+        tag_busy = 0;
+        tag_served++;
+      end else if (tag_valid && !tag_busy && !tag_take && install_now &&
+                   key_of(install.set, install.way, '0) == tag_key) begin
+        tag_valid = 0;
+        tag_install_drops++;
+      end else if (tag_valid) begin
+        tag_busy = tag_busy || tag_take;
+        if (tag_source >= 0) begin
+          if (key_of(tag_report[tag_source].set, tag_report[tag_source].way, '0) == tag_key)
+            tag_merged++;
+          else tag_dropped_full++;
+        end
+      end else if (tag_source >= 0) begin
+        tag_valid = 1;
+        tag_key = key_of(tag_report[tag_source].set, tag_report[tag_source].way, '0);
+        tag_line = tag_report[tag_source].line;
+        tag_taken++;
+      end
     end
   endtask
 
@@ -396,7 +432,7 @@ module tb_scrub_queue;
     release_pulse = 1'b0;
     take = 1'b0;
     done = '0;
-    tag_in = '0;
+    tag_report = '0;
     tag_take = 1'b0;
     tag_done = 1'b0;
     in_flight = 1'b0;
@@ -424,9 +460,12 @@ module tb_scrub_queue;
         "covered: new %0d, full %0d, behind install %0d, merged %0d, merged lost %0d, again %0d, held %0d, stale %0d, install drops %0d, most waiting %0d, tag %0d",
         taken_new, dropped_full, dropped_install, merged, merged_lost, again, holds, stale_done,
         install_drops, most_waiting, tag_served);
+    $display("covered tag: taken %0d, merged %0d, full %0d, behind install %0d, install drops %0d",
+             tag_taken, tag_merged, tag_dropped_full, tag_dropped_install, tag_install_drops);
     if (taken_new == 0 || dropped_full == 0 || dropped_install == 0 || merged == 0 ||
         merged_lost == 0 || again == 0 || holds == 0 || stale_done == 0 || install_drops == 0 ||
-        most_waiting < Capacity || tag_served == 0) begin
+        most_waiting < Capacity || tag_served == 0 || tag_taken == 0 || tag_merged == 0 ||
+        tag_dropped_full == 0 || tag_dropped_install == 0 || tag_install_drops == 0) begin
       $display("FAIL coverage: a case was not reached");
       failed++;
     end else begin

@@ -212,6 +212,10 @@ module tb_drain;
 
   ecc_report_t report_expect;
   int unsigned p_inject;
+  // percent of control lookups answered with a tag error
+  int unsigned p_tag_error;
+  bit tag_error_draw;
+  int unsigned seen_tag_error;
   int unsigned seen_merge_corrected;
   int unsigned seen_merge_lost;
   int unsigned seen_merge_poison_kept;
@@ -494,9 +498,14 @@ module tb_drain;
   always @(posedge clk) set_c1 <= ctrl_set;
   always @(posedge clk) sig_line_c1 <= sig_line;
 
+  // no draw while the rate is zero, so the other runs keep their random sequence
+  always @(posedge clk)
+    tag_error_draw <= rst_n && (p_tag_error != 0) && ($urandom_range(0, 99) < p_tag_error);
+
   always_comb begin
     int i;
     ctrl_result = '0;
+    ctrl_result.tag_error = tag_error_draw;
     i = find_line(set_c1, ctrl_tag);
     if (i >= 0) begin
       ctrl_result.hit   = 1;
@@ -1158,6 +1167,7 @@ module tb_drain;
   bit c3_valid = 0;
   bit c3_lookup = 0;
   bit c3_conflict = 0;
+  bit c3_tag_error = 0;
   int c3_thread = 0;
   int c3_line = -1;
 
@@ -1203,6 +1213,11 @@ module tb_drain;
     bit expect_take;
     older_wins = mode.policy == PolicyOlderWins;
 
+    // an operation with a tag error writes no data and pushes no copy in C3
+    if (c3_valid && c3_tag_error && (u_drain.late_access.valid || wb_push_valid)) begin
+      fail("an operation with a tag error wrote or pushed the line in C3");
+    end
+
     // the decision of the previous cycle leaves from the drain's register now
     if (drain_abort != expect_abort_q) begin
       fail($sformatf("drain abort %p, expected %p", drain_abort, expect_abort_q));
@@ -1224,6 +1239,15 @@ module tb_drain;
       // the retry of the operation that keeps the line ignores the holder's signature
       conflict = checked && i >= 0 && !reserved &&
           ((present[i] && (read_bit[i][o] || write_bit[i][o])) || (signature[i][o] && !same));
+    end
+
+    // a lookup with a tag error is not used: no decision, no state change, no data access
+    if (u_drain.c2_q.valid && tag_error_draw) begin
+      conflict = 0;
+      seen_tag_error++;
+      if (ctrl_update.valid || u_drain.early_access.valid) begin
+        fail("an operation with a tag error changed the line or used the data macros");
+      end
     end
     // a holder at its commit point counts as committed, and one in its abort cycle is only
     // waited for
@@ -1331,7 +1355,8 @@ module tb_drain;
     end
     c3_valid = u_drain.c2_q.valid;
     c3_lookup = u_drain.c2_q.kind == 2'd0;
-    c3_conflict = conflict;
+    c3_conflict = conflict || (u_drain.c2_q.valid && tag_error_draw);
+    c3_tag_error = u_drain.c2_q.valid && tag_error_draw;
     c3_thread = t;
     c3_line = i;
 
@@ -1418,6 +1443,7 @@ module tb_drain;
     int unsigned p_grant;
     int unsigned p_allowed;
     int unsigned p_inject;
+    int unsigned p_tag_error;
     mode_cfg_t   mode;
   } run_knobs_t;
 
@@ -1435,6 +1461,7 @@ module tb_drain;
     knobs.p_grant = p_grant;
     knobs.p_allowed = p_allowed;
     knobs.p_inject = p_inject;
+    knobs.p_tag_error = p_tag_error;
     knobs.mode = mode;
     runs.push_back(knobs);
   endtask
@@ -1449,6 +1476,8 @@ module tb_drain;
     build_code_columns();
     report_expect = '0;
     p_inject = 0;
+    p_tag_error = 0;
+    seen_tag_error = 0;
     for (int macro = 0; macro < Macros; macro++) begin
       for (int row = 0; row < 256; row++) begin
         for (int word = 0; word < int'(WordsPerChunk); word++) begin
@@ -1550,6 +1579,13 @@ module tb_drain;
     note_run("transactions with stored errors", RandomCycles / 4);
     p_inject = 0;
 
+    p_tag_error = 20;
+    note_run("transactions with tag errors", RandomCycles / 4);
+    p_begin = 0;
+    note_run("plain stores with tag errors", RandomCycles / 4);
+    p_begin = 5;
+    p_tag_error = 0;
+
     mode.policy = PolicyOlderWins;
     p_store = 50;
     p_event = 25;
@@ -1574,6 +1610,7 @@ module tb_drain;
       p_grant = runs[index].p_grant;
       p_allowed = runs[index].p_allowed;
       p_inject = runs[index].p_inject;
+      p_tag_error = runs[index].p_tag_error;
       mode = runs[index].mode;
       run(runs[index].name, runs[index].cycles);
     end
@@ -1598,6 +1635,7 @@ module tb_drain;
              seen_copy_poison);
     $display("covered: holders aborted for a lost word %0d, holders of a poisoned word %0d",
              seen_lost_abort, seen_poison_holder);
+    $display("covered: operations with a tag error %0d", seen_tag_error);
     if (seen_lost_abort == 0 || seen_poison_holder == 0 ||seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
@@ -1605,7 +1643,7 @@ module tb_drain;
         seen_kept == 0 || seen_kept_replay == 0 || seen_kept_written == 0 ||
         seen_hold == 0 || seen_merge_corrected == 0 || seen_merge_lost == 0 ||
         seen_merge_poison_kept == 0 || seen_merge_poison_cleared == 0 ||
-        seen_copy_corrected == 0 || seen_copy_poison == 0) begin
+        seen_copy_corrected == 0 || seen_copy_poison == 0 || seen_tag_error == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
