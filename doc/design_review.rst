@@ -446,9 +446,10 @@ issues.
        of a macro that loads claim every cycle never gets its slots.
      - Data scrubs address their row by set and way and ignore tag errors,
        one queue entry is kept for tag scrubs, and a waiting scrub reserves
-       its macro and goes first in the grant order. The tag scrub that uses
-       the kept entry is not built.
-     - scrub_queue (unit), ecc_scrub_load_stream, ecc_scrub_queue_full
+       its macro and goes first in the grant order. The tag scrub takes its
+       way from the kept entry and asks for no macro.
+     - scrub_queue (unit, kept entry), ecc_scrub_load_stream,
+       ecc_scrub_queue_full
    * - DR-38
      - critical
      - A tag scrub reads a way's old tag before a fill's tag write to that way
@@ -457,10 +458,16 @@ issues.
      - An install drops the queued scrubs of its way and the reports of the
        old line still on their way to the queue, and cancels a data scrub
        granted before it that has not yet read the state. The scrub's two
-       macro slots keep the install's data write after the scrub's. The tag
-       scrub is not built.
-     - scrub_queue (unit); the assertion of ewh_scrub that no install meets
-       a scrub between its read and its write, in every ecc_* run;
+       macro slots keep the install's data write after the scrub's. A tag
+       scrub is a read pass and a write pass, and an install of its set and
+       way from the read grant to the write pass's C1 cancels it, so it
+       writes nothing. The queue frees the tag scrub's entry a cycle after
+       the write, so a report of the old codeword from the write cycle is
+       merged.
+     - scrub_queue (unit, installs and the kept entry); tag_scrub (unit,
+       an install in every cycle of the operation); the assertion of
+       ewh_scrub that no install meets a scrub between its read and its
+       write, in every ecc_* run; top-level tag-scrub tests to be named;
        ecc_scrub_install_corrected, ecc_scrub_install_lost_clean and
        ecc_scrub_install_lost_dirty (16 alignments each); make model
        (pipe-scrub and its planted fault)
@@ -468,9 +475,13 @@ issues.
      - major
      - A double-bit error in the control copy's tag of an M way is taken as a
        lost address although both load-port copies are intact.
-     - The tag scrub takes the way from a load port's copy when the control
-       copy is uncorrectable (not built).
-     - not built
+     - The tag scrub takes the way from load port 0's copy, then load port
+       1's, when the control copy is uncorrectable, taking that port's lookup
+       for one cycle. Only when all three copies are uncorrectable is the way
+       reported lost (``lost_o`` of ewh_tag_scrub, for the retire operation).
+     - tag_array (unit, scrub_read); tag_scrub (unit, control copy lost,
+       both control and port 0 lost, all three lost); top-level tests to be
+       named
    * - DR-40
      - minor
      - A data scrub run as a partial store meets the drain's conflict check

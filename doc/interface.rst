@@ -433,7 +433,9 @@ Either port may also have its ready low in a cycle because
 * an agent was granted the macro for its second access slot in the previous
   cycle, or
 * a miss response has waited ``ReserveWait`` cycles for that port, which
-  holds off one load acceptance there.
+  holds off one load acceptance there, or
+* a tag scrub reads that port's tag copy in the next cycle (section
+  Scrubbing).
 
 With no snoop, fill, eviction, store, scrub or miss response pending, ready follows
 the precedence rule alone. Ready never depends on a thread's state, on the
@@ -2045,8 +2047,30 @@ it drops a queued tag scrub of its set and way, and a tag scrub already
 started on that way is ordered with the install so that it never writes
 back a tag read before it.
 
-Not yet built: tag errors queue no tag scrub, and the entry kept for tag
-scrubs stays empty.
+The kept entry holds one way. A tag error of the way it holds is merged,
+and a tag error of another way while it is in use is counted and logged but
+not queued, so the next lookup that finds it queues it again. A tag scrub
+uses no data macro. It goes ahead of every other control-port operation and
+waits only while another operation holds a reservation, until it has waited
+``ReserveWait`` cycles and reserves the control port itself.
+
+With the kept entry free, a way that is scrubbed once is rewritten no later
+than the cycle given below, counted from the cycle l of the first lookup
+that found the error (l = t+1 for a load accepted in cycle t). Every lookup
+of the set that reads the tags in that cycle or later finds the rewritten
+codeword, so a load accepted in the cycle before it or later, and a snoop
+whose lookup comes in it or later, complete. Each lookup before that finds
+the error again, is answered as in section Tag checks and is reported.
+
+=================================  ===================================
+Copy the tag is taken from         Way rewritten by cycle
+=================================  ===================================
+control copy                       l+8+2 × ``ReserveWait``
+load port 0's copy                 l+11+2 × ``ReserveWait``
+load port 1's copy                 l+14+2 × ``ReserveWait``
+=================================  ===================================
+
+With the default ``ReserveWait`` of 4 these are l+16, l+19 and l+22.
 
 Way retirement
 ~~~~~~~~~~~~~~

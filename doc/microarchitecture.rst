@@ -52,6 +52,9 @@ Units
    * - ewh_scrub
      - the data scrub, a control-port agent that reads, corrects and writes
        back one row
+   * - ewh_tag_scrub
+     - the tag scrub, which reads a way's tag from the control copy or a
+       load port's copy and writes the corrected codeword to all three
    * - ewh_tx_mgr
      - one per thread, nesting, commit point, abort, command responses
    * - ewh_age_fair
@@ -251,8 +254,11 @@ way it hits or writes its line's tag into its set. A transactional load also
 replays when its line equals the line of the control port's operation in its
 C2 (the set registered from the C1 lookup and the agent's tag), whether or
 not that operation writes the state, and when its line is kept from its
-thread (section Kept lines). In each case it neither sets R nor returns
-data. Every transactional load carries its thread's abort epoch, and
+thread (section Kept lines). A load whose lookup reports a tag error
+(``tag_error`` of its result) replays as well, and decides no conflict, takes
+no refusal and sends no miss. In each case it neither sets R nor returns
+data. The tag array also gates the R set and the PLRU touch of a load port
+with that port's ``tag_error``. Every transactional load carries its thread's abort epoch, and
 a load whose thread aborts, or whose epoch is no longer current, is dropped
 at the next stage.
 
@@ -323,10 +329,12 @@ therefore never follows the tag compare in one cycle.
 Control port
 ------------
 
-The snoop unit, the fill path, the store drain and the data scrub share the
+The snoop unit, the fill path, the store drain and the two scrubs share the
 control port and use the data macros through the scheduler. An agent raises
 a request (``ctrl_req_t``) in cycle t and is granted in the same cycle. The
-scrub asks for no tag lookup.
+data scrub asks for no tag lookup, and the tag scrub for no macro. The two
+scrubs share the slot of ``AgentScrub``, and the tag scrub's request is
+presented when both ask.
 
 =========  =================================================================
 Cycle      Granted agent
@@ -381,10 +389,11 @@ entry is merged, and an uncorrectable report sets lost on an entry that is
 not busy. Of the reports that match no entry, the one of lowest index is
 written into the lowest free entry. Reports are compared with each other
 only through that one write, so a second new report of the same row in the
-same cycle is dropped. The fourth entry takes the tag-scrub input and
-presents it on the tag-scrub output, both tied off at the top.
+same cycle is dropped. The fourth entry is kept for tag scrubs (section Tag
+scrub).
 
-A fill install (a control update with ``tag_write`` set) drops every entry
+A fill install (a control update of the fill path with ``tag_write`` set,
+which is the only update the queue and ewh_scrub take) drops every entry
 of its set and way that is not busy and marks a busy one stale. Reports of
 the old line can still arrive two cycles after the install, so the queue
 keeps the set and way of the installs of the last two cycles and drops
@@ -475,6 +484,24 @@ report that meets a full entry is dropped, so it is only counted. An install
 not busy, and reports of the installed way from the installs of the last two
 cycles are dropped as for data entries.
 
+Every consumer of a lookup checks ``tag_error`` in its C2 beside the hit,
+as the last term of its decision, so the decoders stay off the compare path
+into the state flops.
+
+==========  ==================================================================
+Consumer    Lookup with a tag error
+==========  ==================================================================
+load pipe   replay in C4, as a load that steps aside (see Load pipeline)
+drain       the operation is neither live nor in conflict, so it changes no
+            state, reads and writes no macro and is retried: an ownership
+            lookup is picked again, a store write stays at the head and a
+            WriteClean copy leaves its slot waiting
+fill path   no install, eviction, abort or capacity decision and no backoff,
+            and the fill is retried from its buffer at once
+snoop unit  SnpRetry as for a committed W bit, with no state change, no
+            tracker take or release, no line data and no write-back lookup
+==========  ==================================================================
+
 ewh_tag_scrub runs one operation at a time. It shares the control-port slot
 of ``AgentScrub`` with the data scrub and goes first when both ask. Its
 requests name the tag port and no macros, so they are granted in the cycle
@@ -526,10 +553,12 @@ tag write of the control port, so a load in C2 on its line replays, but it
 is not an install and drops no data scrub.
 
 An uncontended scrub of a report raised in cycle r is granted in r+1 and
-writes in r+6 when the control copy is correctable. Each request can wait
-``ReserveWait`` cycles until its reservation, which holds off the other
-agents, so the write comes by r+6+2*``ReserveWait``, 3 cycles later for each
-load-port copy that is read.
+writes in r+6 when the control copy is correctable. Each of its two requests
+waits only while another agent holds a reservation, and after
+``ReserveWait`` cycles the scrub takes the reservation itself, because it
+ranks first, and is granted in the next cycle. The write therefore comes by
+r+6+2 × ``ReserveWait``, and 3 cycles later for each load-port copy that is
+read.
 
 Store buffer and drain
 ----------------------
