@@ -103,7 +103,7 @@ module ewh_lsu
 
   assign older_wins  = mode_i.policy == PolicyOlderWins;
   assign load_accept = load_req_valid_i & load_req_ready_o;
-  assign load_held = load_hold | load_block_i;
+  assign load_held   = load_hold | load_block_i;
 
   always_comb begin
     for (int port = 0; port < LoadPorts; port++) begin

@@ -677,6 +677,9 @@ module ewh_tag_array
                      (ctrl_update_i.way != results[port].way));
   end
 
+  // the tag scrub takes a load port's lookup only in a cycle in which that port has none
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (load_lookup_i & scrub_steal_i) == '0);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_o.valid |-> allowed[victim_o.way]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c2_valid_q[CtrlPort] && !victim_o.valid && (victim_mask_i != '0) |->

@@ -167,7 +167,7 @@ module ewh_tag_scrub
             done_d = 1'b1;
           end else if (!load_lost[port_q]) begin
             op_d.tag = load_tag[port_q];
-            step_d = StepWrite;
+            step_d   = StepWrite;
           end else if (port_q != port_t'(LoadPorts - 1)) begin
             port_d = port_q + port_t'(1);
             step_d = StepBlock;
@@ -189,7 +189,7 @@ module ewh_tag_scrub
               done_d = 1'b1;
             end else if (!lost_i[CtrlCopy]) begin
               op_d.tag = tag_i[CtrlCopy];
-              step_d = StepWrite;
+              step_d   = StepWrite;
             end else begin
               step_d = StepBlock;
             end
@@ -223,19 +223,19 @@ module ewh_tag_scrub
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_q <= '0;
+      op_q   <= '0;
       step_q <= StepPass;
       port_q <= '0;
-      c1_q <= '0;
-      c2_q <= '0;
+      c1_q   <= '0;
+      c2_q   <= '0;
       done_q <= 1'b0;
       lost_q <= '0;
     end else begin
-      op_q <= op_d;
+      op_q   <= op_d;
       step_q <= step_d;
       port_q <= port_d;
-      c1_q <= c1_d;
-      c2_q <= c1_q;
+      c1_q   <= c1_d;
+      c2_q   <= c1_q;
       done_q <= done_d;
       lost_q <= lost_d;
     end
@@ -254,8 +254,9 @@ module ewh_tag_scrub
   // a stolen lookup follows one cycle of low ready on its port
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(load_block_o | steal_o));
   for (genvar port = 0; port < LoadPorts; port++) begin : g_steal_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     steal_o[port] |-> $past(load_block_o[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) steal_o[port] |-> $past(
+        load_block_o[port]
+    ));
   end
 
   // the tag is written only in the write pass, with no state change
