@@ -53,10 +53,11 @@ This is release 1.1. The VERSION register reads 0x0000_0101.
 | data correction where a word is used: the load port in C3 (hits still return in 4 cycles), the drain's read-merge-write, evictions, WriteClean copies and snoop data | built, unit tests (lsu, store_buffer, mshr), top-level tests (ecc_corrected_load_port0, ecc_corrected_load_port1, ecc_flip_coherence_random, ecc_flip_tx_random) |
 | poison: load status error for a plain load of a lost word, abort with cause error for a transactional one, poison per word on both fabric data channels, stores of all 8 bytes clear it | built, unit tests, top-level tests (ecc_uncorrected_plain, ecc_uncorrected_tx, ecc_poison_*, ecc_store_clears_poison, ecc_dirty_line_kept) |
 | abort with cause error of every transaction with R or W on a line whose uncorrectable word a load port, the drain's read-merge-write, a WriteClean copy, an eviction or a snoop uses | built, unit tests of the load pipes and the drain, top-level tests (ecc_dr35_*, ecc_two_threads_*) |
-| tag checks on every lookup port, reported only | built, unit test of the tag array, top-level test ecc_tag_flip; the lookup still uses the raw tag (known issues) |
+| tag checks on every lookup port; a lookup with a tag error is not used: the load replays, the drain operation and the fill install are retried, the snoop is answered SnpRetry | built, unit tests (tag_array, lsu, store_buffer), top-level test ecc_tag_flip |
 | error registers: ERR_STATUS with interrupt enables and err_irq_o, first-error log with line address, saturating tag and data error counters, ERR_INJECT, per-thread abort counter of cause error | built, unit tests (dv/unit/regs), top-level tests (ecc_inject_register, ecc_log_overflow, apb_registers) |
 | data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched, a dirty one kept with the word poisoned, install interlock | built, unit test (scrub_queue), top-level tests (ecc_scrub_*, ecc_clean_line_*, ecc_dr40_*, and the ecc_* tests that read a scrubbed word), pipeline model run pipe-scrub |
-| tag scrubs, retired-way table, retry on tag errors, loss of all three tag copies | not built (known issues) |
+| tag scrub: the kept entry of the scrub queue, read from the control copy or a load port's copy, corrected codeword written to all three copies, install interlock | built, unit tests (tag_scrub, scrub_queue, tag_array) |
+| retired-way table, loss of all three tag copies | not built (known issues); the tag scrub raises lost_o for a way with three uncorrectable copies |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
 ## Measured results
@@ -133,7 +134,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 
 | issue | reason |
 | --- | --- |
-| Error protection is only partly built | The codes, their storage, correction where a word is used, poison, the error registers, the data scrub and the aborts of every holder of a line with an uncorrectable word are built. Tag scrubs, the retired-way table, the replay or retry of an operation on a tag error and the loss of all three tag copies are not. A tag error is reported, but the lookup still compares the raw tag, so a single-bit tag error can make a lookup miss or hit another line. A data scrub that finds an uncorrectable word of a clean line on which a transaction holds R waits for that transaction to end, and aborts no transaction itself. ERR_STATUS never sets FATAL or RETIRE_FULL. The pipeline model carries the data scrub but not the tag scrub or the retire operation. The data scrub is a fourth control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. |
+| Error protection is only partly built | The codes, their storage, correction where a word is used, poison, the error registers, the data and tag scrubs, the replay or retry of an operation on a tag error and the aborts of every holder of a line with an uncorrectable word are built. The retired-way table and the loss of all three tag copies are not: a way whose three tag copies are uncorrectable is not rewritten, and every lookup of its set is retried until the retire operation is built. A data scrub that finds an uncorrectable word of a clean line on which a transaction holds R waits for that transaction to end, and aborts no transaction itself. ERR_STATUS never sets FATAL or RETIRE_FULL. The pipeline model carries the data scrub but not the tag scrub or the retire operation. The C2 paths through the tag decoders into the consumers' decisions have not been timed. The data scrub is a fourth control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. |
 | Random error runs flip data bits only, and count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, with the scoreboard unchanged. Tag flips and stuck bits are not used at random, because tag scrubs and the retiring of ways are not built. The runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made, not an exact count. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
