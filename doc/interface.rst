@@ -680,8 +680,10 @@ macro (section Load port ready). For a report raised in cycle r (r = t+4 for
 a load accepted in cycle t), the row is rewritten, or the line invalidated,
 no later than cycle r+5+``ReserveWait`` when no other data scrub is queued,
 and no later than cycle r+15+3 × ``ReserveWait`` in any case, except for a
-scrub that waits for an R bit or needs a second pass. A load accepted after
-that cycle no longer finds the error.
+scrub that waits for an R bit or needs a second pass. A tag scrub goes ahead
+of a data scrub (section Scrubbing), so the bound grows by the cycles of a
+tag scrub that is running in that time. A load accepted after that cycle no
+longer finds the error.
 
 Not yet built:
 

@@ -814,14 +814,16 @@ class test_ecc_tag_flip extends ewh_ecc_test;
                   steps.ops[0].answered,
                   steps.ops[0].replays
                   ));
-      expect_hit(steps.ops[1], p);
+      expect_hit(steps.ops[2], p);
       reports += steps.ops[0].replays;
       env.apb[0].read_expect(ewh_apb_driver::ErrTagCorrectedOffset, 32'(reports));
-      env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, 32'h1);
+      // every report after the logged one sets LOG_OVERFLOW
+      env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset,
+                             (steps.ops[0].replays > 1) ? 32'h9 : 32'h1);
       expect_log(0, log_value(1, copies[p], 0, 0, set_of(line), way, 0, flip_syndrome(code_bit, 1)),
                  TagOpen, line, 0);
       apb_write(0, ewh_apb_driver::ErrLogOffset, LogValid);
-      apb_write(0, ewh_apb_driver::ErrStatusOffset, 32'h1);
+      apb_write(0, ewh_apb_driver::ErrStatusOffset, 32'h9);
     end
     expect_counters(0, reports, 0, 0, 0);
     finish();
