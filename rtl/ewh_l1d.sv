@@ -110,6 +110,7 @@ module ewh_l1d
   abort_req_t [NumThreads-1:0] drain_abort;
   abort_req_t [NumThreads-1:0] mshr_abort;
   abort_req_t [NumThreads-1:0] store_abort;
+  abort_req_t [NumThreads-1:0] scrub_abort;
   reserve_t [ReserveSources-1:0][NumThreads-1:0] reserve;
   mode_cfg_t mode;
   logic mode_write;
@@ -293,6 +294,7 @@ module ewh_l1d
       abort_req[thread][SourceDrain] = drain_abort[thread];
       abort_req[thread][SourceMshr]  = mshr_abort[thread];
       abort_req[thread][SourceStore] = store_abort[thread];
+      abort_req[thread][SourceScrub] = scrub_abort[thread];
     end
   end
 
@@ -791,10 +793,12 @@ module ewh_l1d
       .probe_i(scrub_probe),
       .install_i(scrub_install),
       .tx_state_i(tx_state),
+      .committing_i(tx_committing),
       .ctrl_update_o(data_scrub_update),
       .access_o(agent_access[AgentScrub]),
       .macro_rdata_i(macro_rdata),
-      .macro_rmeta_i(macro_rmeta)
+      .macro_rmeta_i(macro_rmeta),
+      .abort_o(scrub_abort)
   );
 
   // tag scrub

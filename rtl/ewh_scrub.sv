@@ -11,30 +11,33 @@ module ewh_scrub
     // verilator lint_on SYNCASYNCNET
 
     // verilator lint_off UNUSEDSIGNAL
-    // the row is named by set, way and chunk
-    input  scrub_op_t                  op_i,
+    // the row is named by set, way and chunk, the holders' aborts by line
+    input  scrub_op_t                    op_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       op_lost_i,
+    input  logic                         op_lost_i,
     input  logic        [EntryWidth-1:0] op_entry_i,
-    output logic                       take_o,
-    output scrub_done_t                done_o,
+    output logic                         take_o,
+    output scrub_done_t                  done_o,
 
     output ctrl_req_t ctrl_req_o,
     input  logic      ctrl_gnt_i,
 
-    output set_t           probe_set_o,
-    output way_t           probe_way_o,
+    output set_t                            probe_set_o,
+    output way_t                            probe_way_o,
     // verilator lint_off UNUSEDSIGNAL
     // the state, R and W bits are read
-    input  lookup_result_t probe_i,
-    input  state_update_t  install_i,
+    input  lookup_result_t                  probe_i,
+    input  state_update_t                   install_i,
     input  tx_state_t      [NumThreads-1:0] tx_state_i,
+    input  logic           [NumThreads-1:0] committing_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output state_update_t                               ctrl_update_o,
-    output line_access_t                                access_o,
-    input  logic           [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
-    input  chunk_meta_t    [Macros-1:0]                 macro_rmeta_i
+    output state_update_t                              ctrl_update_o,
+    output line_access_t                               access_o,
+    input  logic          [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t   [Macros-1:0]                 macro_rmeta_i,
+
+    output abort_req_t [NumThreads-1:0] abort_o
 );
 
   typedef logic [EntryWidth-1:0] index_t;
@@ -49,6 +52,7 @@ module ewh_scrub
     set_t       set;
     way_t       way;
     logic [1:0] chunk;
+    line_addr_t line;
   } op_t;
 
   typedef struct packed {
@@ -74,10 +78,10 @@ module ewh_scrub
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  op_t c1_q;
-  op_t c2_q;
+  op_t   c1_q;
+  op_t   c2_q;
   late_t c3_q;
-  logic busy;
+  logic  busy;
 
   // request, one operation in flight
   assign busy = c1_q.valid || c2_q.valid || c3_q.valid;
@@ -99,6 +103,7 @@ module ewh_scrub
   logic kept;
   logic clean;
   logic [NumThreads-1:0] draining;
+  logic drop;
   state_update_t update;
   line_access_t early_access;
   late_t late_next;
@@ -116,6 +121,7 @@ module ewh_scrub
   assign active_write = (probe_i.write & ~draining) != '0;
   assign kept = !invalid && !active_write && (probe_i.state == MesiM || probe_i.write != '0);
   assign clean = !invalid && !active_write && !kept;
+  assign drop = c2_q.valid && !c2_q.cancel && c2_q.lost && clean;
 
   always_comb begin
     update = '0;
@@ -131,17 +137,14 @@ module ewh_scrub
     late_next.outcome = ScrubFree;
 
     if (c2_q.valid && !c2_q.cancel && !invalid) begin
-      if (c2_q.lost && clean) begin
+      if (drop) begin
         // the home node holds the line, so it is dropped rather than poisoned
-        if (probe_i.read != '0) begin
-          late_next.outcome = ScrubHold;
-        end else begin
-          update.valid = 1'b1;
-          update.set = c2_q.set;
-          update.way = c2_q.way;
-          update.state_write = 1'b1;
-          update.state = MesiI;
-        end
+        update.valid = 1'b1;
+        update.set = c2_q.set;
+        update.way = c2_q.way;
+        update.state_write = 1'b1;
+        update.state = MesiI;
+        update.read_clear = probe_i.read;
       end else if (!(c2_q.lost && active_write)) begin
         late_next.read = 1'b1;
         early_access.valid = 1'b1;
@@ -153,6 +156,34 @@ module ewh_scrub
   end
 
   assign ctrl_update_o = update;
+
+  // A clean line has no W bit, so its holders are the threads with R. The abort is registered
+  // like the other error aborts. A thread at its commit point in this cycle counts as committed,
+  // and one that aborts in this cycle drops the request by its epoch.
+  abort_req_t [NumThreads-1:0] abort_d;
+  abort_req_t [NumThreads-1:0] abort_q;
+
+  always_comb begin
+    abort_d = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (drop && probe_i.read[thread] && tx_state_i[thread].active && !committing_i[thread]) begin
+        abort_d[thread].valid = 1'b1;
+        abort_d[thread].cause = CauseError;
+        abort_d[thread].line  = c2_q.line;
+        abort_d[thread].epoch = tx_state_i[thread].epoch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= abort_d;
+    end
+  end
+
+  assign abort_o = abort_q;
 
   // C3: correct both words and write them back
   logic [WordsPerChunk-1:0] found;
@@ -172,8 +203,9 @@ module ewh_scrub
     word_meta_t meta;
 
     assign meta = macro_rmeta_i[row_macro(c3_q.set, c3_q.chunk)][word];
-    assign raw = {meta.poison,
-                  macro_rdata_i[row_macro(c3_q.set, c3_q.chunk)][WordWidth*word+:WordWidth]};
+    assign raw = {
+      meta.poison, macro_rdata_i[row_macro(c3_q.set, c3_q.chunk)][WordWidth*word+:WordWidth]
+    };
 
     ewh_secded_dec #(
         .PayloadWidth(DataPayloadWidth),
@@ -256,6 +288,7 @@ module ewh_scrub
       c1_d.set = op_i.set;
       c1_d.way = op_i.way;
       c1_d.chunk = op_i.chunk;
+      c1_d.line = op_i.line;
     end
   end
 
@@ -283,12 +316,37 @@ module ewh_scrub
 
   // state changes only from C2, and only the invalidation of a clean line
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctrl_update_o.valid |-> c2_q.valid && c2_q.lost && clean &&
-                                           probe_i.read == '0 && !ctrl_update_o.tag_write);
+                   ctrl_update_o.valid |-> drop && !ctrl_update_o.tag_write &&
+                                           ctrl_update_o.state == MesiI);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drop |-> ctrl_update_o.valid && !early_access.valid);
+
+  // every active holder of a dropped line aborts in the next cycle, and no other thread
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_abort_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     drop && probe_i.read[thread] && tx_state_i[thread].active &&
+                     !committing_i[thread] |=>
+                     abort_o[thread].valid && abort_o[thread].cause == CauseError &&
+                     abort_o[thread].line == $past(
+        c2_q.line
+    ) && abort_o[thread].epoch == $past(
+        tx_state_i[thread].epoch
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o[thread].valid |-> $past(
+        drop && probe_i.read[thread] && tx_state_i[thread].active && !committing_i[thread]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     abort_o[thread].valid || abort_o[thread] == '0);
+  end
+
+  // a pass never waits on an R bit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_o.valid |-> done_o.outcome != ScrubHold);
 
   // the two macro slots keep every install off the row between the read and the write
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c3_q.valid && c3_q.read |-> !installs(install_i, c3_q.set, c3_q.way));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c3_q.valid && c3_q.read |-> !installs(
+      install_i, c3_q.set, c3_q.way
+  ));
 
   // outputs merged by OR at the top are zero while not valid
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_o.valid || access_o == '0);
