@@ -465,7 +465,9 @@ issues.
        the write, so a report of the old codeword from the write cycle is
        merged.
      - scrub_queue (unit, installs and the kept entry); tag_scrub (unit,
-       an install in every cycle of the operation); the assertion of
+       an install in every cycle of the operation); tag_scrub_array (unit,
+       an install of a new tag at 16 offsets from the lookup that finds a
+       tag error, with the array and the queue); the assertion of
        ewh_scrub that no install meets a scrub between its read and its
        write, in every ecc_* run; top-level tag-scrub tests to be named;
        ecc_scrub_install_corrected, ecc_scrub_install_lost_clean and
@@ -480,8 +482,9 @@ issues.
        for one cycle. Only when all three copies are uncorrectable is the way
        reported lost (``lost_o`` of ewh_tag_scrub, for the retire operation).
      - tag_array (unit, scrub_read); tag_scrub (unit, control copy lost,
-       both control and port 0 lost, all three lost); top-level tests to be
-       named
+       both control and port 0 lost, all three lost); tag_scrub_array (unit,
+       the same cases on the array's copies through the backdoor, every copy
+       clean afterwards); top-level tests to be named
    * - DR-40
      - minor
      - A data scrub run as a partial store meets the drain's conflict check

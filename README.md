@@ -56,7 +56,7 @@ This is release 1.1. The VERSION register reads 0x0000_0101.
 | tag checks on every lookup port; a lookup with a tag error is not used: the load replays, the drain operation and the fill install are retried, the snoop is answered SnpRetry | built, unit tests (tag_array, lsu, store_buffer), top-level test ecc_tag_flip |
 | error registers: ERR_STATUS with interrupt enables and err_irq_o, first-error log with line address, saturating tag and data error counters, ERR_INJECT, per-thread abort counter of cause error | built, unit tests (dv/unit/regs), top-level tests (ecc_inject_register, ecc_log_overflow, apb_registers) |
 | data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched, a dirty one kept with the word poisoned, install interlock | built, unit test (scrub_queue), top-level tests (ecc_scrub_*, ecc_clean_line_*, ecc_dr40_*, and the ecc_* tests that read a scrubbed word), pipeline model run pipe-scrub |
-| tag scrub: the kept entry of the scrub queue, read from the control copy or a load port's copy, corrected codeword written to all three copies, install interlock | built, unit tests (tag_scrub, scrub_queue, tag_array) |
+| tag scrub: the kept entry of the scrub queue, read from the control copy or a load port's copy, corrected codeword written to all three copies, install interlock | built, unit tests (tag_scrub, tag_scrub_array, scrub_queue, tag_array) |
 | retired-way table, loss of all three tag copies | not built (known issues); the tag scrub raises lost_o for a way with three uncorrectable copies |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
