@@ -72,6 +72,15 @@ class ewh_tb_backdoor extends ewh_array_backdoor;
     return data_codeword(core, int'(set), int'(way), word);
   endfunction
 
+  virtual function logic [TagCodeWidth-1:0] tag_code(int core, tag_copy_e copy, set_t set,
+                                                     way_t way);
+    return tag_codeword(core, int'(copy), int'(set), int'(way));
+  endfunction
+
+  virtual function mesi_e way_state(int core, set_t set, way_t way);
+    return line_state(core, set, int'(way));
+  endfunction
+
   virtual function bit find_way(int core, line_addr_t line, output way_t way);
     int found = way_of(core, line);
     way = way_t'(found < 0 ? 0 : found);

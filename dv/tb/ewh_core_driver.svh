@@ -362,6 +362,9 @@ class ewh_core_driver;
     end
     flight.transactional = st.state == ThreadActive;
     flight.tx = flight.transactional ? st.tx : null;
+    if (env.tag_flips != null)
+      env.tag_flips.load_accepted(core, port, flight.op, st.state != ThreadIdle || st.ack_needed,
+                                  now);
     if (st.state == ThreadAborted || st.ack_needed) begin
       flight.dead = 1;
       flight.discarded = st.state == ThreadAborted;
@@ -439,6 +442,8 @@ class ewh_core_driver;
     flight  = st.loads[int'(rsp.id)];
     latency = int'(now - flight.accepted);
     env.progress(now);
+    if (env.tag_flips != null)
+      env.tag_flips.load_answered(core, flight.port, flight.accepted, rsp.status, latency);
     if (flight.discarded)
       env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
                 "load %h of %s accepted in the aborted state in cycle %0d was answered",

@@ -42,6 +42,9 @@ virtual class ewh_array_backdoor;
   pure virtual function void flip_data_at(int core, set_t set, way_t way, int word, int code_bit);
   pure virtual function logic [DataCodeWidth-1:0] data_code(int core, set_t set, way_t way,
                                                             int word);
+  pure virtual function logic [TagCodeWidth-1:0] tag_code(int core, tag_copy_e copy, set_t set,
+                                                          way_t way);
+  pure virtual function mesi_e way_state(int core, set_t set, way_t way);
 endclass
 
 // syndrome of a stored data codeword, from the reference columns

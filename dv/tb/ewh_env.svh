@@ -349,6 +349,10 @@ class ewh_refusal_monitor;
     if (answer.rsp.op == RspSnpRetry) begin
       ewh_refusal_episode episode;
       longint allowed;
+      // a snoop that meets a tag error is retried and uses no budget
+      if (env.tag_flips != null &&
+          env.tag_flips.excuses_retry(c, answer.msg.line, answer.accepted, answer.cycle))
+        return;
       if (draining(c, answer.accepted, answer.cycle)) begin
         drain_retries++;
         return;
@@ -471,6 +475,7 @@ class ewh_env;
   virtual ewh_sys_if  sys;
   ewh_array_backdoor  backdoor;
   ewh_flip_campaign   flips;
+  ewh_tag_flips       tag_flips;
   // the test makes errors on purpose and checks the error registers itself
   bit                 errors_planned;
 

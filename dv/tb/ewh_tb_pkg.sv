@@ -75,6 +75,7 @@ package ewh_tb_pkg;
   `include "ewh_home_node.svh"
   `include "ewh_apb_driver.svh"
   `include "ewh_ecc.svh"
+  `include "ewh_tag_flips.svh"
   `include "ewh_env.svh"
   `include "ewh_test_base.svh"
 

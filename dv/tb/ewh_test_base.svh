@@ -23,6 +23,12 @@ virtual class ewh_test;
         env.flips.run();
       join_none
     end
+    if ($value$plusargs("tag_flip_rate=%d", interval) && interval > 0) begin
+      env.tag_flips = new(env);
+      fork
+        env.tag_flips.run(interval);
+      join_none
+    end
     body();
   endtask
 
@@ -67,18 +73,23 @@ virtual class ewh_test;
     end
     for (int c = 0; c < Cores; c++) begin
       ewh_apb_driver apb = env.apb[c];
-      logic [31:0] corrected, status;
+      logic [31:0] corrected, status, tag_corrected;
       int unsigned made = env.flips != null ? env.flips.made[c] : 0;
       int unsigned reads = env.flips != null ? env.flips.certain_reads[c] : 0;
-      apb.read_expect(ewh_apb_driver::ErrTagCorrectedOffset, 32'h0);
+      int unsigned tag_made = env.tag_flips != null ? env.tag_flips.made[c] : 0;
+      apb.read_value(ewh_apb_driver::ErrTagCorrectedOffset, tag_corrected);
       apb.read_expect(ewh_apb_driver::ErrTagUncorrectedOffset, 32'h0);
       apb.read_expect(ewh_apb_driver::ErrDataUncorrectedOffset, 32'h0);
       apb.read_value(ewh_apb_driver::ErrDataCorrectedOffset, corrected);
       apb.read_value(ewh_apb_driver::ErrStatusOffset, status);
-      if ((status & 32'h16) != 0 || (made == 0 && status != 0))
+      if (env.tag_flips != null) env.tag_flips.check_counter(c, tag_corrected, status);
+      else if (tag_corrected != 0)
+        env.error($sformatf("core %0d errors", c), $sformatf(
+                  "ERR_TAG_CORRECTED %0d with no tag flip made", tag_corrected));
+      if ((status & 32'h16) != 0 || (made + tag_made == 0 && status != 0))
         env.error($sformatf("core %0d errors", c), $sformatf("ERR_STATUS %h after the run", status
                   ));
-      if (made == 0 && (corrected != 0 || status[0]))
+      if (made == 0 && (corrected != 0 || (tag_made == 0 && status[0])))
         env.error($sformatf("core %0d errors", c), $sformatf(
                   "ERR_DATA_CORRECTED %0d and ERR_STATUS %h with no flip made", corrected, status));
       if (reads > 0 && (corrected == 0 || !status[0]))
@@ -111,6 +122,7 @@ virtual class ewh_test;
                   reads
                   ));
     end
+    if (env.tag_flips != null) env.tag_flips.summary();
   endtask
 
   // a measured figure against the requirement's target

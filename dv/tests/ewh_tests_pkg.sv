@@ -18,6 +18,7 @@ package ewh_tests_pkg;
   `include "test_predictor.svh"
   `include "test_ecc.svh"
   `include "test_ecc_lost.svh"
+  `include "test_tag_scrub.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     case (name)
@@ -183,6 +184,70 @@ package ewh_tests_pkg;
       end
       "ecc_tag_flip": begin
         test_ecc_tag_flip test = new(env);
+        return test;
+      end
+      "tag_load_port0": begin
+        test_tag_load test = new(env, 0, 9);
+        return test;
+      end
+      "tag_load_port1": begin
+        test_tag_load test = new(env, 1, TagWidth + 3);
+        return test;
+      end
+      "tag_read_bit_port0": begin
+        test_tag_read_bit test = new(env, 0);
+        return test;
+      end
+      "tag_read_bit_port1": begin
+        test_tag_read_bit test = new(env, 1);
+        return test;
+      end
+      "tag_fill": begin
+        test_tag_fill test = new(env);
+        return test;
+      end
+      "tag_drain": begin
+        test_tag_drain test = new(env);
+        return test;
+      end
+      "tag_snoop": begin
+        test_tag_snoop test = new(env, 0);
+        return test;
+      end
+      "tag_snoop_older": begin
+        test_tag_snoop test = new(env, 1);
+        return test;
+      end
+      "tag_control_uncorrectable": begin
+        test_tag_uncorrectable test = new(env, 0);
+        return test;
+      end
+      "tag_two_copies_uncorrectable": begin
+        test_tag_uncorrectable test = new(env, 1);
+        return test;
+      end
+      "tag_scrub_install": begin
+        test_tag_scrub_install test = new(env);
+        return test;
+      end
+      "tag_inject": begin
+        test_tag_inject test = new(env);
+        return test;
+      end
+      "tag_retry_bound_load": begin
+        test_tag_retry_bound test = new(env, 0);
+        return test;
+      end
+      "tag_retry_bound_snoop": begin
+        test_tag_retry_bound test = new(env, 1);
+        return test;
+      end
+      "tag_flip_coherence_random": begin
+        test_coherence_random test = new(env);
+        return test;
+      end
+      "tag_flip_tx_random": begin
+        test_tx_random test = new(env, 0);
         return test;
       end
       "ecc_flip_coherence_random": begin
