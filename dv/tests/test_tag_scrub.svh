@@ -104,12 +104,18 @@ virtual class ewh_tag_test extends ewh_ecc_test;
   endtask
 
   task expect_range(int core, logic [11:0] offset, string name, longint low, longint high,
-                    string why);
-    logic [31:0] value;
+                    string why, output logic [31:0] value);
     env.apb[core].read_value(offset, value);
     if (longint'(value) < low || longint'(value) > high)
       env.error("test", $sformatf(
                 "core %0d %s %0d %s, expected %0d to %0d", core, name, value, why, low, high));
+  endtask
+
+  // CORRECTED or UNCORRECTED, and LOG_OVERFLOW once a second report has met the log full
+  task expect_status(int core, longint reports, bit uncorrectable);
+    logic [31:0] expected = uncorrectable ? 32'h2 : 32'h1;
+    if (reports > 1) expected |= 32'h8;
+    env.apb[core].read_expect(ewh_apb_driver::ErrStatusOffset, expected);
   endtask
 
   task clear_errors(int core);
@@ -212,7 +218,7 @@ class test_tag_load extends ewh_tag_test;
                 port));
     expect_hit(load, port);
     expect_counters(0, load.replays, 0, 0, 0);
-    env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, 32'h1);
+    expect_status(0, load.replays, 0);
     expect_tag_log(0, tag_log(copy, 0, flip.set, flip.way, bits), line);
     expect_repaired(flip, "after the load");
     retry_figure($sformatf("load on port %0d retrying on a tag error", port),
@@ -259,6 +265,7 @@ class test_tag_read_bit extends ewh_tag_test;
 
   virtual task body();
     int in_window = 0, after_hit = 0, lower = 0, upper = 0;
+    logic [31:0] reported;
     bit ok;
     tag_copy_e copy = tag_copy_e'(port);
 
@@ -344,7 +351,8 @@ class test_tag_read_bit extends ewh_tag_test;
                in_window, after_hit, Probes);
     // each probe's flip was met at least once, and no report came from outside its replays
     expect_range(0, ewh_apb_driver::ErrTagCorrectedOffset, "ERR_TAG_CORRECTED", lower, upper,
-                 "after the probes");
+                 "after the probes", reported);
+    expect_status(0, reported, 0);
     expect_no_other_counts(0);
     finish();
   endtask
@@ -362,6 +370,7 @@ class test_tag_fill extends ewh_tag_test;
     line_addr_t held = TagLine + 40;
     line_addr_t fresh = held + line_addr_t'(Sets);
     logic [511:0] fresh_data;
+    logic [31:0] reported;
     int bits[$];
     bit ok;
     way_t way;
@@ -398,9 +407,9 @@ class test_tag_fill extends ewh_tag_test;
       env.error("test", $sformatf("load of line %h not answered as a miss", fresh));
     // the control copy's reporter gives at most one report a cycle while the fill waits
     expect_range(0, ewh_apb_driver::ErrTagCorrectedOffset, "ERR_TAG_CORRECTED", 1, load.latency,
-                 "after one fill into the set");
+                 "after one fill into the set", reported);
     expect_no_other_counts(0);
-    env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, 32'h1);
+    expect_status(0, reported, 0);
     expect_tag_log(0, tag_log(CopyControl, 0, flip.set, flip.way, bits), fresh);
     expect_repaired(flip, "after the fill");
     if (locate(0, held, way) && way != flip.way)
@@ -459,7 +468,7 @@ class test_tag_drain extends ewh_tag_test;
     for (int phase = 0; phase < 4 && !env.stopped; phase++) begin
       int bits[$];
       ewh_tag_flip flip;
-      logic [31:0] counted;
+      logic [31:0] counted, reported;
       longint start;
       line_addr_t line = phase == 2 ? shared_line : target;
 
@@ -483,8 +492,8 @@ class test_tag_drain extends ewh_tag_test;
       run_script(steps);
       expect_range(0, ewh_apb_driver::ErrTagCorrectedOffset, "ERR_TAG_CORRECTED",
                    longint'(counted) + 1, longint'(counted) + (env.cycle - start),
-                   $sformatf("after a %s met a flip", kinds[phase]));
-      env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, 32'h1);
+                   $sformatf("after a %s met a flip", kinds[phase]), reported);
+      expect_status(0, longint'(reported) - longint'(counted), 0);
       expect_tag_log(0, tag_log(CopyControl, 0, flip.set, flip.way, bits), line);
       expect_repaired(flip, $sformatf("after the %s", kinds[phase]));
       clear_errors(0);
@@ -546,7 +555,7 @@ class test_tag_snoop extends ewh_tag_test;
     if (retries < 1) env.error("test", "no SnpRetry for a snoop of a set with a control-copy flip");
     if (refusals != 0) env.error("test", $sformatf("%0d SnpRefuse answers", refusals));
     expect_counters(0, retries, 0, 0, 0);
-    env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, 32'h1);
+    expect_status(0, retries, 0);
     expect_tag_log(0, tag_log(CopyControl, 0, flip.set, flip.way, bits), line);
     expect_repaired(flip, "after the snoop");
     retry_figure("snoop retrying on a tag error, first acceptance to answer",
@@ -624,7 +633,7 @@ class test_tag_uncorrectable extends ewh_tag_test;
     env.apb[0].read_expect(ewh_apb_driver::ErrTagCorrectedOffset, 32'h0);
     env.apb[0].read_expect(ewh_apb_driver::ErrDataCorrectedOffset, 32'h0);
     env.apb[0].read_expect(ewh_apb_driver::ErrDataUncorrectedOffset, 32'h0);
-    env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, 32'h2);
+    expect_status(0, uncorrected, 1);
     expect_tag_log(0, tag_log(CopyControl, 1, set_of(line), way, control_bits), line);
     expect_repaired(flip, "after the scrub");
     if (port_copy_lost) expect_repaired(port_flip, "after the scrub");
@@ -792,7 +801,8 @@ class test_tag_inject extends ewh_tag_test;
     steps.load_on(1, word_addr(line, 0));
     run_script(steps);
     wait_applied(0, $sformatf("the install of line %h", line));
-    env.apb[0].read_expect(ewh_apb_driver::ErrInjectOffset, 32'h0);
+    env.apb[0].read_expect(ewh_apb_driver::ErrInjectOffset,
+                           inject_value(1, two, first, second) & ~32'h1);
     expected[first] = ~expected[first];
     if (two) expected[second] = ~expected[second];
     way = way_holding(0, set_of(line), expected);
@@ -845,6 +855,7 @@ class test_tag_inject extends ewh_tag_test;
     if (load.replays < 1) env.error("test", "load of a set with an injected tag flip not replayed");
     expect_hit(load, 0);
     expect_counters(0, load.replays, 0, 0, 0);
+    expect_status(0, load.replays, 0);
     expect_tag_log(0, tag_log(CopyLoad0, 0, set_of(single), way_t'(way), bits), single);
     expect_repaired(flip, "after the load");
     clear_errors(0);
