@@ -59,6 +59,18 @@ class ewh_tag_flips;
   int              answer_latency  [string];
   bit              started;
 
+  // Control-port operations under way on each set: snoops from acceptance to answer, fills from
+  // request to CompAck or Cancel, and stores from acceptance until their buffer is seen empty.
+  // Only these look up the control copy.
+  ewh_tag_flip     control_live    [$];
+  int              open_operations [Cores][set_t];
+  longint          last_closed     [Cores][set_t];
+  set_t            snoop_sets      [Cores][int];
+  set_t            fill_sets       [Cores][int];
+  set_t            store_sets      [Cores][2][$];
+  longint          store_cycles    [Cores][2][$];
+  int unsigned     control_busy    [Cores];
+
   function new(ewh_env env);
     this.env = env;
   endfunction
@@ -115,6 +127,7 @@ class ewh_tag_flips;
     flips.push_back(flip);
     watched.push_back(flip);
     by_set[set_key(core, set)].push_back(flip);
+    if (copy == CopyControl) control_live.push_back(flip);
     used[way_key(core, set, way)] = 1;
     made[core]++;
     return flip;
@@ -137,6 +150,81 @@ class ewh_tag_flips;
       watched.delete(i);
     end
     while (lookups.size() > 0 && lookups[0].accepted + 6 <= now) judge(lookups.pop_front());
+    for (int c = 0; c < Cores; c++) track_operations(c, now);
+    count_control(now);
+  endfunction
+
+  function void open_operation(int core, set_t set);
+    if (open_operations[core].exists(set)) open_operations[core][set]++;
+    else open_operations[core][set] = 1;
+  endfunction
+
+  function void close_operation(int core, set_t set, longint now);
+    if (open_operations[core].exists(set) && open_operations[core][set] > 0)
+      open_operations[core][set]--;
+    last_closed[core][set] = now;
+  endfunction
+
+  function void track_operations(int core, longint now);
+    virtual ewh_fabric_if fabric = env.home.vif[core];
+    virtual ewh_core_if port = env.cores[core].vif;
+    if (fabric.snp_valid && fabric.snp_ready) begin
+      snoop_sets[core][int'(fabric.snp.id)] = set_of(fabric.snp.line);
+      open_operation(core, set_of(fabric.snp.line));
+    end
+    if (fabric.req_valid && fabric.req_ready && fabric.req.op inside {ReqReadShared, ReqReadUnique})
+    begin
+      fill_sets[core][int'(fabric.req.txn)] = set_of(line_of(fabric.req.addr));
+      open_operation(core, set_of(line_of(fabric.req.addr)));
+    end
+    if (fabric.rsp_out_valid && fabric.rsp_out_ready) begin
+      int id = int'(fabric.rsp_out.id);
+      if (fabric.rsp_out.op == RspCompAck && fill_sets[core].exists(id)) begin
+        close_operation(core, fill_sets[core][id], now);
+        fill_sets[core].delete(id);
+      end else if (fabric.rsp_out.op != RspCompAck && snoop_sets[core].exists(id)) begin
+        close_operation(core, snoop_sets[core][id], now);
+        snoop_sets[core].delete(id);
+      end
+    end
+    if (fabric.rsp_in_valid && fabric.rsp_in_ready && fabric.rsp_in.op == RspCancel &&
+        fill_sets[core].exists(int'(fabric.rsp_in.txn))) begin
+      close_operation(core, fill_sets[core][int'(fabric.rsp_in.txn)], now);
+      fill_sets[core].delete(int'(fabric.rsp_in.txn));
+    end
+    if (port.store_req_valid && port.store_req_ready[port.store_req.thread]) begin
+      store_sets[core][port.store_req.thread].push_back(set_of(line_of(port.store_req.addr)));
+      store_cycles[core][port.store_req.thread].push_back(now);
+      open_operation(core, set_of(line_of(port.store_req.addr)));
+    end
+    // the buffer shows a store from the cycle after its acceptance
+    for (int t = 0; t < 2; t++)
+    if (port.store_buffer_empty[t])
+      while (store_sets[core][t].size() > 0 && store_cycles[core][t][0] + 2 <= now) begin
+        void'(store_cycles[core][t].pop_front());
+        close_operation(core, store_sets[core][t].pop_front(), now);
+      end
+  endfunction
+
+  function bit set_busy(int core, set_t set, longint now);
+    if (open_operations[core].exists(set) && open_operations[core][set] > 0) return 1;
+    return last_closed[core].exists(set) && last_closed[core][set] + 2 >= now;
+  endfunction
+
+  // the control copy's reporter gives at most one report a cycle
+  function void count_control(longint now);
+    bit counted[Cores];
+    for (int i = control_live.size() - 1; i >= 0; i--) begin
+      ewh_tag_flip flip = control_live[i];
+      if (flip.ended != Never && flip.ended + 2 < now) begin
+        control_live.delete(i);
+        continue;
+      end
+      if (!counted[flip.core] && set_busy(flip.core, flip.set, now)) begin
+        counted[flip.core] = 1;
+        control_busy[flip.core]++;
+      end
+    end
   endfunction
 
   // hooks of the core driver
@@ -216,34 +304,6 @@ class ewh_tag_flips;
     return 0;
   endfunction
 
-  // cycles in which a flip of the core's control copy may have stood, each with a margin of two
-  function int unsigned control_cycles(int core);
-    longint first[$], last[$];
-    longint covered = 0, reach = -1;
-    foreach (flips[i]) begin
-      if (flips[i].core != core || flips[i].copy != CopyControl) continue;
-      first.push_back(flips[i].made - 2);
-      last.push_back(flips[i].ended == Never ? env.cycle : flips[i].ended + 2);
-    end
-    // intervals in order of their start, merged
-    for (int i = 0; i < first.size(); i++)
-    for (int j = i + 1; j < first.size(); j++)
-    if (first[j] < first[i]) begin
-      longint swap = first[i];
-      first[i] = first[j];
-      first[j] = swap;
-      swap = last[i];
-      last[i] = last[j];
-      last[j] = swap;
-    end
-    foreach (first[i]) begin
-      longint from = first[i] > reach ? first[i] : reach + 1;
-      if (last[i] >= from) covered += last[i] - from + 1;
-      if (last[i] > reach) reach = last[i];
-    end
-    return int'(covered);
-  endfunction
-
   // random flips
 
   function line_addr_t pick_line(int core);
@@ -287,11 +347,12 @@ class ewh_tag_flips;
 
   // ERR_TAG_CORRECTED of a run with single flips. Every load lookup that surely met a flip is
   // one report, which gives the lower bound. The upper bound adds every load lookup that may
-  // have met one and, because the lookups of the control copy (drain, fills, snoops) cannot be
-  // seen from outside, one report for each cycle in which a control-copy flip may have stood.
+  // have met one and, because the lookups of the control copy cannot be seen from outside, one
+  // report for each cycle in which a control-copy flip may have stood while a snoop, fill or
+  // store of its set was under way, with two cycles of margin after each.
   task check_counter(int core, logic [31:0] corrected, logic [31:0] status);
     int unsigned lower = sure_reports[core];
-    int unsigned upper = possible_reports[core] + control_cycles(core);
+    int unsigned upper = possible_reports[core] + control_busy[core];
     string unit = $sformatf("core %0d errors", core);
     if (corrected < lower || corrected > upper)
       env.error(unit, $sformatf(

@@ -240,11 +240,12 @@ class test_tag_load extends ewh_tag_test;
 endclass
 
 // A transactional load that replays on a tag error sets no R bit. Thread 1 stores to the line at a
-// range of delays after thread 0's load is accepted. A store drained before the load's
-// completing attempt was accepted must not abort thread 0, and one accepted after that attempt's
-// C2 must, under requester wins. Stores in between are not judged.
+// range of delays after thread 0's load is accepted. The store's drain decides in a cycle after
+// its acceptance and before its buffer is seen empty. A store whose drain falls after the first
+// attempt's C2 and before the completing attempt's C2 must not abort thread 0, and one accepted
+// after the completing attempt's C2 must, under requester wins. Other stores are not judged.
 class test_tag_read_bit extends ewh_tag_test;
-  localparam int Probes = 24;
+  localparam int Probes = 32;
   int     port;
   longint empty_rise[$];
   bit     watching;
@@ -283,6 +284,7 @@ class test_tag_read_bit extends ewh_tag_test;
       ewh_op load;
       int aborts_before = env.cores[0].thread_aborts[0][CauseConflict];
       bit aborted;
+      int delay;
       longint first, last, stored, drained = Never;
 
       own_line(0, line);
@@ -297,7 +299,9 @@ class test_tag_read_bit extends ewh_tag_test;
       reader.tx_commit(1, 0);
       writer = script(1);
       writer.wait_for(100 + probe);
-      if (probe > 0) writer.delay(probe);
+      // three passes over the short delays, where the drain can fall inside the replays
+      delay = probe < 24 ? probe % 8 : 8 + 2 * (probe - 24);
+      if (delay > 0) writer.delay(delay);
       writer.store(word_addr(line, 4), chunk_value(line, 2) ^ 128'(probe + 1));
       writer.fence();
       submit(reader);
@@ -311,14 +315,15 @@ class test_tag_read_bit extends ewh_tag_test;
       stored = env.cores[0].threads[1].last_store_accepted;
       foreach (empty_rise[i]) if (empty_rise[i] > stored && drained == Never) drained = empty_rise[i];
       aborted = env.cores[0].thread_aborts[0][CauseConflict] > aborts_before;
+      $display("debug rises %0d last %0d", empty_rise.size(), empty_rise.size() > 0 ? empty_rise[$] : -1);
       lower++;
       upper += load.replays;
       $display(
-          "probe %0d: load accepted first in cycle %0d, last in %0d after %0d replays, store accepted in %0d, drained by %0d, thread 0 %s",
-          probe, first, last, load.replays, stored, drained, aborted ? "aborted" : "committed");
+          "probe %0d: load accepted first in cycle %0d, last in %0d after %0d replays, store accepted in %0d after a delay of %0d, drained by %0d, thread 0 %s",
+          probe, first, last, load.replays, stored, delay, drained, aborted ? "aborted" : "committed");
       if (load.replays < 1)
         env.error("test", $sformatf("probe %0d: the transactional load was not replayed", probe));
-      if (stored >= first + 3 && drained + 2 <= last) begin
+      if (stored >= first + 2 && drained <= last + 1) begin
         in_window++;
         if (aborted)
           env.error("test", $sformatf(
