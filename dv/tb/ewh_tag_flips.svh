@@ -379,11 +379,17 @@ class ewh_tag_flips;
   endtask
 
   function void summary();
-    int unsigned total = 0, sure = 0;
+    int unsigned total = 0, sure = 0, slow = 0;
     longint longest = -1;
-    foreach (flips[i])
-    if (flips[i].first_met != Never && flips[i].repaired && flips[i].ended - flips[i].first_met > longest)
-      longest = flips[i].ended - flips[i].first_met;
+    foreach (flips[i]) begin
+      ewh_tag_flip flip = flips[i];
+      if (flip.first_met == Never || !flip.repaired) continue;
+      if (flip.ended - flip.first_met > longest) longest = flip.ended - flip.first_met;
+      if (flip.ended - flip.first_met > 40 && slow++ < 8)
+        $display(
+            "slow tag scrub: core %0d copy %0d set %0d way %0d flipped in cycle %0d, met in %0d, scrubbed in %0d",
+            flip.core, flip.copy, flip.set, flip.way, flip.made, flip.first_met, flip.ended);
+    end
     for (int c = 0; c < Cores; c++) begin
       total += made[c];
       sure += sure_reports[c];
