@@ -29,6 +29,8 @@ class ewh_tag_flip;
   bit                      invalidated;
   logic [TagCodeWidth-1:0] final_code;
   longint                  first_met    = Never;
+  longint                  last_met     = Never;
+  int unsigned             met;
 endclass
 
 // an accepted load, judged against the flips once its C2 has passed
@@ -260,6 +262,8 @@ class ewh_tag_flips;
       if (flip.made + 2 <= lookup.accepted && flip.ended > lookup.accepted + 4) begin
         sure = 1;
         if (flip.first_met == Never) flip.first_met = lookup.accepted + 2;
+        flip.last_met = lookup.accepted + 2;
+        flip.met++;
       end
       if (flip.made <= lookup.accepted + 3 && flip.ended + 1 >= lookup.accepted) possible = 1;
     end
@@ -387,8 +391,9 @@ class ewh_tag_flips;
       if (flip.ended - flip.first_met > longest) longest = flip.ended - flip.first_met;
       if (flip.ended - flip.first_met > 40 && slow++ < 8)
         $display(
-            "slow tag scrub: core %0d copy %0d set %0d way %0d flipped in cycle %0d, met in %0d, scrubbed in %0d",
-            flip.core, flip.copy, flip.set, flip.way, flip.made, flip.first_met, flip.ended);
+            "slow tag scrub: core %0d copy %0d set %0d way %0d flipped in cycle %0d, met by %0d loads from cycle %0d to %0d, scrubbed in %0d",
+            flip.core, flip.copy, flip.set, flip.way, flip.made, flip.met, flip.first_met,
+            flip.last_met, flip.ended);
     end
     for (int c = 0; c < Cores; c++) begin
       total += made[c];
