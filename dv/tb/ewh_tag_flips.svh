@@ -72,6 +72,8 @@ class ewh_tag_flips;
   set_t            store_sets      [Cores][2][$];
   longint          store_cycles    [Cores][2][$];
   int unsigned     control_busy    [Cores];
+  // acceptance of the last load answered LoadReplay on each port
+  longint          last_replay     [Cores][2];
 
   function new(ewh_env env);
     this.env = env;
@@ -245,6 +247,7 @@ class ewh_tag_flips;
   function void load_answered(int core, int port, longint accepted, load_status_e status,
                               int latency);
     string key = load_key(core, port, accepted);
+    if (status == LoadReplay) last_replay[core][port] = accepted;
     answers[key] = status;
     answer_latency[key] = latency;
   endfunction

@@ -1,14 +1,19 @@
 // Tag errors are planted by the backdoor in one copy of a way that holds a known line and watched
 // by ewh_tag_flips. Syndromes and clean codewords come from the reference columns.
 virtual class ewh_tag_test extends ewh_ecc_test;
-  // The bound of the Interface, section Scrubbing, on a load or snoop that retries on a tag
-  // error, in cycles from its first attempt to its answer. It is -1 while no figure is stated.
-  localparam int TagRetryBound = -1;
+  // Interface, section Scrubbing: cycles from the first lookup that finds a tag error to the
+  // rewrite of the way, for a tag taken from the control copy, load port 0's or load port 1's,
+  // before the two reservation waits
+  localparam logic [2:0][7:0] TagRewriteCycles = {8'd14, 8'd11, 8'd8};
   localparam line_addr_t TagLine = line_addr_t'(40'h00_0500_0000 >> 6);
 
-  // first snoop of a line taken by a core, and the first answer to it that is no retry
+  // first snoop of a line taken by a core, the first answer to it that is no retry, the first
+  // SnpRetry and the acceptance of the last snoop answered SnpRetry
   longint snoop_first;
   longint snoop_answer;
+  longint snoop_first_retry;
+  longint snoop_last_retried;
+  longint snoop_accepted[int];
   bit     snoop_watch;
 
   function new(ewh_env env);
@@ -34,18 +39,26 @@ virtual class ewh_tag_test extends ewh_ecc_test;
   task watch_snoops(int core, line_addr_t line);
     snoop_first = Never;
     snoop_answer = Never;
+    snoop_first_retry = Never;
+    snoop_last_retried = -1;
+    snoop_accepted.delete();
     snoop_watch = 1;
     fork
       while (snoop_watch) begin
         virtual ewh_fabric_if fabric = env.home.vif[core];
         @(env.cycle_done);
-        if (fabric.snp_valid && fabric.snp_ready && fabric.snp.line == line &&
-            snoop_first == Never)
-          snoop_first = env.cycle;
+        if (fabric.snp_valid && fabric.snp_ready && fabric.snp.line == line) begin
+          snoop_accepted[int'(fabric.snp.id)] = env.cycle;
+          if (snoop_first == Never) snoop_first = env.cycle;
+        end
         if (fabric.rsp_out_valid && fabric.rsp_out_ready &&
-            !(fabric.rsp_out.op inside {RspSnpRetry, RspCompAck}) && snoop_first != Never &&
-            snoop_answer == Never)
-          snoop_answer = env.cycle;
+            snoop_accepted.exists(int'(fabric.rsp_out.id))) begin
+          if (fabric.rsp_out.op == RspSnpRetry) begin
+            if (snoop_first_retry == Never) snoop_first_retry = env.cycle;
+            snoop_last_retried = snoop_accepted[int'(fabric.rsp_out.id)];
+          end else if (fabric.rsp_out.op != RspCompAck && snoop_answer == Never)
+            snoop_answer = env.cycle;
+        end
       end
     join_none
   endtask
@@ -139,12 +152,49 @@ virtual class ewh_tag_test extends ewh_ecc_test;
     expect_clean(flip.core, flip.set, flip.way, flip.line, when);
   endfunction
 
-  // a retry figure, and its check once the bound is stated
-  function void retry_figure(string what, longint cycles);
-    measured(what, real'(cycles), " cycles");
-    if (TagRetryBound >= 0 && cycles > TagRetryBound)
+  function int rewrite_bound(tag_copy_e source);
+    return int'(TagRewriteCycles[source]) + 2 * int'(DefaultCfg.ReserveWait);
+  endfunction
+
+  // The way is rewritten by the stated cycle after the first lookup that found the error, at
+  // latest. A snoop's lookup comes before its SnpRetry, so the first SnpRetry stands in for it.
+  function void check_rewrite(ewh_tag_flip flip, longint lookup, tag_copy_e source, string what);
+    longint bound = lookup + rewrite_bound(source);
+    if (flip == null) return;
+    measured($sformatf("%s, way rewritten after the first lookup", what),
+             real'(flip.ended - lookup), " cycles");
+    if (flip.ended == Never || flip.ended > bound)
       env.error("test", $sformatf(
-                "%s took %0d cycles, more than the bound of %0d", what, cycles, TagRetryBound));
+                "%s: way rewritten in cycle %0d, the first lookup in cycle %0d bounds it by cycle %0d",
+                what,
+                flip.ended,
+                lookup,
+                bound
+                ));
+  endfunction
+
+  // A load accepted in the cycle before the rewrite or later completes.
+  function void check_load_retries(ewh_tag_flip flip, int port, string what);
+    longint replayed = env.tag_flips.last_replay[flip.core][port];
+    if (flip.ended != Never && replayed > flip.ended - 2)
+      env.error("test", $sformatf(
+                "%s: a load accepted in cycle %0d was replayed, but the way was rewritten in cycle %0d",
+                what,
+                replayed,
+                flip.ended
+                ));
+  endfunction
+
+  // A snoop whose lookup comes in the cycle of the rewrite or later completes, and its lookup
+  // comes after its acceptance.
+  function void check_snoop_retries(ewh_tag_flip flip, string what);
+    if (flip.ended != Never && snoop_last_retried >= flip.ended)
+      env.error("test", $sformatf(
+                "%s: a snoop accepted in cycle %0d was answered SnpRetry, but the way was rewritten in cycle %0d",
+                what,
+                snoop_last_retried,
+                flip.ended
+                ));
   endfunction
 
   function longint answered_at(ewh_op op);
@@ -221,10 +271,11 @@ class test_tag_load extends ewh_tag_test;
     expect_status(0, load.replays, 0);
     expect_tag_log(0, tag_log(copy, 0, flip.set, flip.way, bits), line);
     expect_repaired(flip, "after the load");
-    retry_figure($sformatf("load on port %0d retrying on a tag error", port),
-                 answered_at(load) - load.first_accepted_at);
-    measured("tag scrub write after the first lookup's C2",
-             real'(flip.ended - (load.first_accepted_at + 2)), " cycles");
+    check_rewrite(flip, load.first_accepted_at + 1, CopyControl,
+                  $sformatf("load on port %0d", port));
+    check_load_retries(flip, port, $sformatf("load on port %0d", port));
+    measured($sformatf("load on port %0d retrying on a tag error, first acceptance to answer",
+                       port), real'(answered_at(load) - load.first_accepted_at), " cycles");
 
     // both ports hit, and nothing is reported again
     steps = script(1);
@@ -563,8 +614,10 @@ class test_tag_snoop extends ewh_tag_test;
     expect_status(0, retries, 0);
     expect_tag_log(0, tag_log(CopyControl, 0, flip.set, flip.way, bits), line);
     expect_repaired(flip, "after the snoop");
-    retry_figure("snoop retrying on a tag error, first acceptance to answer",
-                 snoop_answer - snoop_first);
+    check_rewrite(flip, snoop_first_retry, CopyControl, "snoop");
+    check_snoop_retries(flip, "snoop");
+    measured("snoop retrying on a tag error, first acceptance to answer",
+             real'(snoop_answer - snoop_first), " cycles");
     expect_no_error_aborts(0);
     others_clean();
     finish();
@@ -622,11 +675,13 @@ class test_tag_uncorrectable extends ewh_tag_test;
       watch_ready();
     join_none
     retries = env.home.snoop_retries;
+    watch_snoops(0, line);
     steps = script(2);
     steps.load_expect(word_addr(line, 6), SizeDouble, word_value(line, 6));
     run_script(steps);
     env.wait_cycles(4);
     ready_watch = 0;
+    snoop_watch = 0;
     retries = env.home.snoop_retries - retries;
     if (retries < 1) env.error("test", "no SnpRetry for a snoop of a set with a lost control copy");
 
@@ -642,6 +697,9 @@ class test_tag_uncorrectable extends ewh_tag_test;
     expect_tag_log(0, tag_log(CopyControl, 1, set_of(line), way, control_bits), line);
     expect_repaired(flip, "after the scrub");
     if (port_copy_lost) expect_repaired(port_flip, "after the scrub");
+    check_rewrite(flip, snoop_first_retry, port_copy_lost ? CopyLoad1 : CopyLoad0,
+                  "snoop of a line with a lost control copy");
+    check_snoop_retries(flip, "snoop of a line with a lost control copy");
     expect_no_error_aborts(0);
     if (ready_low[0] != 1 || ready_low[1] != (port_copy_lost ? 1 : 0))
       env.error("test", $sformatf(
@@ -887,8 +945,9 @@ class test_tag_inject extends ewh_tag_test;
   endtask
 endclass
 
-// The retry bound of a load or a snoop on a tag error, over several flips with fills of other
-// sets keeping the control port busy. The test fails while the bound is not stated.
+// The bound of the Interface, section Scrubbing, on a load or a snoop that retries on a tag error,
+// over several flips with stores to other sets keeping the control port busy. Each way is rewritten
+// by the stated cycle after the first lookup, and nothing accepted after the rewrite retries.
 class test_tag_retry_bound extends ewh_tag_test;
   localparam int Trials = 8;
   bit snoop;
@@ -908,13 +967,15 @@ class test_tag_retry_bound extends ewh_tag_test;
     for (int trial = 0; trial < Trials && !env.stopped; trial++) begin
       line_addr_t line = TagLine + 24 + line_addr_t'(trial);
       int bits[$];
+      int port = trial % 2;
       ewh_tag_flip flip;
       ewh_script steps, busy;
       longint cycles;
+      string name = $sformatf("%s of trial %0d", what, trial);
 
       own_line(0, line);
       bits.push_back((5 * trial + 2) % TagCodeWidth);
-      flip = flip_tag(0, snoop ? CopyControl : tag_copy_e'(trial % 2), line, bits);
+      flip = flip_tag(0, snoop ? CopyControl : tag_copy_e'(port), line, bits);
       if (flip == null) break;
       busy = script(1);
       for (int i = 0; i < 2 * trial; i++)
@@ -928,26 +989,28 @@ class test_tag_retry_bound extends ewh_tag_test;
         run_script(steps);
         snoop_watch = 0;
         cycles = snoop_answer - snoop_first;
+        if (snoop_first_retry == Never)
+          env.error("test", $sformatf("%s: no SnpRetry", name));
+        else check_rewrite(flip, snoop_first_retry, CopyControl, name);
+        check_snoop_retries(flip, name);
       end else begin
         steps = script(0);
-        steps.load_on(trial % 2, word_addr(line, 1));
+        steps.load_on(port, word_addr(line, 1));
         steps.ops[$].expect_data = 1;
         steps.ops[$].expected = word_value(line, 1);
         run_script(steps);
         cycles = answered_at(steps.ops[0]) - steps.ops[0].first_accepted_at;
+        if (steps.ops[0].replays < 1) env.error("test", $sformatf("%s: no replay", name));
+        check_rewrite(flip, steps.ops[0].first_accepted_at + 1, CopyControl, name);
+        check_load_retries(flip, port, name);
       end
-      $display("trial %0d: %s retried on a tag error answered after %0d cycles", trial, what,
-               cycles);
+      $display("trial %0d: %s retried on a tag error answered %0d cycles after its first acceptance",
+               trial, what, cycles);
       expect_repaired(flip, $sformatf("after trial %0d", trial));
       if (cycles > worst) worst = cycles;
     end
-    if (TagRetryBound < 0)
-      env.error("test", $sformatf(
-                "no bound on a %s retrying on a tag error is stated yet, worst measured %0d cycles",
-                what,
-                worst
-                ));
-    else retry_figure($sformatf("worst %s retrying on a tag error", what), worst);
+    measured($sformatf("worst %s retrying on a tag error, first acceptance to answer", what),
+             real'(worst), " cycles");
     finish();
   endtask
 endclass
