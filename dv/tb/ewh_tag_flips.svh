@@ -397,6 +397,17 @@ class ewh_tag_flips;
             "slow tag scrub: core %0d copy %0d set %0d way %0d flipped in cycle %0d, met by %0d loads from cycle %0d to %0d, scrubbed in %0d",
             flip.core, flip.copy, flip.set, flip.way, flip.made, flip.met, flip.first_met,
             flip.last_met, flip.ended);
+      // the flips of the core that stood when it was first met, one of which may have held the
+      // kept entry
+      if (slow <= 8)
+        foreach (flips[j])
+        if (flips[j] != flip && flips[j].core == flip.core && flips[j].made <= flip.first_met &&
+            flips[j].ended >= flip.first_met - 20)
+          $display(
+              "  beside it: copy %0d set %0d way %0d flipped in cycle %0d, met by %0d loads from cycle %0d, ended in %0d %s",
+              flips[j].copy, flips[j].set, flips[j].way, flips[j].made, flips[j].met,
+              flips[j].first_met, flips[j].ended,
+              flips[j].repaired ? "scrubbed" : flips[j].invalidated ? "invalid" : "rewritten");
     end
     for (int c = 0; c < Cores; c++) begin
       total += made[c];
