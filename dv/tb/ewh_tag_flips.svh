@@ -75,8 +75,11 @@ class ewh_tag_flips;
   // acceptance of the last load answered LoadReplay on each port
   longint          last_replay     [Cores][2];
 
+  bit              trace;
+
   function new(ewh_env env);
     this.env = env;
+    trace = $test$plusargs("tag_flip_trace");
   endfunction
 
   task start();
@@ -131,6 +134,9 @@ class ewh_tag_flips;
     flips.push_back(flip);
     watched.push_back(flip);
     by_set[set_key(core, set)].push_back(flip);
+    if (trace)
+      $display("cycle %0d: tag flip of core %0d copy %0d set %0d way %0d line %h bits %p", env.cycle,
+               core, copy, set, way, line, bits);
     if (copy == CopyControl) control_live.push_back(flip);
     used[way_key(core, set, way)] = 1;
     made[core]++;
