@@ -246,7 +246,7 @@ package ewh_tests_pkg;
         test_coherence_random test = new(env);
         return test;
       end
-      "tag_flip_tx_random": begin
+      "tag_flip_tx_random", "tag_flip_tx_random_2": begin
         test_tx_random test = new(env, 0);
         return test;
       end
