@@ -833,10 +833,10 @@ module ewh_drain
           late_pop && thread3 == thread_t'(thread)
         }
     ));
-    // a committed store always finds its line owned
+    // a committed store always finds its line owned, unless its lookup is not used
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      c2_q.valid && c2_q.kind == OpWrite && c2_q.thread == thread_t'(thread) &&
-                     sb_head_i[thread].committed && epoch_ok2 |-> writable);
+                     sb_head_i[thread].committed && epoch_ok2 && !tag_error2 |-> writable);
   end
 `endif
 
