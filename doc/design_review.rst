@@ -469,10 +469,12 @@ issues.
        an install of a new tag at 16 offsets from the lookup that finds a
        tag error, with the array and the queue); the assertion of
        ewh_scrub that no install meets a scrub between its read and its
-       write, in every ecc_* run; top-level tag-scrub tests to be named;
+       write, in every ecc_* run; tag_scrub_install (top level, 20 offsets of
+       a fill into the way around its tag scrub);
        ecc_scrub_install_corrected, ecc_scrub_install_lost_clean and
        ecc_scrub_install_lost_dirty (16 alignments each); make model
-       (pipe-scrub and its planted fault)
+       (pipe-scrub, pipe-tagscrub, pipe-tagscrub-remote, pipe-retire and the
+       planted faults pipe-scrub-fault and pipe-tagscrub-fault)
    * - DR-39
      - major
      - A double-bit error in the control copy's tag of an M way is taken as a
@@ -484,7 +486,9 @@ issues.
      - tag_array (unit, scrub_read); tag_scrub (unit, control copy lost,
        both control and port 0 lost, all three lost); tag_scrub_array (unit,
        the same cases on the array's copies through the backdoor, every copy
-       clean afterwards); top-level tests to be named
+       clean afterwards); tag_control_uncorrectable and
+       tag_two_copies_uncorrectable (top level, line recovered, one cycle of
+       low load ready on the port whose copy is read)
    * - DR-40
      - minor
      - A data scrub run as a partial store meets the drain's conflict check
