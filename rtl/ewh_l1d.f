@@ -39,6 +39,7 @@ rtl/ewh_age_fair.sv
 rtl/ewh_retry_pred.sv
 rtl/ewh_apb_regs.sv
 rtl/ewh_snoop.sv
+rtl/ewh_retire_table.sv
 rtl/ewh_scrub_queue.sv
 rtl/ewh_scrub.sv
 rtl/ewh_tag_scrub.sv

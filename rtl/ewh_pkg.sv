@@ -628,6 +628,13 @@ package ewh_pkg;
     line_addr_t  line;
   } scrub_op_t;
 
+  // one entry of the retired-way table
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+  } retired_way_t;
+
   localparam int unsigned ScrubDataEntries = ScrubEntries - 1;
   localparam int unsigned ScrubSources = 4;
   localparam int unsigned ScrubEntryWidth = $clog2(ScrubDataEntries);
