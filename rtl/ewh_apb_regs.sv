@@ -2,7 +2,8 @@ module ewh_apb_regs
   import ewh_pkg::*;
 #(
     parameter ewh_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned NumThreads = Threads
+    localparam int unsigned NumThreads = Threads,
+    localparam int unsigned RetiredCountWidth = $clog2(RetiredWays + 1)
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -31,9 +32,13 @@ module ewh_apb_regs
     input logic         [NumThreads-1:0]                      held_cycle_i,
     input logic         [NumThreads-1:0]                      held_begin_i,
 
-    input ecc_report_t [EccReporters-1:0] ecc_report_i,
-    input logic                           data_inject_done_i,
-    input logic                           tag_inject_done_i,
+    input ecc_report_t  [     EccReporters-1:0] ecc_report_i,
+    input logic                                 data_inject_done_i,
+    input logic                                 tag_inject_done_i,
+    input logic                                 fatal_i,
+    input logic                                 retire_full_i,
+    input logic         [RetiredCountWidth-1:0] retired_count_i,
+    input retired_way_t [      RetiredWays-1:0] retired_way_i,
 
     output mode_cfg_t   mode_o,
     output logic        mode_write_o,
@@ -64,6 +69,13 @@ module ewh_apb_regs
   localparam apb_addr_t AddrErrDataCorrected = 12'h09C;
   localparam apb_addr_t AddrErrDataUncorrected = 12'h0A0;
   localparam apb_addr_t AddrErrInject = 12'h0A4;
+  localparam apb_addr_t AddrRetiredCount = 12'h0A8;
+
+  // entry i of the retired-way table at 0x0C0 + 0x4*i
+  localparam apb_addr_t RetiredBase = 12'h0C0;
+  localparam apb_addr_t RetiredStride = 12'h004;
+  localparam int unsigned RetiredWayLsb = 8;
+  localparam int unsigned RetiredValidBit = 31;
 
   // held counters of thread t at 0x024 + 0x8*t, BEGINs then cycles
   localparam apb_addr_t HeldBase = 12'h024;
@@ -76,9 +88,9 @@ module ewh_apb_regs
   localparam apb_addr_t CounterBase = 12'h040;
   localparam apb_data_t IdValue = 32'h4557_4801;
 
-  // release 1.1
+  // release 1.2
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd2;
   localparam apb_data_t VersionValue = {16'h0000, VersionMajor, VersionMinor};
 
   localparam int unsigned StatusStride = 16;
@@ -229,6 +241,8 @@ module ewh_apb_regs
   logic sel_err_log_line_hi;
   logic [ErrCounters-1:0] sel_err_counter;
   logic sel_err_inject;
+  logic sel_retired_count;
+  logic [RetiredWays-1:0] sel_retired_way;
   logic [NumThreads-1:0] sel_held_begins;
   logic [NumThreads-1:0] sel_held_cycles;
   logic sel_counter;
@@ -258,6 +272,11 @@ module ewh_apb_regs
   assign sel_err_counter[2] = paddr_i == AddrErrDataCorrected;
   assign sel_err_counter[3] = paddr_i == AddrErrDataUncorrected;
   assign sel_err_inject = paddr_i == AddrErrInject;
+  assign sel_retired_count = paddr_i == AddrRetiredCount;
+
+  for (genvar entry = 0; entry < RetiredWays; entry++) begin : g_retired_select
+    assign sel_retired_way[entry] = paddr_i == RetiredBase + apb_addr_t'(entry) * RetiredStride;
+  end
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_held_select
     assign sel_held_begins[thread] = paddr_i == HeldBase + apb_addr_t'(thread) * HeldStride;
@@ -328,7 +347,8 @@ module ewh_apb_regs
   assign err_writable = sel_err_status || sel_err_irq_enable || sel_err_log || sel_err_inject;
   assign mapped = sel_id || sel_version || writable || err_writable || sel_status ||
       sel_abort_run || sel_counter || sel_err_log_line || sel_err_log_line_hi ||
-      (sel_err_counter != '0) || (sel_held_begins != '0) || (sel_held_cycles != '0);
+      (sel_err_counter != '0) || (sel_held_begins != '0) || (sel_held_cycles != '0) ||
+      sel_retired_count || (sel_retired_way != '0);
 
   always_comb begin
     error = 1'b0;
@@ -423,14 +443,20 @@ module ewh_apb_regs
     end
   end
 
-  // error reports, registered on entry
+  // error reports and retire events, registered on entry
   ecc_report_t [EccReporters-1:0] report_q;
+  logic fatal_q;
+  logic retire_full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_q <= '0;
+      fatal_q <= 1'b0;
+      retire_full_q <= 1'b0;
     end else begin
       report_q <= ecc_report_i;
+      fatal_q <= fatal_i;
+      retire_full_q <= retire_full_i;
     end
   end
 
@@ -508,8 +534,7 @@ module ewh_apb_regs
     end
   end
 
-  // error status, a new event winning over a clear in the same cycle; fatal and retire-full
-  // have no source yet
+  // error status, a new event winning over a clear in the same cycle
   logic [ErrStatusWidth-1:0] err_status_q;
   logic [ErrStatusWidth-1:0] err_status_set;
   logic [ErrStatusWidth-1:0] err_status_clear;
@@ -521,6 +546,8 @@ module ewh_apb_regs
     err_status_set[ErrCorrected] = (report_count[0] != '0) || (report_count[2] != '0);
     err_status_set[ErrUncorrected] = (report_count[1] != '0) || (report_count[3] != '0);
     err_status_set[ErrLogOverflow] = extra_report || (any_report && !log_armed);
+    err_status_set[ErrFatal] = fatal_q;
+    err_status_set[ErrRetireFull] = retire_full_q;
   end
 
   assign err_status_clear = (write_ok && sel_err_status) ? pwdata_i[ErrStatusWidth-1:0] : '0;
@@ -632,6 +659,7 @@ module ewh_apb_regs
       end
       sel_err_log_line: read_data = log_q.line[31:0];
       sel_err_log_line_hi: read_data = 32'(log_q.line[32+:LineHiWidth]);
+      sel_retired_count: read_data = 32'(retired_count_i);
       sel_err_inject: begin
         read_data[InjectArmedBit] = inject_armed_q;
         read_data[InjectTagBit] = inject_tag_q;
@@ -644,6 +672,14 @@ module ewh_apb_regs
     for (int kind = 0; kind < ErrCounters; kind++) begin
       if (sel_err_counter[kind]) begin
         read_data = 32'(err_counter_q[kind]);
+      end
+    end
+    for (int entry = 0; entry < RetiredWays; entry++) begin
+      if (sel_retired_way[entry] && retired_way_i[entry].valid) begin
+        read_data = '0;
+        read_data[RetiredValidBit] = 1'b1;
+        read_data[RetiredWayLsb+:WayWidth] = retired_way_i[entry].way;
+        read_data[SetWidth-1:0] = retired_way_i[entry].set;
       end
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -675,7 +711,7 @@ module ewh_apb_regs
   end
 
 `ifndef SYNTHESIS
-  logic [23:0] selects;
+  logic [ 24+RetiredWays:0] selects;
   logic [$bits(mode_o)-1:0] mode_q;
 
   assign selects = {
@@ -695,6 +731,8 @@ module ewh_apb_regs
     sel_err_log_line_hi,
     sel_err_counter,
     sel_err_inject,
+    sel_retired_count,
+    sel_retired_way,
     sel_held_begins,
     sel_held_cycles,
     sel_counter
@@ -720,8 +758,7 @@ module ewh_apb_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (inject_armed_q && inject_two_q) |->
       (32'(inject_second_q) < (inject_tag_q ? TagCodeWidth : DataCodeWidth)));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (err_status_q[ErrFatal] == 1'b0) && (err_status_q[ErrRetireFull] == 1'b0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(retired_count_i) <= RetiredWays);
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_take |=> log_q.valid);
 `endif
 

@@ -145,6 +145,21 @@ module ewh_l1d
   logic [LoadPorts:0] tag_scrub_present;
   logic [LoadPorts-1:0] tag_scrub_block;
 
+  // retired-way table
+  logic [Ways-1:0] retired;
+  set_t retire_set;
+  way_t retire_way;
+  // verilator lint_off UNUSEDSIGNAL
+  // no retire operation reads them yet
+  logic retire_room;
+  logic retire_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic retire_enter;
+  logic retire_refused;
+  logic retire_fatal;
+  logic [$clog2(RetiredWays+1)-1:0] retired_count;
+  retired_way_t [RetiredWays-1:0] retired_ways;
+
   // control-port agents drive zero outside their own granted stages
   ctrl_req_t [CtrlAgents-1:0] ctrl_req;
   logic [CtrlAgents-1:0] ctrl_gnt;
@@ -389,6 +404,7 @@ module ewh_l1d
       .ctrl_result_o(ctrl_result),
       .victim_thread_i(victim_thread),
       .victim_mask_i(victim_mask),
+      .retired_i(retired),
       .victim_o(victim),
       .candidate_write_o(candidate_write),
       .ctrl_update_i(ctrl_update),
@@ -825,6 +841,27 @@ module ewh_l1d
       .install_i(scrub_install)
   );
 
+  // retired ways, looked up with the control port for its victim in C2
+  ewh_retire_table u_retire_table (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .set_i(retire_set),
+      .way_i(retire_way),
+      .room_o(retire_room),
+      .enter_i(retire_enter),
+      .lookup_i(ctrl_lookup),
+      .lookup_set_i(ctrl_set),
+      .retired_o(retired),
+      .full_o(retire_full),
+      .count_o(retired_count),
+      .entries_o(retired_ways)
+  );
+
+  assign retire_set = '0;
+  assign retire_way = '0;
+  assign retire_enter = 1'b0;
+  assign retire_refused = 1'b0;
+  assign retire_fatal = 1'b0;
   assign agent_tag[AgentScrub] = '0;
 
   // snoop unit
@@ -1000,6 +1037,10 @@ module ewh_l1d
       .ecc_report_i(ecc_reports),
       .data_inject_done_i(data_inject_done),
       .tag_inject_done_i(tag_inject_done),
+      .fatal_i(retire_fatal),
+      .retire_full_i(retire_refused),
+      .retired_count_i(retired_count),
+      .retired_way_i(retired_ways),
       .mode_o(mode),
       .mode_write_o(mode_write),
       .data_inject_o(data_inject),

@@ -33,6 +33,7 @@ module ewh_tag_array
     input  thread_t                         victim_thread_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [   NumWays-1:0] victim_mask_i,
+    input  logic           [   NumWays-1:0] retired_i,
     output victim_t                         victim_o,
     output logic           [NumThreads-1:0] candidate_write_o,
     input  state_update_t                   ctrl_update_i,
@@ -561,7 +562,10 @@ module ewh_tag_array
   assign touch_set[CtrlPort] = ctrl_update_i.set;
   assign touch_way[CtrlPort] = ctrl_update_i.way;
 
-  // victim among the allowed ways that hold no write-set line
+  // victim among the candidate ways that hold no write-set line
+  // A mask whose ways are all retired gives way to every way in service of the set, because
+  // the fill would otherwise wait for ever. The table keeps one way of each set in service.
+  ways_t    candidate;
   ways_t    allowed;
   ways_t    invalid;
   way_t     victim_way;
@@ -569,11 +573,18 @@ module ewh_tag_array
   threads_t candidate_write;
 
   always_comb begin
+    candidate = victim_mask_i & ~retired_i;
+    if ((victim_mask_i != '0) && (candidate == '0)) begin
+      candidate = ~retired_i;
+    end
+  end
+
+  always_comb begin
     candidate_write = '0;
     for (int way = 0; way < NumWays; way++) begin
-      allowed[way] = victim_mask_i[way] && (row_live[CtrlPort][way].write == '0);
+      allowed[way] = candidate[way] && (row_live[CtrlPort][way].write == '0);
       invalid[way] = (row_live[CtrlPort][way].state == MesiI);
-      if (victim_mask_i[way]) begin
+      if (candidate[way]) begin
         candidate_write = candidate_write | row_live[CtrlPort][way].write;
       end
     end
@@ -681,6 +692,8 @@ module ewh_tag_array
   assert property (@(posedge clk_i) disable iff (!rst_ni) (load_lookup_i & scrub_steal_i) == '0);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_o.valid |-> allowed[victim_o.way]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_o.valid |-> !retired_i[victim_o.way]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retired_i != '1);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c2_valid_q[CtrlPort] && !victim_o.valid && (victim_mask_i != '0) |->
                    candidate_write_o != '0);

@@ -23,7 +23,7 @@ class test_apb_registers extends ewh_test;
         12'h034,
         12'h038,
         12'h03C,
-        12'h0A8,
+        12'h0E0,
         12'h0AC,
         12'h0FC,
         12'h100,
@@ -70,7 +70,7 @@ class test_apb_registers extends ewh_test;
     // reset values on every core
     for (int c = 0; c < Cores; c++) begin
       env.apb[c].read_expect(12'h000, 32'h4557_4801);
-      env.apb[c].read_expect(12'h004, 32'h0000_0101);
+      env.apb[c].read_expect(12'h004, 32'h0000_0102);
       env.apb[c].read_expect(12'h008, 32'h0);
       env.apb[c].read_expect(12'h00C, 32'd256);
       env.apb[c].read_expect(12'h010, 32'h0000_FFFF);

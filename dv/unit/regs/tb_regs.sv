@@ -31,7 +31,9 @@ module tb_regs;
   localparam logic [11:0] OffsetErrDataCorrected = 12'h09C;
   localparam logic [11:0] OffsetErrDataUncorrected = 12'h0A0;
   localparam logic [11:0] OffsetErrInject = 12'h0A4;
-  localparam logic [31:0] VersionValue = 32'h0000_0101;
+  localparam logic [11:0] OffsetRetiredCount = 12'h0A8;
+  localparam logic [11:0] OffsetRetiredWayBase = 12'h0C0;
+  localparam logic [31:0] VersionValue = 32'h0000_0102;
   localparam int unsigned CounterKinds = 8;
 
   // error counters in map order, status and enable bits, codeword widths of the two arrays
@@ -44,7 +46,10 @@ module tb_regs;
   };
   localparam int unsigned StatusCorrected = 0;
   localparam int unsigned StatusUncorrected = 1;
+  localparam int unsigned StatusFatal = 2;
   localparam int unsigned StatusLogOverflow = 3;
+  localparam int unsigned StatusRetireFull = 4;
+  localparam int unsigned TableEntries = 8;
   localparam int unsigned DataCode = 64 + 1 + 8;
   localparam int unsigned TagCode = LineAddrWidth - SetWidth + 7;
   localparam logic [31:0] CounterLimit = 32'hFFFF_FFFF;
@@ -148,6 +153,10 @@ module tb_regs;
   ecc_inject_t data_inject;
   ecc_inject_t tag_inject;
   logic err_irq;
+  logic fatal;
+  logic retire_full;
+  logic [3:0] retired_count;
+  retired_way_t [TableEntries-1:0] retired_way;
 
   ewh_apb_regs u_regs (
       .clk_i(clk),
@@ -171,6 +180,10 @@ module tb_regs;
       .ecc_report_i(ecc_report),
       .data_inject_done_i(data_inject_done),
       .tag_inject_done_i(tag_inject_done),
+      .fatal_i(fatal),
+      .retire_full_i(retire_full),
+      .retired_count_i(retired_count),
+      .retired_way_i(retired_way),
       .mode_o(mode),
       .mode_write_o(mode_write),
       .data_inject_o(data_inject),
@@ -256,6 +269,21 @@ module tb_regs;
   logic [31:0] model_err_counter[ErrCounterKinds];
   logic [22:0] model_inject;
 
+  // The testbench plays the retired-way table: entries below the count are filled, and the
+  // rest carry a set and way with VALID clear, which must read as zero.
+  int unsigned model_retired;
+  set_t model_retired_set[TableEntries];
+  way_t model_retired_way[TableEntries];
+
+  always_comb begin
+    retired_count = 4'(model_retired);
+    for (int entry = 0; entry < TableEntries; entry++) begin
+      retired_way[entry].valid = entry < model_retired;
+      retired_way[entry].set = model_retired_set[entry];
+      retired_way[entry].way = model_retired_way[entry];
+    end
+  end
+
   typedef struct {
     bit valid;
     core_id_t core;
@@ -292,6 +320,11 @@ module tb_regs;
     model_log = '0;
     model_log_line = '0;
     model_inject = '0;
+    model_retired = 0;
+    for (int entry = 0; entry < TableEntries; entry++) begin
+      model_retired_set[entry] = set_t'($urandom());
+      model_retired_way[entry] = way_t'($urandom());
+    end
     for (int kind = 0; kind < ErrCounterKinds; kind++) begin
       model_err_counter[kind] = '0;
     end
@@ -301,11 +334,20 @@ module tb_regs;
     return offset inside {OffsetErrStatus, OffsetErrIrqEnable, OffsetErrLog, OffsetErrInject};
   endfunction
 
+  function automatic logic [11:0] retired_way_offset(int entry);
+    return OffsetRetiredWayBase + 12'(4 * entry);
+  endfunction
+
   function automatic bit mapped(logic [11:0] offset);
     if (offset inside {OffsetId, OffsetVersion, OffsetControl, OffsetBudget, OffsetWayMask,
                        OffsetStatus, OffsetAbortRun, OffsetPredictor, OffsetHoldCap,
-                       OffsetErrLogLine, OffsetErrLogLineHi}) begin
+                       OffsetErrLogLine, OffsetErrLogLineHi, OffsetRetiredCount}) begin
       return 1;
+    end
+    for (int entry = 0; entry < TableEntries; entry++) begin
+      if (offset == retired_way_offset(entry)) begin
+        return 1;
+      end
     end
     if (err_writable(offset)) begin
       return 1;
@@ -363,7 +405,15 @@ module tb_regs;
       OffsetErrLogLine: return model_log_line[31:0];
       OffsetErrLogLineHi: return {30'd0, model_log_line[33:32]};
       OffsetErrInject: return {9'd0, model_inject};
+      OffsetRetiredCount: return 32'(model_retired);
       default: begin
+        for (int entry = 0; entry < TableEntries; entry++) begin
+          if (offset == retired_way_offset(entry)) begin
+            return (entry < model_retired) ?
+                {1'b1, 20'd0, 3'(model_retired_way[entry]), 1'b0, 7'(model_retired_set[entry])} :
+                32'd0;
+          end
+        end
         for (int kind = 0; kind < ErrCounterKinds; kind++) begin
           if (offset == ErrCounterOffsets[kind]) begin
             return model_err_counter[kind];
@@ -567,10 +617,14 @@ module tb_regs;
         OffsetErrLog,
         OffsetErrLogLine,
         OffsetErrLogLineHi,
-        OffsetErrInject
+        OffsetErrInject,
+        OffsetRetiredCount
     };
     for (int kind = 0; kind < ErrCounterKinds; kind++) begin
       offsets.push_back(ErrCounterOffsets[kind]);
+    end
+    for (int entry = 0; entry < TableEntries; entry++) begin
+      offsets.push_back(retired_way_offset(entry));
     end
     for (int thread = 0; thread < Threads; thread++) begin
       offsets.push_back(held_begins_offset(thread));
@@ -1440,6 +1494,17 @@ module tb_regs;
     end_test();
   endtask
 
+  // fatal and retire-full events of one cycle, taken like a report
+  task automatic raise_event(bit fatal_event, bit full_event);
+    fatal = fatal_event;
+    retire_full = full_event;
+    if (fatal_event) model_err_status[StatusFatal] = 1'b1;
+    if (full_event) model_err_status[StatusRetireFull] = 1'b1;
+    @(negedge clk);
+    fatal = 1'b0;
+    retire_full = 1'b0;
+  endtask
+
   // error reports: reference update of one cycle of reports
   function automatic void model_reports(ecc_report_t reports[EccReporters]);
     int count;
@@ -1919,6 +1984,96 @@ module tb_regs;
     end_test();
   endtask
 
+  // the table fills in order, and an entry reads as zero until it is filled
+  task automatic test_retired_ways();
+    begin_test("retired_ways");
+    check_all_registers();
+    for (int entry = 0; entry < TableEntries; entry++) begin
+      model_retired_set[entry] = set_t'($urandom());
+      model_retired_way[entry] = way_t'($urandom());
+      model_retired = entry + 1;
+      @(negedge clk);
+      apb_read_check(OffsetRetiredCount);
+      for (int other = 0; other < TableEntries; other++) begin
+        apb_read_check(retired_way_offset(other));
+      end
+    end
+    check(model_read(OffsetRetiredCount) == 32'd8, "reference count of a full table");
+    check(model_read(retired_way_offset(7))[31], "reference VALID of the last entry");
+    apb_write_check(OffsetRetiredCount, 32'h0000_0000);
+    apb_write_check(retired_way_offset(3), 32'h0000_0000);
+    apb_read_check(12'h0AC);
+    apb_read_check(12'h0BC);
+    apb_read_check(12'h0E0);
+    check_all_registers();
+    end_test();
+  endtask
+
+  // FATAL and RETIRE_FULL follow the timing, clear and enable rules of the other status bits
+  task automatic test_fatal_retire_full();
+    begin_test("fatal_retire_full");
+    clear_errors();
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0004);
+    repeat (3) @(negedge clk);
+    check(!err_irq, "interrupt before the event");
+    raise_event(1'b1, 1'b0);
+    check(!err_irq, "interrupt in cycle n+1");
+    apb_read_check(OffsetErrStatus);
+    check(err_irq, "no interrupt for an enabled FATAL");
+    check(model_err_status == 5'b00100, "reference FATAL alone");
+    apb_read_check(OffsetErrLog);
+    apb_read_check(OffsetErrTagUncorrected);
+
+    raise_event(1'b0, 1'b1);
+    check_error_registers();
+    apb_write_check(OffsetErrStatus, 32'h0000_0004);
+    apb_read_check(OffsetErrStatus);
+    check_irq("FATAL cleared");
+    check(!err_irq, "interrupt with FATAL cleared and RETIRE_FULL not enabled");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0010);
+    check_irq("RETIRE_FULL enabled");
+    check(err_irq, "no interrupt for an enabled RETIRE_FULL");
+    apb_write_check(OffsetErrStatus, 32'h0000_0010);
+    check_irq("RETIRE_FULL cleared");
+    check(!err_irq, "interrupt after RETIRE_FULL was cleared");
+
+    // an event and a clear whose access phase is the next cycle leave the bit set
+    fatal = 1'b1;
+    retire_full = 1'b1;
+    model_err_status[StatusFatal] = 1'b1;
+    model_err_status[StatusRetireFull] = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = OffsetErrStatus;
+    pwdata = 32'h0000_0014;
+    @(negedge clk);
+    fatal = 1'b0;
+    retire_full = 1'b0;
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    apb_read_check(OffsetErrStatus);
+
+    // both in one cycle beside a report
+    clear_errors();
+    fatal = 1'b1;
+    retire_full = 1'b1;
+    model_err_status[StatusFatal] = 1'b1;
+    model_err_status[StatusRetireFull] = 1'b1;
+    raise_one(ReportSnoop, random_report(1'b1, 1'b0));
+    fatal = 1'b0;
+    retire_full = 1'b0;
+    check_error_registers();
+    check(model_err_status == 5'b10110, "reference status of both events and a report");
+    apb_write_check(OffsetErrIrqEnable, 32'h0000_0000);
+    clear_errors();
+    check_error_registers();
+    end_test();
+  endtask
+
   // the error registers take writes inside transactions, and none is a mode write
   task automatic test_error_while_active();
     int count_before;
@@ -1965,6 +2120,9 @@ module tb_regs;
     ecc_report = '0;
     data_inject_done = 1'b0;
     tag_inject_done = 1'b0;
+    fatal = 1'b0;
+    retire_full = 1'b0;
+    model_retired = 0;
     begin_test("reset");
     do_reset();
     end_test();
@@ -1998,6 +2156,8 @@ module tb_regs;
     test_error_random();
     test_inject();
     test_error_while_active();
+    test_fatal_retire_full();
+    test_retired_ways();
     test_reset_forgets();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -41,6 +41,7 @@ module tb_tag_array;
   lookup_result_t                 ctrl_result;
   thread_t                        victim_thread;
   ways_t                          victim_mask;
+  ways_t                          retired;
   victim_t                        victim;
   threads_t                       candidate_write;
   state_update_t                  ctrl_update;
@@ -74,6 +75,7 @@ module tb_tag_array;
       .ctrl_result_o    (ctrl_result),
       .victim_thread_i  (victim_thread),
       .victim_mask_i    (victim_mask),
+      .retired_i        (retired),
       .victim_o         (victim),
       .candidate_write_o(candidate_write),
       .ctrl_update_i    (ctrl_update),
@@ -157,6 +159,7 @@ module tb_tag_array;
   ways_t          plan_mask;
   logic           [LoadPorts-1:0] plan_steal;
   logic           plan_quiet;
+  ways_t          plan_retired;
 
   // what the last cycle showed, for directed checks
   lookup_result_t seen_result          [    Ports];
@@ -176,6 +179,8 @@ module tb_tag_array;
   int unsigned    failed;
   int unsigned    hits_seen;
   int unsigned    victims_seen;
+  int unsigned    retired_seen;
+  int unsigned    fallbacks_seen;
   int unsigned    forwards_seen;
 
   function automatic bit owned(mesi_e state);
@@ -207,6 +212,7 @@ module tb_tag_array;
     plan_mask = '1;
     plan_steal = '0;
     plan_quiet = 1'b0;
+    plan_retired = '0;
   endtask
 
   task automatic model_reset();
@@ -256,11 +262,22 @@ module tb_tag_array;
     );
   endfunction
 
-  task automatic check_victim(set_t set, ways_t mask);
+  // The candidates are the masked ways in service, or every way in service when the mask has
+  // none left.
+  task automatic check_victim(set_t set, ways_t fill_mask, ways_t retired_ways);
+    ways_t       mask;
     ways_t       allowed;
     ways_t       free;
     threads_t    writers;
     int unsigned way;
+    mask = fill_mask & ~retired_ways;
+    if ((fill_mask != '0) && (mask == '0)) begin
+      mask = ~retired_ways;
+      fallbacks_seen++;
+    end
+    if ((retired_ways & fill_mask) != '0) begin
+      retired_seen++;
+    end
     allowed = '0;
     free = '0;
     writers = '0;
@@ -286,6 +303,9 @@ module tb_tag_array;
     way = int'(victim.way);
     if (!allowed[way]) begin
       fail($sformatf("victim way %0d not evictable (%b)", way, allowed));
+    end
+    if (retired_ways[way]) begin
+      fail($sformatf("victim way %0d is retired (%b)", way, retired_ways));
     end
     if ((free != '0) && (model[set][way].state != MesiI)) begin
       fail($sformatf("victim way %0d is valid while ways %b are free", way, free));
@@ -335,6 +355,7 @@ module tb_tag_array;
     abort = plan_abort;
     write_release = plan_release;
     victim_mask = plan_mask;
+    retired = plan_retired;
     victim_thread = thread_t'($urandom_range(0, 1));
 
     for (int port = 0; port < Ports; port++) begin
@@ -398,7 +419,7 @@ module tb_tag_array;
     seen_scrub_lost = scrub_lost;
     seen_scrub_present = scrub_present;
     if (pending[CtrlPort]) begin
-      check_victim(pending_set[CtrlPort], plan_mask);
+      check_victim(pending_set[CtrlPort], plan_mask, plan_retired);
     end else if (victim.valid || (candidate_write != '0)) begin
       fail("victim or candidate writers without a control lookup");
     end
@@ -632,6 +653,8 @@ module tb_tag_array;
       plan_release[thread] = ($urandom_range(0, 99) < 2);
     end
     plan_mask = ($urandom_range(0, 1) == 0) ? '1 : ways_t'($urandom_range(1, 255));
+    // retired ways, never all eight of a set
+    plan_retired = ($urandom_range(0, 3) != 0) ? '0 : ways_t'($urandom_range(0, 254));
   endtask
 
   task automatic install(set_t set, int unsigned way, tag_t tag, mesi_e state);
@@ -1314,6 +1337,8 @@ module tb_tag_array;
     failed = 0;
     hits_seen = 0;
     victims_seen = 0;
+    retired_seen = 0;
+    fallbacks_seen = 0;
     forwards_seen = 0;
     for (int index = 0; index < TagPool; index++) begin
       pool[index] = tag_t'({$urandom, $urandom});
@@ -1338,6 +1363,7 @@ module tb_tag_array;
     ctrl_tag = '0;
     victim_thread = '0;
     victim_mask = '1;
+    retired = '0;
     ctrl_update = '0;
     commit = '0;
     abort = '0;
@@ -1365,12 +1391,14 @@ module tb_tag_array;
     test_random("random_all_sets", 10000, 1'b1);
     test_reset_mid_traffic();
 
-    if ((hits_seen < 1000) || (victims_seen < 1000) || (forwards_seen < Ports)) begin
-      $display("FAIL coverage (hits %0d, victims %0d, forwards %0d)", hits_seen, victims_seen,
-               forwards_seen);
+    if ((hits_seen < 1000) || (victims_seen < 1000) || (forwards_seen < Ports) ||
+        (retired_seen < 100) || (fallbacks_seen < 10)) begin
+      $display("FAIL coverage (hits %0d, victims %0d, forwards %0d, retired %0d, fallbacks %0d)",
+               hits_seen, victims_seen, forwards_seen, retired_seen, fallbacks_seen);
       failed++;
     end else begin
-      $display("PASS coverage (hits %0d, victims %0d)", hits_seen, victims_seen);
+      $display("PASS coverage (hits %0d, victims %0d, retired %0d, fallbacks %0d)", hits_seen,
+               victims_seen, retired_seen, fallbacks_seen);
       passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
