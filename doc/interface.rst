@@ -691,9 +691,8 @@ scrub that needs a second pass. A tag scrub goes ahead of a data scrub
 running in that time. A load accepted after that cycle no longer finds the
 error.
 
-Not yet built:
-
-* A way or row whose error recurs is not retired.
+Not yet built: a tag error that recurs does not retire its way, because tag
+errors queue no tag scrub yet (section Scrubbing).
 
 Transaction commands
 ~~~~~~~~~~~~~~~~~~~~
@@ -1707,7 +1706,11 @@ Capacity and way masks
 
 The victim of a fill is chosen when the fill is installed, on the live state
 of its set. The candidate ways of a fill are every way in shared mode and the
-ways in the mask of the thread that allocated the MSHR entry in way-mask mode.
+ways in the mask of the thread that allocated the MSHR entry in way-mask mode,
+leaving out the retired ways of the set (section Way retirement). When every
+way of the mask is retired in the set, the candidates are all the ways of the
+set that are not retired. A set always keeps one way that is not retired, so
+every fill has a candidate way.
 A candidate way is evictable when it holds no write-set line of either
 thread. An S line with an upgrade in flight is evictable. An invalid
 evictable way is taken first, else the tree-PLRU choice among the evictable
@@ -2103,7 +2106,54 @@ Entries are filled in order from entry 0. RETIRED_COUNT gives the number in
 use, and RETIRED_WAY i reads the set and way of entry i with VALID set once
 the entry is filled, and zero before. A way enters the table in the cycle in
 which the retire operation invalidates it, and from the next cycle no victim
-selection picks it.
+selection picks it. A read whose access phase is in the next cycle sees the
+new entry.
+
+A completed scrub is one whose queue entry is freed after its pass, whatever
+the pass found. A data error report is compared with the completed scrubs
+from the second cycle after the scrub's write, so a report of a read made
+before that write never counts as a recurrence. The history is not cleared
+by installs, because a stuck bit stays with the way when its line changes. A
+report that recurs is queued, or merged into the queued scrub of its row,
+as a retire operation in place of a data scrub. The retire operation takes
+the queue's turn like a data scrub and the same entry, and the two are
+never in flight together.
+
+The table never takes the last way of a set that is not retired, so with
+seven ways of a set retired the eighth stays in service. A retire operation
+that the table cannot take, because it is full or because the way is the
+last of its set, sets ERR_STATUS.RETIRE_FULL and goes back to the queue as a
+data scrub of its row. RETIRE_FULL is set in the same update as a report
+raised in the cycle of that decision (section Error registers). A retire of
+a way that is already in the table does nothing.
+
+The retire operation acts on the state of the way as it finds it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State of the way
+     - Retire
+   * - invalid
+     - the way enters the table, nothing else
+   * - S or E, or M with the W bit of an active transaction
+     - invalidated; no data leaves, because the home node holds the line
+       (for a W line its data from before the transaction)
+   * - M with no W bit
+     - written back and invalidated
+   * - W bit of a thread that is draining or at its commit point
+     - not retired yet; the operation returns to the queue and is tried
+       again, because the committed stores still to drain need the line
+
+Every active transaction that is not at its commit point and has an R or W
+bit on the way aborts with ``CauseError`` in the cycle after the
+invalidation, under both conflict policies. The WriteBack leaves through
+the write-back buffer as an eviction, so a snoop of the line that follows
+the invalidation is answered from the buffer. When the control copy of the
+way's tag is uncorrectable and the line must be written back, the retire
+operation is not made and the row is scrubbed instead, and the tag is left
+to its own scrub.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~
@@ -2378,9 +2428,10 @@ ERR_STATUS bits are set by reports and cleared by writing 1 to them. A report
 sets CORRECTED when it is correctable and UNCORRECTED when it is not. Every
 report that is not logged sets LOG_OVERFLOW, whether it meets VALID set or
 comes beside the logged report of its cycle. When a write clears a bit in the
-cycle in which a report sets it, the bit stays set. FATAL and RETIRE_FULL are
-not yet built and read zero, because the loss of all three copies of a tag and
-the retired-way table are not part of this release.
+cycle in which a report sets it, the bit stays set. RETIRE_FULL is set by a
+retire operation that the table cannot take (section Way retirement). FATAL is
+not yet built and reads zero, because the loss of all three copies of a tag is
+not part of this release.
 
 ``err_irq_o`` is a registered level. It is high in a cycle exactly when
 ERR_STATUS AND ERR_IRQ_ENABLE was nonzero in the previous cycle, and low from

@@ -55,6 +55,12 @@ Units
    * - ewh_tag_scrub
      - the tag scrub, which reads a way's tag from the control copy or a
        load port's copy and writes the corrected codeword to all three
+   * - ewh_retire
+     - the retire operation, which shares the data scrub's agent and flushes
+       and invalidates a way whose error recurs
+   * - ewh_retire_table
+     - the retired-way table of 8 entries and its per-set view for victim
+       selection
    * - ewh_tx_mgr
      - one per thread, nesting, commit point, abort, command responses
    * - ewh_age_fair
@@ -69,7 +75,7 @@ Units
      - queues and arbitration between the internal agents and the six
        fabric channels
    * - ewh_apb_regs
-     - mode registers, status and event counters
+     - mode registers, status, event counters and error registers
 
 Shared primitives are ewh_fifo, ewh_rr_arb, ewh_rst_sync and ewh_h3_hash.
 ewh_line_check decodes and corrects the eight words of a line read for the
@@ -332,9 +338,9 @@ Control port
 The snoop unit, the fill path, the store drain and the two scrubs share the
 control port and use the data macros through the scheduler. An agent raises
 a request (``ctrl_req_t``) in cycle t and is granted in the same cycle. The
-data scrub asks for no tag lookup, and the tag scrub for no macro. The two
-scrubs share the slot of ``AgentScrub``, and the tag scrub's request is
-presented when both ask.
+data scrub asks for no tag lookup, and the tag scrub for no macro. The tag
+scrub, the data scrub and the retire operation share the slot of
+``AgentScrub``, and the tag scrub's request is presented when it asks.
 
 =========  =================================================================
 Cycle      Granted agent
@@ -382,15 +388,15 @@ register. Every report leaves its unit from a register two cycles after the
 macro read, so a report is never older than that.
 
 Each of the 3 data entries holds the set, way, chunk, the line of the report
-and four flags: lost (an uncorrectable word is known), busy (handed to
-ewh_scrub), held (a hold outcome, which ewh_scrub no longer returns) and
-stale (an install met the entry while it was busy). A report whose set, way
-and chunk match an entry is merged, and an uncorrectable report sets lost on
-an entry that is not busy. Of the reports that match no entry, the one of
-lowest index is written into the lowest free entry. Reports are compared
-with each other only through that one write, so a second new report of the
-same row in the same cycle is dropped. The fourth entry is kept for tag scrubs (section Tag
-scrub).
+and five flags: lost (an uncorrectable word is known), busy (handed to
+ewh_scrub or ewh_retire), held (a hold outcome, which ewh_scrub no longer
+returns), stale (an install met the entry while it was busy) and retire (the
+row's error recurs). A report whose set, way and chunk match an entry is
+merged, and an uncorrectable report sets lost on an entry that is not busy.
+Of the reports that match no entry, the one of lowest index is written into
+the lowest free entry. Reports are compared with each other only through
+that one write, so a second new report of the same row in the same cycle is
+dropped. The fourth entry is kept for tag scrubs (section Tag scrub).
 
 A fill install (a control update of the fill path with ``tag_write`` set,
 which is the only update the queue and ewh_scrub take) drops every entry
@@ -402,6 +408,15 @@ held flag. The queue registers that release for one cycle, and a hold
 outcome that arrives in the next cycle was decided on R bits that the
 release has cleared, so the entry is left queued with its lost flag set
 instead of held.
+
+The queue keeps the set, way and chunk of the last 4 data entries freed by a
+pass that was not a retire (``ScrubHistory``). The freed entry is registered
+for one cycle before it joins the history, so it is compared with the
+reports of the second cycle after the scrub's write, the first that cannot
+come from a read before that write. A new report, or a report merged into an
+entry that is not busy, whose row is in the history sets the entry's retire
+flag, and the entry is then presented as ``ScrubRetire``. The history shifts
+by one entry per completion and is cleared by reset only.
 
 The queue presents one entry at a time and keeps presenting it until the
 scrub is granted, so a reservation is made for the macro that is asked for.
@@ -494,7 +509,7 @@ Every consumer of a lookup checks ``tag_error`` in its C2 beside the hit,
 as the last term of its decision, so the decoders stay off the compare path
 into the state flops.
 
-==========  ==================================================================
+==========  ===========================================================
 Consumer    Lookup with a tag error
 ==========  ==================================================================
 load pipe   replay in C4, as a load that steps aside (see Load pipeline)
@@ -565,6 +580,73 @@ waits only while another agent holds a reservation, and after
 ranks first, and is granted in the next cycle. The write therefore comes by
 r+6+2 × ``ReserveWait``, and 3 cycles later for each load-port copy that is
 read.
+=======
+Way retirement
+--------------
+
+ewh_retire is the retire operation. It takes the queue's op when its kind is
+``ScrubRetire`` and ewh_scrub takes it when it is ``ScrubData``. The queue's
+busy output gates both, so only one of them has an operation in flight, and
+their outputs are ORed into ``AgentScrub`` behind the tag scrub, which goes
+first. The retire operation asks for
+the tag port and for the four macros of the set in the first slot, and only
+when the write-back buffer has at least 4 free entries. It keeps the drain's
+push room low from its request to its C2, so that no WriteClean copy takes
+the entry its WriteBack needs. The 4 entries cover its own push, a push the
+drain decided before the request and two pushes of the fill path, whose own
+room check counts only its own.
+
+=========  =================================================================
+Cycle      Retire operation
+=========  =================================================================
+t          request, grant; the entry is marked busy
+C1 (t+1)   set lookup on the control tag copy
+C2 (t+2)   state, R and W bits of the way from the state flops, corrected
+           tag of the control copy, room in the table; decision, state
+           update to I with every R and W bit cleared, table entry, and the
+           read of the line from the four macros when it is written back
+C3 (t+3)   the eight words corrected, each uncorrectable word poisoned, and
+           the WriteBack pushed on port 0 of the write-back buffer; aborts
+           of the holders; the outcome goes to the queue
+=========  =================================================================
+
+The C2 decision, in order:
+
+============================================  ===========================
+Case                                          Outcome
+============================================  ===========================
+the way is already in the table               done
+no room in the table                          demoted, RETIRE_FULL
+write-back with an uncorrectable control tag  demoted
+W bit of a draining or committing thread      again
+otherwise                                     retired, done
+============================================  ===========================
+
+A demoted entry clears its retire flag and stays queued, so its next pass is
+a data scrub of the row. "Again" leaves the entry queued as it is. The line
+is written back when it is in M and no thread that is active and not at its
+commit point holds its W bit. The holders are the threads with an R or W
+bit on the way that are active and neither draining nor at their commit
+point, and each is sent a ``CauseError`` abort with the line address from
+the corrected tag, or the report's line when that tag is uncorrectable. The
+aborts go out on ``SourceScrub``, ORed with the data scrub's, because the
+two never have a pass in flight together.
+
+The WriteBack shares push port 0 with the fill path's eviction. Both push in
+their own C3, three cycles after their grants, and only one agent is granted
+a cycle, so the two never push in the same cycle. A snoop whose C2 follows
+the retire's C2 finds the line in the buffer or in the push of that cycle,
+as after an eviction.
+
+ewh_retire_table keeps its entries in flops, filled in order and cleared by
+reset only. Its room output is low when the table is full, when the way is
+already in it, or when the way is the last of its set that is not retired.
+The per-set mask for victim selection is looked up with the control port's
+set in C1 and registered for C2, with an entry made in the C1 cycle added,
+so a fill in the C2 after the retire's C2 already leaves the way out. The
+tag array takes the mask beside the fill's way mask, removes the retired
+ways from the candidates and falls back to all the ways in service when the
+mask has none left.
 
 Store buffer and drain
 ----------------------

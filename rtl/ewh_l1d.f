@@ -43,5 +43,6 @@ rtl/ewh_retire_table.sv
 rtl/ewh_scrub_queue.sv
 rtl/ewh_scrub.sv
 rtl/ewh_tag_scrub.sv
+rtl/ewh_retire.sv
 rtl/ewh_fabric.sv
 rtl/ewh_l1d.sv

@@ -111,6 +111,8 @@ module ewh_l1d
   abort_req_t [NumThreads-1:0] mshr_abort;
   abort_req_t [NumThreads-1:0] store_abort;
   abort_req_t [NumThreads-1:0] scrub_abort;
+  abort_req_t [NumThreads-1:0] data_abort;
+  abort_req_t [NumThreads-1:0] retire_abort;
   reserve_t [ReserveSources-1:0][NumThreads-1:0] reserve;
   mode_cfg_t mode;
   logic mode_write;
@@ -149,12 +151,15 @@ module ewh_l1d
   logic [Ways-1:0] retired;
   set_t retire_set;
   way_t retire_way;
-  // verilator lint_off UNUSEDSIGNAL
-  // no retire operation reads them yet
   logic retire_room;
+  logic retire_known;
+  // verilator lint_off UNUSEDSIGNAL
+  // the count serves the registers, and a full table refuses by room
   logic retire_full;
   // verilator lint_on UNUSEDSIGNAL
   logic retire_enter;
+  tag_t [Ways-1:0] ctrl_tags;
+  logic [Ways-1:0] ctrl_tags_lost;
   logic retire_refused;
   logic retire_fatal;
   logic [$clog2(RetiredWays+1)-1:0] retired_count;
@@ -217,7 +222,12 @@ module ewh_l1d
   logic [NumThreads-1:0] sb_committed;
   logic [NumThreads-1:0] sb_store_ready;
 
-  // write-back buffer
+  // write-back buffer; the fill path and the retire operation share push port 0
+  logic fill_push_valid;
+  wb_push_t fill_push;
+  logic retire_push_valid;
+  wb_push_t retire_push;
+  logic retire_wb_hold;
   logic [1:0] wb_push_valid;
   logic [1:0] wb_push_ready;
   logic wb_push_room;
@@ -402,6 +412,8 @@ module ewh_l1d
       .ctrl_set_i(ctrl_set),
       .ctrl_tag_i(ctrl_tag),
       .ctrl_result_o(ctrl_result),
+      .ctrl_tags_o(ctrl_tags),
+      .ctrl_tags_lost_o(ctrl_tags_lost),
       .victim_thread_i(victim_thread),
       .victim_mask_i(victim_mask),
       .retired_i(retired),
@@ -489,9 +501,9 @@ module ewh_l1d
       .access_o(agent_access[AgentFill]),
       .macro_rdata_i(macro_rdata),
       .macro_rmeta_i(macro_rmeta),
-      .wb_push_valid_o(wb_push_valid[0]),
+      .wb_push_valid_o(fill_push_valid),
       .wb_push_ready_i(wb_push_ready[0]),
-      .wb_push_o(wb_push[0]),
+      .wb_push_o(fill_push),
       .wb_busy_i(wb_busy),
       .wb_line_i(wb_line),
       .fill_rsp_valid_o(fill_rsp_valid),
@@ -519,6 +531,9 @@ module ewh_l1d
   );
 
   // write-back buffer
+  assign wb_push_valid[0] = fill_push_valid || retire_push_valid;
+  assign wb_push[0] = retire_push_valid ? retire_push : fill_push;
+
   ewh_wb_buffer #(
       .Cfg(Cfg),
       .fab_req_t(fab_req_t),
@@ -705,7 +720,7 @@ module ewh_l1d
       .macro_rmeta_i(macro_rmeta),
       .wb_push_valid_o(wb_push_valid[1]),
       .wb_push_ready_i(wb_push_ready[1]),
-      .wb_push_room_i(wb_push_room),
+      .wb_push_room_i(wb_push_room && !retire_wb_hold),
       .wb_push_o(wb_push[1]),
       .miss_req_o(drain_miss),
       .miss_ack_i(drain_miss_ack),
@@ -742,8 +757,28 @@ module ewh_l1d
   scrub_op_t scrub_op;
   logic scrub_op_lost;
   logic [ScrubEntryWidth-1:0] scrub_op_entry;
+  logic scrub_op_busy;
   logic scrub_take;
   scrub_done_t scrub_done;
+  scrub_op_t data_op;
+  scrub_op_t retire_op;
+  logic data_take;
+  scrub_done_t data_done;
+  logic retire_take;
+  scrub_done_t retire_done;
+  ctrl_req_t data_req;
+  ctrl_req_t retire_req;
+  state_update_t retire_update;
+  line_access_t data_access;
+  line_access_t retire_access;
+  set_t data_probe_set;
+  way_t data_probe_way;
+  set_t retire_probe_set;
+  way_t retire_probe_way;
+  logic retire_lookup;
+  set_t retire_lookup_set;
+  logic tag_scrub_lookup;
+  set_t tag_scrub_lookup_set;
   scrub_op_t scrub_tag;
   logic scrub_tag_take;
   logic scrub_tag_done;
@@ -766,7 +801,7 @@ module ewh_l1d
 
   assign tag_scrub_first = tag_scrub_req.valid;
   assign ctrl_req[AgentScrub] = tag_scrub_first ? tag_scrub_req : data_scrub_req;
-  assign agent_update[AgentScrub] = data_scrub_update | tag_scrub_update;
+  assign agent_update[AgentScrub] = data_scrub_update | tag_scrub_update | retire_update;
 
   always_comb begin
     scrub_reports[0] = ecc_report_load[0];
@@ -786,6 +821,7 @@ module ewh_l1d
       .op_o(scrub_op),
       .op_lost_o(scrub_op_lost),
       .op_entry_o(scrub_op_entry),
+      .op_busy_o(scrub_op_busy),
       .take_i(scrub_take),
       .done_i(scrub_done),
       .tag_report_i(ecc_reports[ReportTagControl:ReportTag0]),
@@ -794,27 +830,34 @@ module ewh_l1d
       .tag_done_i(scrub_tag_done)
   );
 
+  // The data scrub and the retire operation share the scrub agent, and each is offered the
+  // queue's op only while neither has a pass in flight.
+  assign data_op = (scrub_op.kind == ScrubData && !scrub_op_busy) ? scrub_op : '0;
+  assign retire_op = (scrub_op.kind == ScrubRetire && !scrub_op_busy) ? scrub_op : '0;
+  assign scrub_take = data_take || retire_take;
+  assign scrub_done = data_done | retire_done;
+
   ewh_scrub u_scrub (
       .clk_i(clk_i),
       .rst_ni(rst_n),
-      .op_i(scrub_op),
+      .op_i(data_op),
       .op_lost_i(scrub_op_lost),
       .op_entry_i(scrub_op_entry),
-      .take_o(scrub_take),
-      .done_o(scrub_done),
-      .ctrl_req_o(data_scrub_req),
-      .ctrl_gnt_i(ctrl_gnt[AgentScrub] && !tag_scrub_first),
-      .probe_set_o(scrub_probe_set),
-      .probe_way_o(scrub_probe_way),
+      .take_o(data_take),
+      .done_o(data_done),
+      .ctrl_req_o(data_req),
+      .ctrl_gnt_i(ctrl_gnt[AgentScrub] && !tag_scrub_first && data_req.valid),
+      .probe_set_o(data_probe_set),
+      .probe_way_o(data_probe_way),
       .probe_i(scrub_probe),
       .install_i(scrub_install),
       .tx_state_i(tx_state),
       .committing_i(tx_committing),
       .ctrl_update_o(data_scrub_update),
-      .access_o(agent_access[AgentScrub]),
+      .access_o(data_access),
       .macro_rdata_i(macro_rdata),
       .macro_rmeta_i(macro_rmeta),
-      .abort_o(scrub_abort)
+      .abort_o(data_abort)
   );
 
   // tag scrub
@@ -827,8 +870,8 @@ module ewh_l1d
       .lost_o(scrub_tag_lost),
       .ctrl_req_o(tag_scrub_req),
       .ctrl_gnt_i(ctrl_gnt[AgentScrub] && tag_scrub_first),
-      .ctrl_lookup_o(agent_lookup[AgentScrub]),
-      .ctrl_set_o(agent_set[AgentScrub]),
+      .ctrl_lookup_o(tag_scrub_lookup),
+      .ctrl_set_o(tag_scrub_lookup_set),
       .ctrl_quiet_o(tag_scrub_quiet),
       .ctrl_update_o(tag_scrub_update),
       .load_block_o(tag_scrub_block),
@@ -841,6 +884,52 @@ module ewh_l1d
       .install_i(scrub_install)
   );
 
+  // retire of a way whose error recurs
+  ewh_retire #(
+      .Cfg(Cfg)
+  ) u_retire (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .op_i(retire_op),
+      .op_entry_i(scrub_op_entry),
+      .take_o(retire_take),
+      .done_o(retire_done),
+      .ctrl_req_o(retire_req),
+      .ctrl_gnt_i(ctrl_gnt[AgentScrub] && !tag_scrub_first && retire_req.valid),
+      .ctrl_lookup_o(retire_lookup),
+      .ctrl_set_o(retire_lookup_set),
+      .ctrl_tags_i(ctrl_tags),
+      .ctrl_tags_lost_i(ctrl_tags_lost),
+      .probe_set_o(retire_probe_set),
+      .probe_way_o(retire_probe_way),
+      .probe_i(scrub_probe),
+      .tx_state_i(tx_state),
+      .committing_i(tx_committing),
+      .table_set_o(retire_set),
+      .table_way_o(retire_way),
+      .table_room_i(retire_room),
+      .table_known_i(retire_known),
+      .table_enter_o(retire_enter),
+      .refused_o(retire_refused),
+      .ctrl_update_o(retire_update),
+      .access_o(retire_access),
+      .macro_rdata_i(macro_rdata),
+      .macro_rmeta_i(macro_rmeta),
+      .wb_busy_i(wb_busy),
+      .wb_hold_o(retire_wb_hold),
+      .wb_push_valid_o(retire_push_valid),
+      .wb_push_ready_i(wb_push_ready[0]),
+      .wb_push_o(retire_push),
+      .abort_o(retire_abort)
+  );
+
+  // the two are never in flight together, so their aborts share one source
+  assign scrub_abort = data_abort | retire_abort;
+  assign data_scrub_req = data_req | retire_req;
+  assign agent_access[AgentScrub] = data_access | retire_access;
+  assign scrub_probe_set = data_probe_set | retire_probe_set;
+  assign scrub_probe_way = data_probe_way | retire_probe_way;
+
   // retired ways, looked up with the control port for its victim in C2
   ewh_retire_table u_retire_table (
       .clk_i(clk_i),
@@ -848,6 +937,7 @@ module ewh_l1d
       .set_i(retire_set),
       .way_i(retire_way),
       .room_o(retire_room),
+      .known_o(retire_known),
       .enter_i(retire_enter),
       .lookup_i(ctrl_lookup),
       .lookup_set_i(ctrl_set),
@@ -857,11 +947,10 @@ module ewh_l1d
       .entries_o(retired_ways)
   );
 
-  assign retire_set = '0;
-  assign retire_way = '0;
-  assign retire_enter = 1'b0;
-  assign retire_refused = 1'b0;
   assign retire_fatal = 1'b0;
+
+  assign agent_lookup[AgentScrub] = tag_scrub_lookup || retire_lookup;
+  assign agent_set[AgentScrub] = tag_scrub_lookup_set | retire_lookup_set;
   assign agent_tag[AgentScrub] = '0;
 
   // snoop unit

@@ -14,6 +14,7 @@ module ewh_retire_table
     input  set_t set_i,
     input  way_t way_i,
     output logic room_o,
+    output logic known_o,
     input  logic enter_i,
 
     input  logic               lookup_i,
@@ -49,6 +50,7 @@ module ewh_retire_table
   // A set keeps one way in service, so that a fill always finds a candidate way.
   always_comb begin
     entered_ways = set_ways(entries_q, set_i);
+    known_o = entered_ways[way_i];
     room_o = (count_q != FullCount) && !entered_ways[way_i] &&
         ((entered_ways | (ways_t'(1) << way_i)) != '1);
   end

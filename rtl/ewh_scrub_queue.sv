@@ -5,7 +5,8 @@ module ewh_scrub_queue
     parameter int unsigned TagSources = 3,
     localparam int unsigned DataEntries = ScrubDataEntries,
     localparam int unsigned EntryWidth = ScrubEntryWidth,
-    localparam int unsigned InstallDelay = 2
+    localparam int unsigned InstallDelay = 2,
+    localparam int unsigned History = ScrubHistory
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -23,6 +24,7 @@ module ewh_scrub_queue
     output scrub_op_t                  op_o,
     output logic                       op_lost_o,
     output logic      [EntryWidth-1:0] op_entry_o,
+    output logic                       op_busy_o,
     input  logic                       take_i,
     input  scrub_done_t                done_i,
 
@@ -45,6 +47,7 @@ module ewh_scrub_queue
     logic       busy;
     logic       held;
     logic       stale;
+    logic       retire;
     set_t       set;
     way_t       way;
     logic [1:0] chunk;
@@ -70,6 +73,15 @@ module ewh_scrub_queue
     return index_t'((sum >= DataEntries) ? sum - DataEntries : sum);
   endfunction
 
+  // a row or way whose scrub completed
+  typedef struct packed {
+    logic       valid;
+    logic       tag;
+    set_t       set;
+    way_t       way;
+    logic [1:0] chunk;
+  } history_t;
+
   function automatic logic same_way(install_t install, set_t set, way_t way);
     return install.valid && install.set == set && install.way == way;
   endfunction
@@ -91,7 +103,39 @@ module ewh_scrub_queue
     installs[InstallDelay:1] = installs_q;
   end
 
-  // reports: merge into a matching entry, or take the first new one
+  // last completed scrubs
+  // A report reaches the queue two cycles after its read, so a completion is compared from the
+  // second cycle after the scrub's write, when no report of a read before that write is due.
+  history_t [History-1:0] history_q;
+  history_t completed_q;
+  history_t completed;
+
+  always_comb begin
+    completed = '0;
+    if (done_i.valid && done_i.outcome == ScrubFree && !entries_q[done_i.entry].stale &&
+        !entries_q[done_i.entry].retire) begin
+      completed.valid = 1'b1;
+      completed.set = entries_q[done_i.entry].set;
+      completed.way = entries_q[done_i.entry].way;
+      completed.chunk = entries_q[done_i.entry].chunk;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= '0;
+      history_q <= '0;
+    end else begin
+      completed_q <= completed;
+      if (completed_q.valid) begin
+        history_q <= {history_q[History-2:0], completed_q};
+      end
+    end
+  end
+
+  // reports: merge into a matching entry, or take the first new one; a report of a row whose
+  // scrub completed retires the way
+  logic [Sources-1:0] report_recur;
   logic [Sources-1:0] report_live;
   logic [Sources-1:0] report_new;
   logic [Sources-1:0][DataEntries-1:0] report_match;
@@ -115,6 +159,15 @@ module ewh_scrub_queue
             entries_q[entry].chunk == chunk_of(report_i[source]);
       end
       report_new[source] = report_live[source] && report_match[source] == '0;
+      report_recur[source] = 1'b0;
+      for (int entry = 0; entry < History; entry++) begin
+        if (history_q[entry].valid && !history_q[entry].tag &&
+            history_q[entry].set == report_i[source].set &&
+            history_q[entry].way == report_i[source].way &&
+            history_q[entry].chunk == chunk_of(report_i[source])) begin
+          report_recur[source] = 1'b1;
+        end
+      end
     end
 
     for (int entry = 0; entry < DataEntries; entry++) begin
@@ -176,7 +229,7 @@ module ewh_scrub_queue
     op_entry_o = present;
     if (present_valid) begin
       op_o.valid = 1'b1;
-      op_o.kind = ScrubData;
+      op_o.kind = entries_q[present].retire ? ScrubRetire : ScrubData;
       op_o.set = entries_q[present].set;
       op_o.way = entries_q[present].way;
       op_o.chunk = entries_q[present].chunk;
@@ -204,7 +257,12 @@ module ewh_scrub_queue
     if (done_i.valid) begin
       entries_d[done_i.entry].busy = 1'b0;
       case (done_i.outcome)
-        ScrubAgain: entries_d[done_i.entry].lost = 1'b1;
+        ScrubAgain: begin
+          if (!entries_q[done_i.entry].retire) begin
+            entries_d[done_i.entry].lost = 1'b1;
+          end
+        end
+        ScrubDemote: entries_d[done_i.entry].retire = 1'b0;
         ScrubHold: begin
           if (release_q) begin
             entries_d[done_i.entry].lost = 1'b1;
@@ -236,6 +294,10 @@ module ewh_scrub_queue
             report_i[source].uncorrectable && entries_d[entry].valid) begin
           entries_d[entry].lost = 1'b1;
         end
+        if (report_live[source] && report_match[source][entry] && !entries_d[entry].busy &&
+            report_recur[source] && entries_d[entry].valid) begin
+          entries_d[entry].retire = 1'b1;
+        end
       end
       if (!entries_d[entry].valid) begin
         entries_d[entry] = '0;
@@ -245,6 +307,7 @@ module ewh_scrub_queue
     if (take_new) begin
       entries_d[new_entry].valid = 1'b1;
       entries_d[new_entry].lost = report_i[new_source].uncorrectable;
+      entries_d[new_entry].retire = report_recur[new_source];
       entries_d[new_entry].set = report_i[new_source].set;
       entries_d[new_entry].way = report_i[new_source].way;
       entries_d[new_entry].chunk = chunk_of(report_i[new_source]);
@@ -339,8 +402,16 @@ module ewh_scrub_queue
 
   assign tag_o = (tag_q.valid && !tag_busy_q) ? tag_q : '0;
 
-  if (DataEntries < 2 || Sources < 2) begin : g_size_check
-    $error("the scrub queue needs two data entries and two sources");
+  // the data scrub and the retire operation share one agent, one pass at a time
+  always_comb begin
+    op_busy_o = 1'b0;
+    for (int entry = 0; entry < DataEntries; entry++) begin
+      op_busy_o = op_busy_o || entries_q[entry].busy;
+    end
+  end
+
+  if (DataEntries < 2 || Sources < 2 || History < 2) begin : g_size_check
+    $error("the scrub queue needs two data entries, two sources and two completions");
   end
 
 `ifndef SYNTHESIS

@@ -28,6 +28,8 @@ module ewh_tag_array
     input  set_t                            ctrl_set_i,
     input  tag_t                            ctrl_tag_i,
     output lookup_result_t                  ctrl_result_o,
+    output tag_t           [   NumWays-1:0] ctrl_tags_o,
+    output logic           [   NumWays-1:0] ctrl_tags_lost_o,
     // verilator lint_off UNUSEDSIGNAL
     // the fill path folds the thread into victim_mask_i
     input  thread_t                         victim_thread_i,
@@ -513,6 +515,10 @@ module ewh_tag_array
       scrub_present_o[port] = row_live[port][scrub_way_i].state != MesiI;
     end
   end
+
+  // corrected tags of the control copy, for the retire operation
+  assign ctrl_tags_o = corrected_tags[CtrlPort];
+  assign ctrl_tags_lost_o = tag_uncorrectable[CtrlPort];
 
   // one report per copy, the lowest way in error
   ecc_report_t [Ports-1:0] report;

@@ -19,6 +19,7 @@ module tb_retire_table;
 
   // design outputs
   logic room;
+  logic known;
   logic [Ways-1:0] retired;
   logic full;
   logic [CountWidth-1:0] count;
@@ -30,6 +31,7 @@ module tb_retire_table;
       .set_i(set),
       .way_i(way),
       .room_o(room),
+      .known_o(known),
       .enter_i(enter),
       .lookup_i(lookup),
       .lookup_set_i(lookup_set),
@@ -141,6 +143,8 @@ module tb_retire_table;
       lookup_set = chance(50) ? set : set_t'((base + ($urandom % pool)) % Sets);
       enter = model_ok && chance(enter_chance);
       #1;
+      if (known !== model_ways(int'(set))[way])
+        fail($sformatf("known %0b for set %0h way %0d", known, set, way));
       if (room !== model_ok)
         fail($sformatf("room %0b for set %0h way %0d, expected %0b (reason %0d)", room, set,
                        way, model_ok, reason));

@@ -27,6 +27,7 @@ module tb_scrub_queue;
   scrub_op_t op;
   logic op_lost;
   logic [ScrubEntryWidth-1:0] op_entry;
+  logic op_busy;
   scrub_op_t tag_out;
 
   ewh_scrub_queue #(
@@ -40,6 +41,7 @@ module tb_scrub_queue;
       .op_o(op),
       .op_lost_o(op_lost),
       .op_entry_o(op_entry),
+      .op_busy_o(op_busy),
       .take_i(take),
       .done_i(done),
       .tag_report_i(tag_report),
@@ -66,6 +68,7 @@ module tb_scrub_queue;
     bit         busy;
     bit         held;
     bit         stale;
+    bit         retire;
     line_addr_t line;
     int         passed_over;
   } row_t;
@@ -78,6 +81,19 @@ module tb_scrub_queue;
   int busy_entry;
   int busy_left;
   bit in_flight;
+
+  // Completed scrubs by row key, newest first. A completion in cycle w is compared with the
+  // reports of cycle w+2 on.
+  localparam int unsigned HistorySize = ScrubHistory;
+  int history[$];
+  int unarmed_key[$];
+  longint unsigned unarmed_cycle[$];
+  longint unsigned now;
+
+  function automatic bit recurs(int key);
+    foreach (history[i]) if (history[i] == key) return 1;
+    return 0;
+  endfunction
 
   // the kept tag entry
   bit tag_valid;
@@ -109,6 +125,11 @@ module tb_scrub_queue;
   int unsigned tag_dropped_full;
   int unsigned tag_dropped_install;
   int unsigned tag_install_drops;
+  int unsigned retire_new;
+  int unsigned retire_merged;
+  int unsigned retire_presented;
+  int unsigned demoted;
+  int unsigned retire_again;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -167,7 +188,9 @@ module tb_scrub_queue;
         fail($sformatf("presented row set %0d way %0d chunk %0d is not waiting", op.set, op.way,
                        op.chunk));
       end else begin
-        if (op.kind != ScrubData || !op.line_known || op.line != rows[key].line)
+        if (rows[key].retire) retire_presented++;
+        if (op.kind != (rows[key].retire ? ScrubRetire : ScrubData) || !op.line_known ||
+            op.line != rows[key].line)
           fail($sformatf("presented row %0h: kind %0d line %h, expected line %h", key, op.kind,
                          op.line, rows[key].line));
         if (op_lost !== rows[key].lost)
@@ -176,6 +199,8 @@ module tb_scrub_queue;
           fail($sformatf("presented row changed from %0h to %0h before its grant", last_key, key));
       end
     end
+
+    if (op_busy !== in_flight) fail($sformatf("busy %b, expected %b", op_busy, in_flight));
 
     if (tag_out.valid !== (tag_valid && !tag_busy))
       fail($sformatf("tag op valid %b, expected %b", tag_out.valid, tag_valid && !tag_busy));
@@ -211,7 +236,9 @@ module tb_scrub_queue;
         outcome = $urandom_range(9);
         done.valid = 1'b1;
         done.entry = ScrubEntryWidth'(busy_entry);
-        done.outcome = outcome < 2 ? ScrubAgain : (outcome < 4 ? ScrubHold : ScrubFree);
+        if (rows.exists(busy_key) && rows[busy_key].retire)
+          done.outcome = outcome < 3 ? ScrubAgain : (outcome < 6 ? ScrubDemote : ScrubFree);
+        else done.outcome = outcome < 2 ? ScrubAgain : (outcome < 4 ? ScrubHold : ScrubFree);
         in_flight = 1'b0;
       end
     end else if (op.valid && chance(take_chance)) begin
@@ -244,8 +271,14 @@ module tb_scrub_queue;
       tag_done = 1'b1;
     end
 
-    // reference: rows as they stand before the edge
+    // reference: rows as they stand before the edge, and the completions armed by now
     foreach (rows[key]) prior[key] = 1;
+    while (unarmed_cycle.size() > 0 && unarmed_cycle[$] <= now) begin
+      history.push_front(unarmed_key[$]);
+      void'(unarmed_key.pop_back());
+      void'(unarmed_cycle.pop_back());
+      while (history.size() > HistorySize) void'(history.pop_back());
+    end
 
     if (take) begin
       int key;
@@ -271,8 +304,16 @@ module tb_scrub_queue;
         rows[busy_key].passed_over = 0;
         case (done.outcome)
           ScrubAgain: begin
-            rows[busy_key].lost = 1'b1;
-            again++;
+            if (rows[busy_key].retire) begin
+              retire_again++;
+            end else begin
+              rows[busy_key].lost = 1'b1;
+              again++;
+            end
+          end
+          ScrubDemote: begin
+            rows[busy_key].retire = 1'b0;
+            demoted++;
           end
           ScrubHold: begin
             // a release in the cycle of the hold decision leaves the row queued as lost
@@ -284,7 +325,13 @@ module tb_scrub_queue;
               holds++;
             end
           end
-          default: rows.delete(busy_key);
+          default: begin
+            if (!rows[busy_key].retire) begin
+              unarmed_key.push_front(busy_key);
+              unarmed_cycle.push_front(now + 2);
+            end
+            rows.delete(busy_key);
+          end
         endcase
       end
     end
@@ -334,6 +381,10 @@ module tb_scrub_queue;
           if (!rows[key].lost) merged_lost++;
           rows[key].lost = 1'b1;
         end
+        if (rows.exists(key) && recurs(key) && !rows[key].busy) begin
+          if (!rows[key].retire) retire_merged++;
+          rows[key].retire = 1'b1;
+        end
       end else if (new_source < 0) begin
         new_source = source;
         new_key = key;
@@ -346,6 +397,8 @@ module tb_scrub_queue;
         row.busy = 0;
         row.held = 0;
         row.stale = 0;
+        row.retire = recurs(new_key);
+        if (row.retire) retire_new++;
         row.line = report[new_source].line;
         row.passed_over = 0;
         rows[new_key] = row;
@@ -413,6 +466,7 @@ module tb_scrub_queue;
       @(negedge clk);
       check_outputs();
       drive_and_update();
+      now++;
     end
     if (errors == errors_before) begin
       $display("PASS %s", name);
@@ -438,6 +492,7 @@ module tb_scrub_queue;
     in_flight = 1'b0;
     last_presented = 1'b0;
     last_key = -1;
+    now = 0;
     tag_valid = 0;
     tag_busy = 0;
 
@@ -462,10 +517,14 @@ module tb_scrub_queue;
         install_drops, most_waiting, tag_served);
     $display("covered tag: taken %0d, merged %0d, full %0d, behind install %0d, install drops %0d",
              tag_taken, tag_merged, tag_dropped_full, tag_dropped_install, tag_install_drops);
+    $display("covered: retire new %0d, retire merged %0d, retire presented %0d, demoted %0d, retire again %0d",
+             retire_new, retire_merged, retire_presented, demoted, retire_again);
     if (taken_new == 0 || dropped_full == 0 || dropped_install == 0 || merged == 0 ||
         merged_lost == 0 || again == 0 || holds == 0 || stale_done == 0 || install_drops == 0 ||
         most_waiting < Capacity || tag_served == 0 || tag_taken == 0 || tag_merged == 0 ||
-        tag_dropped_full == 0 || tag_dropped_install == 0 || tag_install_drops == 0) begin
+        tag_dropped_full == 0 || tag_dropped_install == 0 || tag_install_drops == 0 ||
+        retire_new == 0 || retire_merged == 0 || retire_presented == 0 || demoted == 0 ||
+        retire_again == 0) begin
       $display("FAIL coverage: a case was not reached");
       failed++;
     end else begin

@@ -73,6 +73,8 @@ module tb_tag_array;
       .ctrl_set_i       (ctrl_set),
       .ctrl_tag_i       (ctrl_tag),
       .ctrl_result_o    (ctrl_result),
+      .ctrl_tags_o      (),
+      .ctrl_tags_lost_o (),
       .victim_thread_i  (victim_thread),
       .victim_mask_i    (victim_mask),
       .retired_i        (retired),

@@ -1,0 +1,314 @@
+module ewh_retire
+  import ewh_pkg::*;
+#(
+    parameter ewh_cfg_t Cfg = DefaultCfg,
+    localparam int unsigned NumThreads = Threads,
+    localparam int unsigned NumWays = Ways,
+    localparam int unsigned EntryWidth = ScrubEntryWidth
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the asynchronous reset
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // verilator lint_off UNUSEDSIGNAL
+    // the way is named by set and way
+    input  scrub_op_t                    op_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [EntryWidth-1:0] op_entry_i,
+    output logic                         take_o,
+    output scrub_done_t                  done_o,
+
+    output ctrl_req_t               ctrl_req_o,
+    input  logic                    ctrl_gnt_i,
+    output logic                    ctrl_lookup_o,
+    output set_t                    ctrl_set_o,
+    input  tag_t      [NumWays-1:0] ctrl_tags_i,
+    input  logic      [NumWays-1:0] ctrl_tags_lost_i,
+
+    output set_t                            probe_set_o,
+    output way_t                            probe_way_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the state, R and W bits are read
+    input  lookup_result_t                  probe_i,
+    input  tx_state_t      [NumThreads-1:0] tx_state_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           [NumThreads-1:0] committing_i,
+
+    output set_t table_set_o,
+    output way_t table_way_o,
+    input  logic table_room_i,
+    input  logic table_known_i,
+    output logic table_enter_o,
+    output logic refused_o,
+
+    output state_update_t                              ctrl_update_o,
+    output line_access_t                               access_o,
+    input  logic          [Macros-1:0][ChunkWidth-1:0] macro_rdata_i,
+    input  chunk_meta_t   [Macros-1:0]                 macro_rmeta_i,
+
+    input  logic     [Cfg.WbEntries-1:0] wb_busy_i,
+    output logic                         wb_hold_o,
+    output logic                         wb_push_valid_o,
+    input  logic                         wb_push_ready_i,
+    output wb_push_t                     wb_push_o,
+
+    output abort_req_t [NumThreads-1:0] abort_o
+);
+
+  localparam int unsigned WbEntries = Cfg.WbEntries;
+  localparam int unsigned WbCountWidth = $clog2(WbEntries + 1);
+
+  // Entries the write-back buffer must have free at the request: the push of this operation,
+  // one the drain decided a cycle earlier, and two of the fill path, whose own room check
+  // counts only its own pushes.
+  localparam int unsigned WbNeed = 4;
+
+  typedef logic [EntryWidth-1:0] index_t;
+  typedef logic [NumThreads-1:0] threads_t;
+
+  typedef struct packed {
+    logic       valid;
+    index_t     entry;
+    set_t       set;
+    way_t       way;
+    line_addr_t line;
+  } op_t;
+
+  typedef struct packed {
+    logic           valid;
+    index_t         entry;
+    scrub_outcome_e outcome;
+    logic           push;
+    line_addr_t     line;
+  } late_t;
+
+  op_t c1_q;
+  op_t c2_q;
+  late_t c3_q;
+  logic busy;
+  logic [WbCountWidth-1:0] wb_free;
+  logic wb_room;
+
+  always_comb begin
+    wb_free = '0;
+    for (int index = 0; index < WbEntries; index++) begin
+      wb_free = wb_free + WbCountWidth'(!wb_busy_i[index]);
+    end
+  end
+
+  // request, one operation in flight
+  assign busy = c1_q.valid || c2_q.valid || c3_q.valid;
+  assign wb_room = wb_free >= WbCountWidth'(WbNeed);
+
+  always_comb begin
+    ctrl_req_o = '0;
+    if (op_i.valid && op_i.kind == ScrubRetire && !busy && wb_room) begin
+      ctrl_req_o.valid = 1'b1;
+      ctrl_req_o.tag_port = 1'b1;
+      ctrl_req_o.macros_first = line_macros(op_i.set);
+    end
+  end
+
+  assign take_o = ctrl_gnt_i;
+
+  // The drain takes no entry of the write-back buffer from the request to the push.
+  assign wb_hold_o = ctrl_req_o.valid || c1_q.valid || c2_q.valid;
+
+  // C1 tag read of the set
+  assign ctrl_lookup_o = c1_q.valid;
+  assign ctrl_set_o = c1_q.valid ? c1_q.set : '0;
+
+  // C2 decision on the state flops of the way and the corrected tag of the control copy
+  threads_t draining;
+  threads_t abortable;
+  threads_t holders;
+  logic invalid;
+  logic kept_write;
+  logic dirty;
+  logic retire;
+
+  assign probe_set_o = c2_q.valid ? c2_q.set : '0;
+  assign probe_way_o = c2_q.valid ? c2_q.way : '0;
+  assign table_set_o = c2_q.valid ? c2_q.set : '0;
+  assign table_way_o = c2_q.valid ? c2_q.way : '0;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      draining[thread]  = tx_state_i[thread].draining || committing_i[thread];
+      abortable[thread] = tx_state_i[thread].active && !draining[thread];
+    end
+  end
+
+  // A committed transaction's stores still to drain need their W lines in place, so such a way
+  // is retired once they have drained. A W line of an active transaction leaves with the abort,
+  // and the home node holds its data from before the transaction.
+  assign invalid = probe_i.state == MesiI;
+  assign holders = (probe_i.read | probe_i.write) & abortable;
+  assign kept_write = !invalid && (probe_i.write & draining) != '0;
+  assign dirty = !invalid && probe_i.state == MesiM && (probe_i.write & abortable) == '0;
+  assign retire = c2_q.valid && !table_known_i && table_room_i && !kept_write &&
+      !(dirty && ctrl_tags_lost_i[c2_q.way]);
+
+  // the line leaves under the corrected tag of the control copy
+  line_addr_t abort_line;
+
+  assign abort_line = {ctrl_tags_i[c2_q.way], c2_q.set};
+
+  scrub_outcome_e outcome;
+
+  always_comb begin
+    outcome = ScrubFree;
+    if (table_known_i) begin
+      outcome = ScrubFree;
+    end else if (!table_room_i || (dirty && ctrl_tags_lost_i[c2_q.way])) begin
+      outcome = ScrubDemote;
+    end else if (kept_write) begin
+      outcome = ScrubAgain;
+    end
+  end
+
+  assign table_enter_o = retire;
+  assign refused_o = c2_q.valid && !table_known_i && !table_room_i;
+
+  always_comb begin
+    ctrl_update_o = '0;
+    if (retire && !invalid) begin
+      ctrl_update_o.valid = 1'b1;
+      ctrl_update_o.set = c2_q.set;
+      ctrl_update_o.way = c2_q.way;
+      ctrl_update_o.state_write = 1'b1;
+      ctrl_update_o.state = MesiI;
+      ctrl_update_o.read_clear = '1;
+      ctrl_update_o.write_clear = '1;
+    end
+  end
+
+  always_comb begin
+    access_o = '0;
+    if (retire && dirty) begin
+      access_o.valid = 1'b1;
+      access_o.set_low = c2_q.set[1:0];
+      access_o.banks = '1;
+      access_o.row = row_of(c2_q.set, c2_q.way);
+    end
+  end
+
+  // C3 write-back, every word corrected and every lost word poisoned
+  logic [LineWidth-1:0] line_raw;
+  chunk_meta_t [ChunksPerLine-1:0] line_meta;
+  logic [LineWidth-1:0] line_data;
+  logic [WordsPerLine-1:0] line_poison;
+  // verilator lint_off UNUSEDSIGNAL
+  // a retire raises no error report of its own
+  logic line_error;
+  logic line_uncorrectable;
+  logic line_lost;
+  logic [WordIndexWidth-1:0] line_word;
+  logic [MaxCheckWidth-1:0] line_syndrome;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int bank = 0; bank < ChunksPerLine; bank++) begin
+      line_raw[bank*ChunkWidth+:ChunkWidth] = macro_rdata_i[{bank[1:0], c3_q.line[1:0]}];
+      line_meta[bank] = macro_rmeta_i[{bank[1:0], c3_q.line[1:0]}];
+    end
+  end
+
+  ewh_line_check u_line_check (
+      .data_i(line_raw),
+      .meta_i(line_meta),
+      .data_o(line_data),
+      .poison_o(line_poison),
+      .error_o(line_error),
+      .uncorrectable_o(line_uncorrectable),
+      .lost_o(line_lost),
+      .word_o(line_word),
+      .syndrome_o(line_syndrome)
+  );
+
+  always_comb begin
+    wb_push_valid_o = c3_q.valid && c3_q.push;
+    wb_push_o = '0;
+    if (wb_push_valid_o) begin
+      wb_push_o.write_clean = 1'b0;
+      wb_push_o.line = c3_q.line;
+      wb_push_o.data = line_data;
+      wb_push_o.poison = line_poison;
+    end
+  end
+
+  always_comb begin
+    done_o = '0;
+    if (c3_q.valid) begin
+      done_o.valid   = 1'b1;
+      done_o.entry   = c3_q.entry;
+      done_o.outcome = c3_q.outcome;
+    end
+  end
+
+  // pipeline registers and the aborts, a cycle after the decision
+  abort_req_t [NumThreads-1:0] abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_q <= '0;
+      c2_q <= '0;
+      c3_q <= '0;
+      abort_q <= '0;
+    end else begin
+      c1_q <= '0;
+      if (ctrl_gnt_i) begin
+        c1_q.valid <= 1'b1;
+        c1_q.entry <= op_entry_i;
+        c1_q.set   <= op_i.set;
+        c1_q.way   <= op_i.way;
+        c1_q.line  <= op_i.line;
+      end
+      c2_q <= c1_q;
+
+      c3_q <= '0;
+      if (c2_q.valid) begin
+        c3_q.valid <= 1'b1;
+        c3_q.entry <= c2_q.entry;
+        c3_q.outcome <= outcome;
+        c3_q.push <= retire && dirty;
+        c3_q.line <= abort_line;
+      end
+
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        abort_q[thread] <= '0;
+        if (retire && holders[thread]) begin
+          abort_q[thread].valid <= 1'b1;
+          abort_q[thread].cause <= CauseError;
+          abort_q[thread].line  <= ctrl_tags_lost_i[c2_q.way] ? c2_q.line : abort_line;
+          abort_q[thread].epoch <= tx_state_i[thread].epoch;
+        end
+      end
+    end
+  end
+
+  assign abort_o = abort_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> ctrl_req_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> !busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> wb_push_ready_i);
+
+  // only a retired way is invalidated, and it enters the table in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_update_o.valid |-> table_enter_o && !ctrl_update_o.tag_write);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_enter_o |-> table_room_i);
+
+  // a way retired with committed stores still to drain would lose them
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_enter_o |-> !kept_write);
+
+  // outputs merged by OR at the top are zero while not valid
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_o.valid || access_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_update_o.valid || ctrl_update_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid || done_o == '0);
+`endif
+
+endmodule
