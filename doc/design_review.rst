@@ -436,8 +436,10 @@ issues.
        never install and loads replay without end.
      - A way or row whose error recurs after its scrub is flushed,
        invalidated and entered in an 8-entry retired-way table that victim
-       selection excludes (not built).
-     - not built
+       selection excludes. Built for data rows; the recurrence of a tag
+       error waits for the tag scrub.
+     - unit testbenches retire_table, retire, scrub_queue, tag_array and
+       regs
    * - DR-37
      - critical
      - Four data scrubs of one set fill the scrub queue, each looks its line
