@@ -691,9 +691,6 @@ scrub that needs a second pass. A tag scrub goes ahead of a data scrub
 running in that time. A load accepted after that cycle no longer finds the
 error.
 
-Not yet built: a tag error that recurs does not retire its way, because tag
-errors queue no tag scrub yet (section Scrubbing).
-
 Transaction commands
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2154,6 +2151,10 @@ the invalidation is answered from the buffer. When the control copy of the
 way's tag is uncorrectable and the line must be written back, the retire
 operation is not made and the row is scrubbed instead, and the tag is left
 to its own scrub.
+
+Not yet built: a recurring tag error does not retire its way, and the loss of
+all three copies of a tag is not acted on, because tag errors queue no tag
+scrub yet.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~
