@@ -42,6 +42,8 @@ module tb_tag_array;
   thread_t                        victim_thread;
   ways_t                          victim_mask;
   ways_t                          retired;
+  tag_t           [  NumWays-1:0] ctrl_tags;
+  ways_t                          ctrl_tags_lost;
   victim_t                        victim;
   threads_t                       candidate_write;
   state_update_t                  ctrl_update;
@@ -73,8 +75,8 @@ module tb_tag_array;
       .ctrl_set_i       (ctrl_set),
       .ctrl_tag_i       (ctrl_tag),
       .ctrl_result_o    (ctrl_result),
-      .ctrl_tags_o      (),
-      .ctrl_tags_lost_o (),
+      .ctrl_tags_o      (ctrl_tags),
+      .ctrl_tags_lost_o (ctrl_tags_lost),
       .victim_thread_i  (victim_thread),
       .victim_mask_i    (victim_mask),
       .retired_i        (retired),
@@ -182,6 +184,7 @@ module tb_tag_array;
   int unsigned    hits_seen;
   int unsigned    victims_seen;
   int unsigned    retired_seen;
+  int unsigned    tags_checked;
   int unsigned    fallbacks_seen;
   int unsigned    forwards_seen;
 
@@ -422,6 +425,18 @@ module tb_tag_array;
     seen_scrub_present = scrub_present;
     if (pending[CtrlPort]) begin
       check_victim(pending_set[CtrlPort], plan_mask, plan_retired);
+      // the corrected control-copy tag of every way written without an injected flip
+      for (int index = 0; index < NumWays; index++) begin
+        set = pending_set[CtrlPort];
+        if (model[set][index].known && !model[set][index].check_error) begin
+          tags_checked++;
+          if ((ctrl_tags[index] != model[set][index].tag) || ctrl_tags_lost[index]) begin
+            fail($sformatf("set %0d way %0d: corrected tag %h lost %0d, expected %h", set,
+                           index, ctrl_tags[index], ctrl_tags_lost[index],
+                           model[set][index].tag));
+          end
+        end
+      end
     end else if (victim.valid || (candidate_write != '0)) begin
       fail("victim or candidate writers without a control lookup");
     end
@@ -1340,6 +1355,7 @@ module tb_tag_array;
     hits_seen = 0;
     victims_seen = 0;
     retired_seen = 0;
+    tags_checked = 0;
     fallbacks_seen = 0;
     forwards_seen = 0;
     for (int index = 0; index < TagPool; index++) begin
@@ -1394,7 +1410,7 @@ module tb_tag_array;
     test_reset_mid_traffic();
 
     if ((hits_seen < 1000) || (victims_seen < 1000) || (forwards_seen < Ports) ||
-        (retired_seen < 100) || (fallbacks_seen < 10)) begin
+        (retired_seen < 100) || (fallbacks_seen < 10) || (tags_checked < 1000)) begin
       $display("FAIL coverage (hits %0d, victims %0d, forwards %0d, retired %0d, fallbacks %0d)",
                hits_seen, victims_seen, forwards_seen, retired_seen, fallbacks_seen);
       failed++;
