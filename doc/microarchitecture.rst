@@ -600,9 +600,10 @@ room check counts only its own.
 Cycle      Retire operation
 =========  =================================================================
 t          request, grant; the entry is marked busy
-C1 (t+1)   set lookup on the control tag copy
+C1 (t+1)   set lookup on the control tag copy; the table is asked for room
+           for the way, and its answer is registered
 C2 (t+2)   state, R and W bits of the way from the state flops, corrected
-           tag of the control copy, room in the table; decision, state
+           tag of the control copy; decision, state
            update to I with every R and W bit cleared, table entry, and the
            read of the line from the four macros when it is written back
 C3 (t+3)   the eight words corrected, each uncorrectable word poisoned, and
@@ -641,6 +642,8 @@ as after an eviction.
 ewh_retire_table keeps its entries in flops, filled in order and cleared by
 reset only. Its room output is low when the table is full, when the way is
 already in it, or when the way is the last of its set that is not retired.
+Only the retire operation makes entries, so the answer of C1 still holds in
+C2.
 The per-set mask for victim selection is looked up with the control port's
 set in C1 and registered for C2, with an entry made in the C1 cycle added,
 so a fill in the C2 after the retire's C2 already leaves the way out. The

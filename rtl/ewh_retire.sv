@@ -131,8 +131,32 @@ module ewh_retire
 
   assign probe_set_o = c2_q.valid ? c2_q.set : '0;
   assign probe_way_o = c2_q.valid ? c2_q.way : '0;
-  assign table_set_o = c2_q.valid ? c2_q.set : '0;
-  assign table_way_o = c2_q.valid ? c2_q.way : '0;
+  // The table is asked in C1 and its answer registered, because only this operation makes
+  // entries and one operation is in flight. The entry is made in C2 with the same set and way.
+  logic room_q;
+  logic known_q;
+
+  always_comb begin
+    table_set_o = '0;
+    table_way_o = '0;
+    if (c1_q.valid) begin
+      table_set_o = c1_q.set;
+      table_way_o = c1_q.way;
+    end else if (c2_q.valid) begin
+      table_set_o = c2_q.set;
+      table_way_o = c2_q.way;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q  <= 1'b0;
+      known_q <= 1'b0;
+    end else begin
+      room_q  <= table_room_i;
+      known_q <= table_known_i;
+    end
+  end
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -148,7 +172,7 @@ module ewh_retire
   assign holders = (probe_i.read | probe_i.write) & abortable;
   assign kept_write = !invalid && (probe_i.write & draining) != '0;
   assign dirty = !invalid && probe_i.state == MesiM && (probe_i.write & abortable) == '0;
-  assign retire = c2_q.valid && !table_known_i && table_room_i && !kept_write &&
+  assign retire = c2_q.valid && !known_q && room_q && !kept_write &&
       !(dirty && ctrl_tags_lost_i[c2_q.way]);
 
   // the line leaves under the corrected tag of the control copy
@@ -160,9 +184,9 @@ module ewh_retire
 
   always_comb begin
     outcome = ScrubFree;
-    if (table_known_i) begin
+    if (known_q) begin
       outcome = ScrubFree;
-    end else if (!table_room_i || (dirty && ctrl_tags_lost_i[c2_q.way])) begin
+    end else if (!room_q || (dirty && ctrl_tags_lost_i[c2_q.way])) begin
       outcome = ScrubDemote;
     end else if (kept_write) begin
       outcome = ScrubAgain;
@@ -170,7 +194,7 @@ module ewh_retire
   end
 
   assign table_enter_o = retire;
-  assign refused_o = c2_q.valid && !table_known_i && !table_room_i;
+  assign refused_o = c2_q.valid && !known_q && !room_q;
 
   always_comb begin
     ctrl_update_o = '0;
@@ -300,6 +324,8 @@ module ewh_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ctrl_update_o.valid |-> table_enter_o && !ctrl_update_o.tag_write);
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_enter_o |-> table_room_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c2_q.valid |-> table_room_i == room_q && table_known_i == known_q);
 
   // a way retired with committed stores still to drain would lose them
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_enter_o |-> !kept_write);

@@ -242,6 +242,8 @@ module tb_retire;
     // C1
     if (lookup !== c1.valid || (c1.valid && lookup_set !== c1.set))
       fail($sformatf("C1 lookup %b set %0h", lookup, lookup_set));
+    if (c1.valid && (table_set !== c1.set || table_way !== c1.way))
+      fail("C1 table query names another way");
 
     // C2
     if (c2.valid) begin
@@ -418,8 +420,11 @@ module tb_retire;
         tags[way] = tag_t'({$urandom, $urandom});
         tags_lost[way] = chance(8);
       end
-      room = chance(80);
-      known = chance(8);
+      // the table answers for the way from C1 and keeps its answer through C2
+      if (!c2.valid) begin
+        room = chance(80);
+        known = chance(8);
+      end
       random_way_state();
       random_line(c2.valid ? c2.set : set_t'($urandom), line_data, line_poison);
       #1;
