@@ -120,17 +120,6 @@ module ewh_retire
   assign ctrl_lookup_o = c1_q.valid;
   assign ctrl_set_o = c1_q.valid ? c1_q.set : '0;
 
-  // C2 decision on the state flops of the way and the corrected tag of the control copy
-  threads_t draining;
-  threads_t abortable;
-  threads_t holders;
-  logic invalid;
-  logic kept_write;
-  logic dirty;
-  logic retire;
-
-  assign probe_set_o = c2_q.valid ? c2_q.set : '0;
-  assign probe_way_o = c2_q.valid ? c2_q.way : '0;
   // The table is asked in C1 and its answer registered, because only this operation makes
   // entries and one operation is in flight. The entry is made in C2 with the same set and way.
   logic room_q;
@@ -157,6 +146,18 @@ module ewh_retire
       known_q <= table_known_i;
     end
   end
+
+  // C2 decision on the state flops of the way and the corrected tag of the control copy
+  threads_t draining;
+  threads_t abortable;
+  threads_t holders;
+  logic invalid;
+  logic kept_write;
+  logic dirty;
+  logic retire;
+
+  assign probe_set_o = c2_q.valid ? c2_q.set : '0;
+  assign probe_way_o = c2_q.valid ? c2_q.way : '0;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
