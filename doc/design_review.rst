@@ -436,8 +436,8 @@ issues.
        never install and loads replay without end.
      - A way or row whose error recurs after its scrub is flushed,
        invalidated and entered in an 8-entry retired-way table that victim
-       selection excludes. Built for data rows; the recurrence of a tag
-       error waits for the tag scrub.
+       selection excludes. Built for data rows; a recurring tag error is
+       scrubbed again (not built).
      - unit testbenches retire_table, retire, scrub_queue, tag_array and
        regs
    * - DR-37

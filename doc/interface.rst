@@ -2152,9 +2152,8 @@ way's tag is uncorrectable and the line must be written back, the retire
 operation is not made and the row is scrubbed instead, and the tag is left
 to its own scrub.
 
-Not yet built: a recurring tag error does not retire its way, and the loss of
-all three copies of a tag is not acted on, because tag errors queue no tag
-scrub yet.
+Not yet built: a tag error that recurs after its tag scrub is scrubbed
+again, and its way is not retired.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~
@@ -2180,6 +2179,15 @@ cache on its sharer list as after a silent eviction. A way in M without W of
 an active transaction (or with W of a committed transaction) also sets
 ERR_STATUS.FATAL, because the home node still records the cache as the
 owner of a line whose data is lost.
+
+The invalidation is made by the retire operation, which takes the way from
+the tag scrub ahead of its queued work and without entering it in the table.
+It is granted no earlier than the cycle after the tag scrub ends, and once
+the data scrub or retire pass in flight has ended. The way is invalidated in
+its C2, the aborts land in the next cycle, and FATAL is set in the same
+update as a report raised in that C2. The way is invalidated even when a
+committed transaction still has stores to drain to it, because every lookup
+of its set fails until then.
 
 Registers
 ---------
@@ -2431,8 +2439,8 @@ report that is not logged sets LOG_OVERFLOW, whether it meets VALID set or
 comes beside the logged report of its cycle. When a write clears a bit in the
 cycle in which a report sets it, the bit stays set. RETIRE_FULL is set by a
 retire operation that the table cannot take (section Way retirement). FATAL is
-not yet built and reads zero, because the loss of all three copies of a tag is
-not part of this release.
+set when a way in M loses all three copies of its tag (section Uncorrectable
+errors).
 
 ``err_irq_o`` is a registered level. It is high in a cycle exactly when
 ERR_STATUS AND ERR_IRQ_ENABLE was nonzero in the previous cycle, and low from

@@ -623,6 +623,16 @@ W bit of a draining or committing thread      again
 otherwise                                     retired, done
 ============================================  ===========================
 
+A way whose three tag copies are lost comes from ewh_tag_scrub (``lost_o``)
+and is kept in a register of ewh_retire until the agent is free, ahead of
+the queue. Its pass asks for neither the tag port nor a macro. In C2 it
+invalidates the way when it is valid, sends the holders' aborts with the
+line of the operation, and raises ``fatal_o`` for a way in M without the W
+bit of a thread that is active and not at its commit point. It enters
+nothing in the table and returns nothing to the queue. The data scrub is
+held off while the way waits, and a second lost way that arrives in that
+time is dropped, because the next tag scrub of the way finds it again.
+
 A demoted entry clears its retire flag and stays queued, so its next pass is
 a data scrub of the row. "Again" leaves the entry queued as it is. The line
 is written back when it is in M and no thread that is active and not at its

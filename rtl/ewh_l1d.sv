@@ -782,10 +782,9 @@ module ewh_l1d
   scrub_op_t scrub_tag;
   logic scrub_tag_take;
   logic scrub_tag_done;
-  // verilator lint_off UNUSEDSIGNAL
   // a way whose three tag copies are lost, for the retire operation
   scrub_op_t scrub_tag_lost;
-  // verilator lint_on UNUSEDSIGNAL
+  logic retire_busy;
 
   // only a fill installs, and the tag scrub's write drops no data scrub
   state_update_t scrub_install;
@@ -832,7 +831,7 @@ module ewh_l1d
 
   // The data scrub and the retire operation share the scrub agent, and each is offered the
   // queue's op only while neither has a pass in flight.
-  assign data_op = (scrub_op.kind == ScrubData && !scrub_op_busy) ? scrub_op : '0;
+  assign data_op = (scrub_op.kind == ScrubData && !scrub_op_busy && !retire_busy) ? scrub_op : '0;
   assign retire_op = (scrub_op.kind == ScrubRetire && !scrub_op_busy) ? scrub_op : '0;
   assign scrub_take = data_take || retire_take;
   assign scrub_done = data_done | retire_done;
@@ -894,6 +893,10 @@ module ewh_l1d
       .op_entry_i(scrub_op_entry),
       .take_o(retire_take),
       .done_o(retire_done),
+      .lost_i(scrub_tag_lost),
+      .others_busy_i(scrub_op_busy),
+      .busy_o(retire_busy),
+      .fatal_o(retire_fatal),
       .ctrl_req_o(retire_req),
       .ctrl_gnt_i(ctrl_gnt[AgentScrub] && !tag_scrub_first && retire_req.valid),
       .ctrl_lookup_o(retire_lookup),
@@ -947,7 +950,6 @@ module ewh_l1d
       .entries_o(retired_ways)
   );
 
-  assign retire_fatal = 1'b0;
 
   assign agent_lookup[AgentScrub] = tag_scrub_lookup || retire_lookup;
   assign agent_set[AgentScrub] = tag_scrub_lookup_set | retire_lookup_set;

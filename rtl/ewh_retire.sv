@@ -19,6 +19,13 @@ module ewh_retire
     input  logic        [EntryWidth-1:0] op_entry_i,
     output logic                         take_o,
     output scrub_done_t                  done_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // a lost way is named by set and way
+    input  scrub_op_t                    lost_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                         others_busy_i,
+    output logic                         busy_o,
+    output logic                         fatal_o,
 
     output ctrl_req_t               ctrl_req_o,
     input  logic                    ctrl_gnt_i,
@@ -70,6 +77,7 @@ module ewh_retire
 
   typedef struct packed {
     logic       valid;
+    logic       lost;
     index_t     entry;
     set_t       set;
     way_t       way;
@@ -102,23 +110,47 @@ module ewh_retire
   assign busy = c1_q.valid || c2_q.valid || c3_q.valid;
   assign wb_room = wb_free >= WbCountWidth'(WbNeed);
 
+  // A way whose three tag copies the tag scrub found lost is kept until the agent is free, and
+  // goes ahead of the queue. It needs neither the tags nor the macros.
+  op_t  lost_q;
+  logic lost_request;
+
+  assign lost_request = lost_q.valid && !busy && !others_busy_i;
+  assign busy_o = busy || lost_q.valid;
+
   always_comb begin
     ctrl_req_o = '0;
-    if (op_i.valid && op_i.kind == ScrubRetire && !busy && wb_room) begin
+    if (lost_request) begin
+      ctrl_req_o.valid = 1'b1;
+    end else if (op_i.valid && op_i.kind == ScrubRetire && !busy && wb_room && !lost_q.valid) begin
       ctrl_req_o.valid = 1'b1;
       ctrl_req_o.tag_port = 1'b1;
       ctrl_req_o.macros_first = line_macros(op_i.set);
     end
   end
 
-  assign take_o = ctrl_gnt_i;
+  assign take_o = ctrl_gnt_i && !lost_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else if (ctrl_gnt_i && lost_request) begin
+      lost_q <= '0;
+    end else if (lost_i.valid && !lost_q.valid) begin
+      lost_q.valid <= 1'b1;
+      lost_q.lost  <= 1'b1;
+      lost_q.set   <= lost_i.set;
+      lost_q.way   <= lost_i.way;
+      lost_q.line  <= lost_i.line;
+    end
+  end
 
   // The drain takes no entry of the write-back buffer from the request to the push.
   assign wb_hold_o = ctrl_req_o.valid || c1_q.valid || c2_q.valid;
 
   // C1 tag read of the set
-  assign ctrl_lookup_o = c1_q.valid;
-  assign ctrl_set_o = c1_q.valid ? c1_q.set : '0;
+  assign ctrl_lookup_o = c1_q.valid && !c1_q.lost;
+  assign ctrl_set_o = ctrl_lookup_o ? c1_q.set : '0;
 
   // The table is asked in C1 and its answer registered, because only this operation makes
   // entries and one operation is in flight. The entry is made in C2 with the same set and way.
@@ -173,7 +205,7 @@ module ewh_retire
   assign holders = (probe_i.read | probe_i.write) & abortable;
   assign kept_write = !invalid && (probe_i.write & draining) != '0;
   assign dirty = !invalid && probe_i.state == MesiM && (probe_i.write & abortable) == '0;
-  assign retire = c2_q.valid && !known_q && room_q && !kept_write &&
+  assign retire = c2_q.valid && !c2_q.lost && !known_q && room_q && !kept_write &&
       !(dirty && ctrl_tags_lost_i[c2_q.way]);
 
   // the line leaves under the corrected tag of the control copy
@@ -195,11 +227,18 @@ module ewh_retire
   end
 
   assign table_enter_o = retire;
-  assign refused_o = c2_q.valid && !known_q && !room_q;
+  assign refused_o = c2_q.valid && !c2_q.lost && !known_q && !room_q;
+
+  // A lost tag invalidates its way whatever its state, because every lookup of the set fails
+  // until then. The home node still records a dirty line here as its owner, so that is fatal.
+  logic lost_way;
+
+  assign lost_way = c2_q.valid && c2_q.lost;
+  assign fatal_o  = lost_way && dirty;
 
   always_comb begin
     ctrl_update_o = '0;
-    if (retire && !invalid) begin
+    if ((retire || lost_way) && !invalid) begin
       ctrl_update_o.valid = 1'b1;
       ctrl_update_o.set = c2_q.set;
       ctrl_update_o.way = c2_q.way;
@@ -284,7 +323,9 @@ module ewh_retire
       abort_q <= '0;
     end else begin
       c1_q <= '0;
-      if (ctrl_gnt_i) begin
+      if (ctrl_gnt_i && lost_request) begin
+        c1_q <= lost_q;
+      end else if (ctrl_gnt_i) begin
         c1_q.valid <= 1'b1;
         c1_q.entry <= op_entry_i;
         c1_q.set   <= op_i.set;
@@ -294,7 +335,7 @@ module ewh_retire
       c2_q <= c1_q;
 
       c3_q <= '0;
-      if (c2_q.valid) begin
+      if (c2_q.valid && !c2_q.lost) begin
         c3_q.valid <= 1'b1;
         c3_q.entry <= c2_q.entry;
         c3_q.outcome <= outcome;
@@ -304,10 +345,10 @@ module ewh_retire
 
       for (int thread = 0; thread < NumThreads; thread++) begin
         abort_q[thread] <= '0;
-        if (retire && holders[thread]) begin
+        if ((retire || lost_way) && holders[thread]) begin
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseError;
-          abort_q[thread].line  <= ctrl_tags_lost_i[c2_q.way] ? c2_q.line : abort_line;
+          abort_q[thread].line <= (lost_way || ctrl_tags_lost_i[c2_q.way]) ? c2_q.line : abort_line;
           abort_q[thread].epoch <= tx_state_i[thread].epoch;
         end
       end
@@ -323,7 +364,8 @@ module ewh_retire
 
   // only a retired way is invalidated, and it enters the table in the same cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctrl_update_o.valid |-> table_enter_o && !ctrl_update_o.tag_write);
+                   ctrl_update_o.valid |-> (table_enter_o || lost_way) &&
+                                           !ctrl_update_o.tag_write);
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_enter_o |-> table_room_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c2_q.valid |-> table_room_i == room_q && table_known_i == known_q);

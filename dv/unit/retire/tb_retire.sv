@@ -27,6 +27,10 @@ module tb_retire;
   // design outputs
   logic take;
   scrub_done_t done;
+  scrub_op_t lost_in;
+  logic others_busy;
+  logic busy_out;
+  logic fatal;
   ctrl_req_t request;
   logic lookup;
   set_t lookup_set;
@@ -50,6 +54,10 @@ module tb_retire;
       .op_entry_i(op_entry),
       .take_o(take),
       .done_o(done),
+      .lost_i(lost_in),
+      .others_busy_i(others_busy),
+      .busy_o(busy_out),
+      .fatal_o(fatal),
       .ctrl_req_o(request),
       .ctrl_gnt_i(grant),
       .ctrl_lookup_o(lookup),
@@ -122,6 +130,7 @@ module tb_retire;
   // reference of one operation through its stages
   typedef struct {
     bit valid;
+    bit lost;
     int entry;
     set_t set;
     way_t way;
@@ -134,6 +143,7 @@ module tb_retire;
   // what C3 must show, decided from the C2 inputs
   typedef struct {
     bit valid;
+    bit lost;
     int entry;
     logic [1:0] outcome;
     bit push;
@@ -161,6 +171,12 @@ module tb_retire;
   int unsigned lost_words;
   int unsigned corrected_words;
   int unsigned wb_waits;
+  int unsigned lost_ways;
+  int unsigned fatal_seen;
+
+  // a way whose tag copies are all lost, waiting for the agent
+  stage_t lost_pending;
+  bit lost_request;
 
   // C2 inputs for a way, with W only on an owned line and on one thread
   task automatic random_way_state();
@@ -222,8 +238,12 @@ module tb_retire;
     bit expect_request;
     free = 0;
     for (int entry = 0; entry < WbEntries; entry++) free += !wb_busy[entry];
-    expect_request = op.valid && op.kind == ScrubRetire && !c1.valid && !c2.valid &&
-        !late.valid && free >= 4;
+    lost_request = lost_pending.valid && !c1.valid && !c2.valid &&
+        !(late.valid && !late.lost) && !others_busy;
+    expect_request = lost_request || (op.valid && op.kind == ScrubRetire && !c1.valid &&
+        !c2.valid && !(late.valid && !late.lost) && free >= 4 && !lost_pending.valid);
+    if (busy_out !== (c1.valid || c2.valid || (late.valid && !late.lost) || lost_pending.valid))
+      fail($sformatf("busy %b", busy_out));
     if (op.valid && op.kind == ScrubRetire && !c1.valid && !c2.valid && !late.valid &&
         free < 4)
       wb_waits++;
@@ -231,16 +251,19 @@ module tb_retire;
     // request
     if (request.valid !== expect_request)
       fail($sformatf("request %b, expected %b (free %0d)", request.valid, expect_request, free));
-    if (expect_request && (!request.tag_port || request.macros_second != '0 ||
-                           request.macros_first != line_macros(op.set)))
+    if (lost_request && (request.tag_port || request.macros_first != '0 ||
+                         request.macros_second != '0))
+      fail("request of a lost way asks the tag port or macros");
+    if (expect_request && !lost_request && (!request.tag_port || request.macros_second != '0 ||
+                                            request.macros_first != line_macros(op.set)))
       fail($sformatf("request of set %0h asks tag %b macros %h/%h", op.set, request.tag_port,
                      request.macros_first, request.macros_second));
-    if (take !== grant) fail("take differs from the grant");
+    if (take !== (grant && !lost_request)) fail("take differs from the grant");
     if (wb_hold !== (expect_request || c1.valid || c2.valid))
       fail($sformatf("write-back hold %b", wb_hold));
 
     // C1
-    if (lookup !== c1.valid || (c1.valid && lookup_set !== c1.set))
+    if (lookup !== (c1.valid && !c1.lost) || (c1.valid && !c1.lost && lookup_set !== c1.set))
       fail($sformatf("C1 lookup %b set %0h", lookup, lookup_set));
     if (c1.valid && (table_set !== c1.set || table_way !== c1.way))
       fail("C1 table query names another way");
@@ -271,7 +294,12 @@ module tb_retire;
       next.line = {tags[c2.way], c2.set};
       next.abort_line = tags_lost[c2.way] ? c2.line : next.line;
       retire = 0;
-      if (known) begin
+      next.lost = c2.lost;
+      if (c2.lost) begin
+        next.abort_line = c2.line;
+        lost_ways++;
+        if (dirty) fatal_seen++;
+      end else if (known) begin
         next.outcome = ScrubFree;
         already++;
       end else if (!room) begin
@@ -291,8 +319,9 @@ module tb_retire;
         else retired_clean++;
       end
       if (enter !== retire) fail($sformatf("table entry %b, expected %b", enter, retire));
-      if (refused !== (!known && !room)) fail($sformatf("refused %b", refused));
-      if (retire && !invalid) begin
+      if (refused !== (!c2.lost && !known && !room)) fail($sformatf("refused %b", refused));
+      if (fatal !== (c2.lost && dirty)) fail($sformatf("fatal %b", fatal));
+      if ((retire || c2.lost) && !invalid) begin
         if (!update.valid || update.set != c2.set || update.way != c2.way || update.tag_write ||
             !update.state_write || update.state != MesiI || update.read_clear != '1 ||
             update.write_clear != '1 || update.read_set != '0 || update.write_set != '0 ||
@@ -310,13 +339,13 @@ module tb_retire;
       end
       next.push = retire && dirty;
       for (int thread = 0; thread < Threads; thread++) begin
-        next.aborts[thread] = retire && abortable[thread] &&
+        next.aborts[thread] = (retire || c2.lost) && abortable[thread] &&
             (probe.read[thread] || probe.write[thread]);
         next.epochs[thread] = tx_state[thread].epoch;
       end
       c3 = next;
     end else begin
-      if (update !== '0 || access !== '0 || enter !== 1'b0 || refused !== 1'b0)
+      if (update !== '0 || access !== '0 || enter !== 1'b0 || refused !== 1'b0 || fatal !== 1'b0)
         fail("C2 outputs without an operation");
     end
   endtask
@@ -324,7 +353,7 @@ module tb_retire;
   // C3 outputs, seen after the edge that ends C2
   task automatic check_late(late_t late, logic [LineWidth-1:0] data,
                             logic [WordsPerLine-1:0] poison);
-    if (!late.valid) begin
+    if (!late.valid || late.lost) begin
       if (done !== '0 || push_valid !== 1'b0) fail("C3 outputs without an operation");
       return;
     end
@@ -381,6 +410,9 @@ module tb_retire;
     c2 = '{default: '0};
     c3 = '{default: '0};
     late = '{default: '0};
+    lost_pending = '{default: '0};
+    lost_in = '0;
+    others_busy = 1'b0;
     late_data = '0;
     late_poison = '0;
 
@@ -425,6 +457,16 @@ module tb_retire;
         room = chance(80);
         known = chance(8);
       end
+      others_busy = chance(30);
+      lost_in = '0;
+      if (chance(3)) begin
+        lost_in.valid = 1'b1;
+        lost_in.kind = ScrubTag;
+        lost_in.set = set_t'($urandom);
+        lost_in.way = way_t'($urandom);
+        lost_in.line_known = 1'b1;
+        lost_in.line = line_addr_t'({$urandom, $urandom});
+      end
       random_way_state();
       random_line(c2.valid ? c2.set : set_t'($urandom), line_data, line_poison);
       #1;
@@ -439,12 +481,22 @@ module tb_retire;
       late_poison = line_poison;
       c2 = c1;
       c1 = '{default: '0};
-      if (grant) begin
+      if (grant && lost_request) begin
+        c1 = lost_pending;
+        lost_pending = '{default: '0};
+      end else if (grant) begin
         c1.valid = 1;
         c1.entry = int'(op_entry);
         c1.set = op.set;
         c1.way = op.way;
         c1.line = op.line;
+      end
+      if (lost_in.valid && !lost_pending.valid && !(grant && lost_request)) begin
+        lost_pending.valid = 1;
+        lost_pending.lost = 1;
+        lost_pending.set = lost_in.set;
+        lost_pending.way = lost_in.way;
+        lost_pending.line = lost_in.line;
       end
     end
 
@@ -452,11 +504,12 @@ module tb_retire;
         "covered: retired dirty %0d, clean %0d, invalid %0d, demoted room %0d, demoted tag %0d, again %0d, already %0d, aborts %0d, lost words %0d, corrected words %0d, write-back waits %0d",
         retired_dirty, retired_clean, retired_invalid, demoted_room, demoted_tag, again,
         already, aborts_sent, lost_words, corrected_words, wb_waits);
+    $display("covered: lost ways %0d, fatal %0d", lost_ways, fatal_seen);
     if (errors == 0) passed++;
     else failed++;
     if (retired_dirty == 0 || retired_clean == 0 || retired_invalid == 0 || demoted_room == 0 ||
         demoted_tag == 0 || again == 0 || already == 0 || aborts_sent == 0 || lost_words == 0 ||
-        corrected_words == 0 || wb_waits == 0) begin
+        corrected_words == 0 || wb_waits == 0 || lost_ways == 0 || fatal_seen == 0) begin
       $display("FAIL coverage: a case was not reached");
       failed++;
     end else begin
