@@ -164,6 +164,7 @@ module ewh_tb_top;
 `ifdef EWH_BACKDOOR
 `ifndef EWH_GATE
   `include "ewh_backdoor_access.svh"
+  `include "ewh_backdoor_way.svh"
 `endif
 `endif
 
@@ -205,6 +206,7 @@ module ewh_tb_top;
 `ifdef EWH_BACKDOOR
 `ifndef EWH_GATE
     env.backdoor = make_backdoor();
+    way_backdoor = make_way_backdoor();
 `endif
 `endif
     for (int c = 0; c < Cores; c++) begin

@@ -18,8 +18,12 @@ package ewh_tests_pkg;
   `include "test_predictor.svh"
   `include "test_ecc.svh"
   `include "test_ecc_lost.svh"
+  `include "ewh_way_backdoor.svh"
+  `include "test_retire.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
+    ewh_test retire_test = make_retire_test(name, env);
+    if (retire_test != null) return retire_test;
     case (name)
       "smoke": begin
         test_smoke test = new(env);
