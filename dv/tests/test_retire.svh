@@ -333,8 +333,9 @@ class test_lost_scrub_holder extends ewh_retire_test;
 endclass
 
 // A snoop of a clean line with an uncorrectable word: SnpUnique of a line in S, or SnpShared of a
-// line in E. The answer carries no data and the line is left invalid, so after another core has
-// written the line, this core's next load misses and gets the new value.
+// line in E and then SnpUnique. A snoop reads no word of a clean line, so the answers carry no
+// data, SnpShared leaves the line in S, and after another core has written the line this core's
+// next load misses and gets the new value.
 class test_lost_snoop_clean extends ewh_retire_test;
   bit exclusive;
 
@@ -349,9 +350,10 @@ class test_lost_snoop_clean extends ewh_retire_test;
     logic [127:0] written = 128'hFACE_0005_0000_0001_FACE_0004_0000_0002;
     longint unsigned answers_with_data;
     longint since;
+    way_t way;
     ewh_script steps;
 
-    if (!have_backdoor()) return;
+    if (!have_way_backdoor()) return;
     steps = script(0);
     steps.load(word_addr(line, 0));
     run_script(steps);
@@ -370,9 +372,10 @@ class test_lost_snoop_clean extends ewh_retire_test;
       run_script(steps);
       if (env.home.snoop_data != answers_with_data)
         env.error("test", "SnpShared of a clean line answered with data");
-      if (line_held(0, line))
+      if (!way_of(0, line, way) || way_backdoor == null ||
+          way_backdoor.line_state(0, set_of(line), way) != MesiS)
         env.error("test", $sformatf(
-                  "core 0 holds line %h after a SnpShared met its uncorrectable word", line));
+                  "core 0 does not hold line %h in S after the SnpShared of its clean copy", line));
     end
     steps = script(2);
     steps.store(line_base(line) + 16 * (word / 2), written);
