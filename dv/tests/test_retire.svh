@@ -68,10 +68,20 @@ virtual class ewh_retire_test extends ewh_lost_word_test;
       if (seen >= count) break;
       env.wait_cycles(8);
     end
-    if (seen != count)
+    if (seen != count) begin
+      logic [31:0] data_errors, tag_errors;
+      env.apb[core].read_value(ewh_apb_driver::ErrDataCorrectedOffset, data_errors);
+      env.apb[core].read_value(ewh_apb_driver::ErrTagCorrectedOffset, tag_errors);
       env.error("test", $sformatf(
-                "core %0d RETIRED_COUNT %0d within %0d cycles, expected %0d", core, seen, limit, count
+                "core %0d RETIRED_COUNT %0d within %0d cycles, expected %0d (ERR_DATA_CORRECTED %0d, ERR_TAG_CORRECTED %0d)",
+                core,
+                seen,
+                limit,
+                count,
+                data_errors,
+                tag_errors
                 ));
+    end
   endtask
 
   // the table holds the given ways in order, and the entries past them read zero
@@ -176,6 +186,9 @@ virtual class ewh_retire_test extends ewh_lost_word_test;
 
   // A stuck bit is found by a load, scrubbed, and found again by the next load, which retires
   // the way. Both loads are on load port 0 of the agent's thread.
+  // The loads end with a flag of their own, so that another thread may still wait.
+  int next_flag = 100;
+
   task recur_loads(int agent, line_addr_t line, int word, bit lost, int gap = 100);
     ewh_script steps = script(agent);
     if (lost) steps.load_error(word_addr(line, word), SizeDouble, 0);
@@ -183,7 +196,7 @@ virtual class ewh_retire_test extends ewh_lost_word_test;
     steps.delay(gap);
     if (lost) steps.load_error(word_addr(line, word), SizeDouble, 0);
     else steps.load_on(0, word_addr(line, word));
-    run_script(steps);
+    run_beside(steps, next_flag++);
   endtask
 
   task prepare_retire();
@@ -998,7 +1011,7 @@ class test_retire_tag extends ewh_retire_test;
     // a load on port 0 finds the error and is replayed until the way is scrubbed or retired
     steps = script(0);
     steps.load_on(0, word_addr(line, 2));
-    run_script(steps);
+    run_beside(steps, next_flag++);
     if (steps.ops[0].replays == 0)
       env.error("test", $sformatf("load of line %h with a tag error answered without a replay", line
                 ));
