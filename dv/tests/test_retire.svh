@@ -785,6 +785,7 @@ class test_retire_way_masks extends ewh_retire_test;
     steps = script(0);
     steps.tx_begin();
     steps.load(line_base(line + line_addr_t'(11 * Sets)));
+    steps.fence();
     steps.load(line_base(line + line_addr_t'(12 * Sets)));
     steps.tx_commit(1, 0);
     run_script(steps);
@@ -1071,15 +1072,16 @@ class test_retire_tag extends ewh_retire_test;
   endtask
 endclass
 
-// Random transactions with stuck bits in data words and tag copies of ways that the hot lines
-// use. The scoreboard passes, and every way that was retired is one with a stuck bit and holds no
+// Random transactions with stuck bits in data words, and in tag copies unless only data bits are
+// asked for, of ways that the hot lines use. The scoreboard passes, and every way that was retired is one with a stuck bit and holds no
 // line afterwards.
 class test_retire_random extends ewh_retire_test;
   localparam int DataPlaces = 5;
-  localparam int TagPlaces = 2;
+  int tag_places;
 
-  function new(ewh_env env);
+  function new(ewh_env env, int tag_places);
     super.new(env);
+    this.tag_places = tag_places;
   endfunction
 
   virtual function void configure();
@@ -1122,7 +1124,7 @@ class test_retire_random extends ewh_retire_test;
       stuck_sets[set] = 1;
     end
     // a tag bit of the hot line's own tag stuck at its opposite in one copy of way 0
-    for (int i = 0; i < TagPlaces; i++) begin
+    for (int i = 0; i < tag_places; i++) begin
       int core = (i + 1) % Cores;
       line_addr_t hot = cfg.hot_lines[DataPlaces+i];
       tag_t tag = tag_of(hot);
@@ -1324,7 +1326,11 @@ function automatic ewh_test make_retire_test(string name, ewh_env env);
       return test;
     end
     "retire_random": begin
-      test_retire_random test = new(env);
+      test_retire_random test = new(env, 2);
+      return test;
+    end
+    "retire_random_data": begin
+      test_retire_random test = new(env, 0);
       return test;
     end
     default: return null;
