@@ -1073,8 +1073,8 @@ class test_retire_tag extends ewh_retire_test;
 endclass
 
 // Random transactions with stuck bits in data words, and in tag copies unless only data bits are
-// asked for, of ways that the hot lines use. The scoreboard passes, and every way that was retired is one with a stuck bit and holds no
-// line afterwards.
+// asked for, of ways that the hot lines use. The scoreboard passes, and every way that was
+// retired is one with a stuck bit and holds no line afterwards.
 class test_retire_random extends ewh_retire_test;
   localparam int DataPlaces = 5;
   int tag_places;
