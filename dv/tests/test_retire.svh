@@ -669,8 +669,8 @@ class test_retire_table_full extends ewh_retire_test;
     stick_word(0, set_of(last), way, last_word, code_bit);
     steps = script(0);
     steps.load_on(0, word_addr(last, last_word));
-    steps.delay(100);
     run_script(steps);
+    env.wait_cycles(100);
     // released after the first scrub, so the second can leave the row clean
     way_backdoor.release_data(0, set_of(last), way, last_word, code_bit);
     steps = script(0);
