@@ -601,14 +601,21 @@ class test_retire_data extends ewh_retire_test;
   endtask
 endclass
 
-// Nine stuck ways against a table of eight. The ninth recurring error sets RETIRE_FULL, is
-// counted, logged and scrubbed again, and its way keeps the line.
+// Nine stuck ways against a table of eight, or eight stuck ways of one set, of which the table
+// takes seven. The recurring error that the table refuses sets RETIRE_FULL, is counted, logged and
+// scrubbed again, and its way keeps the line.
 class test_retire_table_full extends ewh_retire_test;
-  function new(ewh_env env);
+  bit one_set;
+  int taken;
+
+  function new(ewh_env env, bit one_set);
     super.new(env);
+    this.one_set = one_set;
+    taken = one_set ? Ways - 1 : RetiredEntries;
   endfunction
 
   function line_addr_t nth_line(int index);
+    if (one_set) return RetireLine + 72 + line_addr_t'(index * Sets);
     return RetireLine + 64 + line_addr_t'(index);
   endfunction
 
@@ -620,15 +627,15 @@ class test_retire_table_full extends ewh_retire_test;
     int code_bit = 33;
     logic [31:0] earlier, later;
     ewh_script steps;
-    line_addr_t last = nth_line(8);
-    int last_word = 8 % WordsPerLine;
+    line_addr_t last = nth_line(taken);
+    int last_word = taken % WordsPerLine;
 
     prepare_retire();
     if (env.stopped || way_backdoor == null) return;
     fork
       watch.run();
     join_none
-    for (int i = 0; i < 8 && !env.stopped; i++) begin
+    for (int i = 0; i < taken && !env.stopped; i++) begin
       line_addr_t line = nth_line(i);
       int word = i % WordsPerLine;
       if (i % 2 == 1) own_line(0, line);
@@ -655,7 +662,7 @@ class test_retire_table_full extends ewh_retire_test;
     end
     expect_table(0, sets, ways);
 
-    // the ninth, with the log re-armed
+    // the one the table refuses, with the log re-armed
     steps = script(0);
     steps.load(word_addr(last, 0));
     run_script(steps);
@@ -678,11 +685,11 @@ class test_retire_table_full extends ewh_retire_test;
     run_script(steps);
     env.wait_cycles(200);
     expect_table(0, sets, ways);
-    expect_status_bit(0, RetireFull, 1, "RETIRE_FULL", "after a ninth recurring error");
+    expect_status_bit(0, RetireFull, 1, "RETIRE_FULL", "after a recurring error the table refused");
     env.apb[0].read_value(ewh_apb_driver::ErrDataCorrectedOffset, later);
     if (later - earlier != 2)
       env.error("test", $sformatf(
-                "ERR_DATA_CORRECTED rose by %0d on two loads of the ninth stuck word, expected 2",
+                "ERR_DATA_CORRECTED rose by %0d on two loads of the refused stuck word, expected 2",
                 later - earlier
                 ));
     expect_log(0, log_value(
@@ -691,10 +698,10 @@ class test_retire_table_full extends ewh_retire_test;
     begin
       way_t now;
       if (!way_of(0, last, now) || now != way)
-        env.error("test", $sformatf("line %h left way %0d although the table was full", last, way));
+        env.error("test", $sformatf("line %h left way %0d although the table refused it", last, way));
     end
     if (code_syndrome(way_backdoor.data_code(0, set_of(last), way, last_word)) != 0)
-      env.error("test", $sformatf("ninth stuck word not scrubbed again once the bit was released"));
+      env.error("test", "refused stuck word not scrubbed again once the bit was released");
     steps = script(0);
     steps.load_on(0, word_addr(last, last_word));
     run_script(steps);
@@ -704,9 +711,9 @@ class test_retire_table_full extends ewh_retire_test;
     // the retired sets fill around their ways
     steps = script(0);
     foreach (sets[i])
-    for (int k = 1; k <= 8; k++) steps.load(line_base(nth_line(i) + line_addr_t'(k * Sets)));
+    for (int k = 1; k <= 8; k++) steps.load(line_base(nth_line(i) + line_addr_t'((k + 8) * Sets)));
     run_script(steps, 50000);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < taken; i++) begin
       steps = script(0);
       for (int w = 0; w < WordsPerLine; w++) steps.load(word_addr(nth_line(i), w));
       run_script(steps);
@@ -1286,7 +1293,11 @@ function automatic ewh_test make_retire_test(string name, ewh_env env);
       return test;
     end
     "retire_table_full": begin
-      test_retire_table_full test = new(env);
+      test_retire_table_full test = new(env, 0);
+      return test;
+    end
+    "retire_last_way": begin
+      test_retire_table_full test = new(env, 1);
       return test;
     end
     "retire_way_masks": begin
