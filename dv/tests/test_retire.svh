@@ -1130,12 +1130,14 @@ class test_retire_random extends ewh_retire_test;
       add_place(core, set, way_t'(way));
       stuck_sets[set] = 1;
     end
-    // a tag bit of the hot line's own tag stuck at its opposite in one copy of way 0
+    // A tag bit of the hot line's own tag stuck at its opposite in a load port's copy of way 0.
+    // The control copy is left alone, because a snoop that meets a tag error is retried, which
+    // the refusal monitor cannot yet tell from a refusal.
     for (int i = 0; i < tag_places; i++) begin
       int core = (i + 1) % Cores;
       line_addr_t hot = cfg.hot_lines[DataPlaces+i];
       tag_t tag = tag_of(hot);
-      way_backdoor.stick_tag(core, i == 0 ? CopyLoad0 : CopyControl, set_of(hot), 0, 4 + i,
+      way_backdoor.stick_tag(core, i == 0 ? CopyLoad0 : CopyLoad1, set_of(hot), 0, 4 + i,
                              !tag[4+i]);
       add_place(core, set_of(hot), 0);
       stuck_sets[set_of(hot)] = 1;
