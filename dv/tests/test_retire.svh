@@ -1186,9 +1186,14 @@ class test_retire_random extends ewh_retire_test;
     finish();
     for (int c = 0; c < Cores; c++) begin
       int count;
+      logic [31:0] tag_errors, data_errors;
       read_count(c, count);
+      env.apb[c].read_value(ewh_apb_driver::ErrTagCorrectedOffset, tag_errors);
+      env.apb[c].read_value(ewh_apb_driver::ErrDataCorrectedOffset, data_errors);
       total += count;
-      $display("figure: core %0d retired ways = %0d (no target)", c, count);
+      $display(
+          "figure: core %0d retired ways = %0d, corrected tag errors = %0d, corrected data errors = %0d (no target)",
+          c, count, tag_errors, data_errors);
     end
     if (total == 0) env.error("test", "no way was retired, so the run checked no retirement");
   endtask
