@@ -17,7 +17,7 @@ class ewh_tb_way_backdoor extends ewh_way_backdoor;
   virtual function logic [DataCodeWidth-1:0] data_code(int core, set_t set, way_t way, int word);
     logic [DataCodeWidth-1:0] code;
     for (int code_bit = 0; code_bit < DataCodeWidth; code_bit++)
-      code[code_bit] = data_bit(core, int'(set), int'(way), word, code_bit, BackdoorRead, 1'b0);
+    code[code_bit] = data_bit(core, int'(set), int'(way), word, code_bit, BackdoorRead, 1'b0);
     return code;
   endfunction
 
@@ -25,8 +25,7 @@ class ewh_tb_way_backdoor extends ewh_way_backdoor;
                                                      way_t way);
     logic [TagCodeWidth-1:0] code;
     for (int code_bit = 0; code_bit < TagCodeWidth; code_bit++)
-      code[code_bit] = tag_bit(core, int'(copy), int'(set), int'(way), code_bit, BackdoorRead,
-                               1'b0);
+    code[code_bit] = tag_bit(core, int'(copy), int'(set), int'(way), code_bit, BackdoorRead, 1'b0);
     return code;
   endfunction
 
@@ -44,8 +43,7 @@ class ewh_tb_way_backdoor extends ewh_way_backdoor;
     void'(tag_bit(core, int'(copy), int'(set), int'(way), code_bit, BackdoorStick, value));
   endfunction
 
-  virtual function void release_tag(int core, tag_copy_e copy, set_t set, way_t way,
-                                    int code_bit);
+  virtual function void release_tag(int core, tag_copy_e copy, set_t set, way_t way, int code_bit);
     void'(tag_bit(core, int'(copy), int'(set), int'(way), code_bit, BackdoorRelease, 1'b0));
   endfunction
 

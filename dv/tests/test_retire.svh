@@ -24,7 +24,7 @@ virtual class ewh_retire_test extends ewh_lost_word_test;
 
   function logic [31:0] retired_value(set_t set, way_t way);
     logic [31:0] value = 32'h8000_0000;
-    value[6:0] = 7'(set);
+    value[6:0]  = 7'(set);
     value[10:8] = way;
     return value;
   endfunction
@@ -89,11 +89,11 @@ virtual class ewh_retire_test extends ewh_lost_word_test;
     int count;
     read_count(core, count);
     if (count != sets.size())
-      env.error("test", $sformatf("core %0d RETIRED_COUNT %0d, expected %0d", core, count, sets.size()
-                ));
+      env.error("test", $sformatf(
+                "core %0d RETIRED_COUNT %0d, expected %0d", core, count, sets.size()));
     for (int entry = 0; entry < RetiredEntries; entry++)
-    env.apb[core].read_expect(retired_way_offset(entry),
-                              entry < sets.size() ? retired_value(sets[entry], ways[entry]) : 32'h0);
+      env.apb[core].read_expect(retired_way_offset(entry), entry < sets.size() ? retired_value(
+                                sets[entry], ways[entry]) : 32'h0);
   endtask
 
   task read_status(int core, output logic [31:0] status);
@@ -208,10 +208,10 @@ endclass
 // Every cycle, no retired way of the list holds a line.
 class ewh_retired_watch;
   ewh_env env;
-  int     cores[$];
-  set_t   sets [$];
-  way_t   ways [$];
-  bit     failed[$];
+  int     cores  [$];
+  set_t   sets   [$];
+  way_t   ways   [$];
+  bit     failed [$];
   longint checks;
 
   function new(ewh_env env);
@@ -299,7 +299,8 @@ class test_lost_scrub_holder extends ewh_retire_test;
     raise(3);
     await_flag(4);
     foreach (scripts[finder].ops[i])
-    if (scripts[finder].ops[i].kind == OpLoad) report = scripts[finder].ops[i].accepted_at + HitLatency;
+      if (scripts[finder].ops[i].kind == OpLoad)
+        report = scripts[finder].ops[i].accepted_at + HitLatency;
     await_error_aborts(0, holders, 600, aborted);
     if (aborted < 0)
       env.error("test", $sformatf(
@@ -308,8 +309,10 @@ class test_lost_scrub_holder extends ewh_retire_test;
                 report
                 ));
     else
-      $display("figure: error abort of the R holders %0d cycles after the report (no target)",
-               aborted - report);
+      $display(
+          "figure: error abort of the R holders %0d cycles after the report (no target)",
+          aborted - report
+      );
     env.wait_cycles(100);
     raise(5);
     run_programs(20000);
@@ -323,17 +326,17 @@ class test_lost_scrub_holder extends ewh_retire_test;
     end
     expect_abort_counters(0, holders[0], holders[1]);
     if (line_held(0, line))
-      env.error("test", $sformatf("core 0 still holds line %h after the scrub found its lost word",
-                                  line));
+      env.error("test", $sformatf(
+                "core 0 still holds line %h after the scrub found its lost word", line));
     if (requests_for(0, line, since) != 0)
       env.error("test", $sformatf("core 0 sent a request for line %h before its next access", line
                 ));
 
     // the next access misses and gets the home node's data
     refetch = env.cycle;
-    steps = script(0);
-    for (int w = 0; w < WordsPerLine; w++) steps.load_expect(word_addr(line, w), SizeDouble,
-                                                              home_word(line, w));
+    steps   = script(0);
+    for (int w = 0; w < WordsPerLine; w++)
+      steps.load_expect(word_addr(line, w), SizeDouble, home_word(line, w));
     run_script(steps);
     if (steps.ops[0].latency == HitLatency)
       env.error("test", $sformatf("first load of line %h after the scrub hit", line));
@@ -385,8 +388,11 @@ class test_lost_snoop_clean extends ewh_retire_test;
       run_script(steps);
       if (env.home.snoop_data != answers_with_data)
         env.error("test", "SnpShared of a clean line answered with data");
-      if (!way_of(0, line, way) || way_backdoor == null ||
-          way_backdoor.line_state(0, set_of(line), way) != MesiS)
+      if (!way_of(
+              0, line, way
+          ) || way_backdoor == null || way_backdoor.line_state(
+              0, set_of(line), way
+          ) != MesiS)
         env.error("test", $sformatf(
                   "core 0 does not hold line %h in S after the SnpShared of its clean copy", line));
     end
@@ -450,11 +456,10 @@ class test_retire_data extends ewh_retire_test;
     for (int i = 0; i < 7; i++) steps.load(line_base(lines[i]) + 8);
     run_script(steps);
     for (int i = 0; i < 7; i++)
-    if (steps.ops[8+i].latency != HitLatency)
-      env.error("test", $sformatf(
-                "line %h missed on its second load, with seven usable ways for seven lines",
-                lines[i]
-                ));
+      if (steps.ops[8+i].latency != HitLatency)
+        env.error(
+            "test", $sformatf(
+            "line %h missed on its second load, with seven usable ways for seven lines", lines[i]));
     for (int i = 0; i < 7; i++) begin
       way_t way;
       if (way_of(0, lines[i], way) && way == retired)
@@ -468,8 +473,8 @@ class test_retire_data extends ewh_retire_test;
     misses = 0;
     for (int i = 2; i < 9; i++) if (steps.ops[i].latency != HitLatency) misses++;
     if (misses == 0)
-      env.error("test", "an eighth line of the set evicted none of seven, so it took the retired way"
-                );
+      env.error("test",
+                "an eighth line of the set evicted none of seven, so it took the retired way");
   endtask
 
   virtual task body();
@@ -579,19 +584,19 @@ class test_retire_data extends ewh_retire_test;
                   ));
       expect_home_line(line, lost ? 8'(1 << word) : 8'h00, "after the retirement");
     end else if (write_backs_of(0, line, since) != 0)
-      env.error("test", $sformatf("clean or speculative line %h written back after the retirement",
-                                  line));
+      env.error("test", $sformatf(
+                "clean or speculative line %h written back after the retirement", line));
     env.apb[0].read_value(ewh_apb_driver::ErrDataCorrectedOffset, corrected);
     if (corrected < 1)
-      env.error("test", $sformatf("ERR_DATA_CORRECTED %0d after a stuck bit was read twice",
-                                  corrected));
+      env.error("test", $sformatf(
+                "ERR_DATA_CORRECTED %0d after a stuck bit was read twice", corrected));
 
     // the set fills around the retired way, and the line comes back into another
     fill_set(line, ways[0]);
     steps = script(0);
     for (int w = 0; w < WordsPerLine; w++)
-    if (lost && w == word) steps.load_error(word_addr(line, w));
-    else steps.load(word_addr(line, w));
+      if (lost && w == word) steps.load_error(word_addr(line, w));
+      else steps.load(word_addr(line, w));
     run_script(steps);
     if (way_of(0, line, way) && way == ways[0])
       env.error("test", $sformatf("line %h refetched into its retired way", line));
@@ -698,7 +703,8 @@ class test_retire_table_full extends ewh_retire_test;
     begin
       way_t now;
       if (!way_of(0, last, now) || now != way)
-        env.error("test", $sformatf("line %h left way %0d although the table refused it", last, way));
+        env.error("test", $sformatf("line %h left way %0d although the table refused it", last, way
+                  ));
     end
     if (code_syndrome(way_backdoor.data_code(0, set_of(last), way, last_word)) != 0)
       env.error("test", "refused stuck word not scrubbed again once the bit was released");
@@ -711,7 +717,8 @@ class test_retire_table_full extends ewh_retire_test;
     // the retired sets fill around their ways
     steps = script(0);
     foreach (sets[i])
-    for (int k = 1; k <= 8; k++) steps.load(line_base(nth_line(i) + line_addr_t'((k + 8) * Sets)));
+      for (int k = 1; k <= 8; k++)
+        steps.load(line_base(nth_line(i) + line_addr_t'((k + 8) * Sets)));
     run_script(steps, 50000);
     for (int i = 0; i < taken; i++) begin
       steps = script(0);
@@ -784,9 +791,11 @@ class test_retire_way_masks extends ewh_retire_test;
     for (int k = 4; k < 10; k++) steps.load(line_base(line + line_addr_t'(k * Sets)));
     run_script(steps);
     for (int k = 4; k < 10; k++)
-    if (way_of(0, line + line_addr_t'(k * Sets), way) && way < 2)
-      env.error("test", $sformatf("line %h of thread 1 in way %0d of thread 0's mask",
-                                  line + line_addr_t'(k * Sets), way));
+      if (way_of(0, line + line_addr_t'(k * Sets), way) && way < 2)
+        env.error(
+            "test", $sformatf(
+            "line %h of thread 1 in way %0d of thread 0's mask", line + line_addr_t'(k * Sets), way
+            ));
 
     // two read-set lines of the set do not fit in one way
     steps = script(0);
@@ -915,7 +924,8 @@ class test_retire_isolation extends test_isolation;
 
     foreach (env.cores[0].abort_log[i]) begin
       ewh_abort_note note = env.cores[0].abort_log[i];
-      if (note.thread != 0 || note.cause != CauseCapacity || set_of(note.line) != RetiredSet) other++;
+      if (note.thread != 0 || note.cause != CauseCapacity || set_of(note.line) != RetiredSet)
+        other++;
       else capacity_aborts++;
     end
     commits = int'(env.cores[0].thread_commits[0]);
@@ -1039,8 +1049,12 @@ class test_retire_tag extends ewh_retire_test;
     end
     expect_table(0, sets, ways);
     if (way_backdoor.line_state(0, set, way) != MesiI)
-      env.error("test", $sformatf("way %0d of set %0d still valid after its tag was %s", way, set,
-                                  stuck ? "retired" : "lost"));
+      env.error("test", $sformatf(
+                "way %0d of set %0d still valid after its tag was %s",
+                way,
+                set,
+                stuck ? "retired" : "lost"
+                ));
     if (holder >= 0) begin
       expect_abort(0, holder, CauseError, line, 1);
       expect_commits(0, holder, 0);
@@ -1056,16 +1070,21 @@ class test_retire_tag extends ewh_retire_test;
         stuck ? ewh_apb_driver::ErrTagCorrectedOffset : ewh_apb_driver::ErrTagUncorrectedOffset,
         tag_errors);
     if (tag_errors < (stuck ? 2 : 1))
-      env.error("test", $sformatf("%0d tag errors counted, expected at least %0d", tag_errors,
-                                  stuck ? 2 : 1));
+      env.error("test", $sformatf(
+                "%0d tag errors counted, expected at least %0d", tag_errors, stuck ? 2 : 1));
     if (kind == TagStuckDirty) begin
       if (write_backs_of(0, line, since) != 1)
-        env.error("test", $sformatf("%0d WriteBacks of line %h after its tag way was retired",
-                                    write_backs_of(0, line, since), line));
+        env.error("test", $sformatf(
+                  "%0d WriteBacks of line %h after its tag way was retired",
+                  write_backs_of(
+                      0, line, since
+                  ),
+                  line
+                  ));
       expect_home_line(line, 8'h00, "after the retirement");
     end else if (write_backs_of(0, line, since) != 0)
-      env.error("test", $sformatf("line %h written back after its tag was %s", line,
-                                  stuck ? "retired" : "lost"));
+      env.error("test", $sformatf(
+                "line %h written back after its tag was %s", line, stuck ? "retired" : "lost"));
     if (fetches_of(0, line, since) == 0)
       env.error("test", $sformatf("line %h not fetched again after its tag error", line));
 
@@ -1122,14 +1141,14 @@ class test_retire_random extends ewh_retire_test;
     if (!have_way_backdoor()) return;
     // data bits stuck in ways 0 and 1 of the sets of hot lines, at both values
     for (int i = 0; i < DataPlaces; i++)
-    for (int way = 0; way < 2; way++) begin
-      int core = i % Cores;
-      set_t set = set_of(cfg.hot_lines[i]);
-      way_backdoor.stick_data(core, set, way_t'(way), (3 * i + way) % WordsPerLine, 11 + 9 * i,
-                              1'((i + way) % 2));
-      add_place(core, set, way_t'(way));
-      stuck_sets[set] = 1;
-    end
+      for (int way = 0; way < 2; way++) begin
+        int   core = i % Cores;
+        set_t set = set_of(cfg.hot_lines[i]);
+        way_backdoor.stick_data(core, set, way_t'(way), (3 * i + way) % WordsPerLine, 11 + 9 * i,
+                                1'((i + way) % 2));
+        add_place(core, set, way_t'(way));
+        stuck_sets[set] = 1;
+      end
     // A tag bit of the hot line's own tag stuck at its opposite in a load port's copy of way 0.
     // The control copy is left alone, because a snoop that meets a tag error is retried, which
     // the refusal monitor cannot yet tell from a refusal.
@@ -1144,13 +1163,13 @@ class test_retire_random extends ewh_retire_test;
     end
     // a retirement aborts the transactions on the line with cause error
     foreach (cfg.hot_lines[i])
-    if (stuck_sets.exists(set_of(cfg.hot_lines[i]))) env.model.mark_lost(cfg.hot_lines[i]);
+      if (stuck_sets.exists(set_of(cfg.hot_lines[i]))) env.model.mark_lost(cfg.hot_lines[i]);
     foreach (cfg.shared_lines[i])
-    if (stuck_sets.exists(set_of(cfg.shared_lines[i]))) env.model.mark_lost(cfg.shared_lines[i]);
+      if (stuck_sets.exists(set_of(cfg.shared_lines[i]))) env.model.mark_lost(cfg.shared_lines[i]);
     for (int agent = 0; agent < Agents; agent++)
-    foreach (cfg.private_lines[agent][i])
-    if (stuck_sets.exists(set_of(cfg.private_lines[agent][i])))
-      env.model.mark_lost(cfg.private_lines[agent][i]);
+      foreach (cfg.private_lines[agent][i])
+        if (stuck_sets.exists(set_of(cfg.private_lines[agent][i])))
+          env.model.mark_lost(cfg.private_lines[agent][i]);
 
     traffic.tx_percent = 50;
     traffic.hot_percent = 50;
@@ -1176,7 +1195,8 @@ class test_retire_random extends ewh_retire_test;
           env.apb[c].read_value(retired_way_offset(entry), value);
           if (!value[31] || !is_place(c, set_t'(value[6:0]), way_t'(value[10:8])))
             env.error("test", $sformatf(
-                      "core %0d RETIRED_WAY %0d %h names no way with a stuck bit", c, entry, value));
+                      "core %0d RETIRED_WAY %0d %h names no way with a stuck bit", c, entry, value
+                      ));
           else watch.add(c, set_t'(value[6:0]), way_t'(value[10:8]));
         end
         if (count > counts[c]) counts[c] = count;
