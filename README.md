@@ -29,7 +29,7 @@ The core and the L2 home node are outside the block and are modelled in the test
 
 ## Features
 
-This is release 1.1. The VERSION register reads 0x0000_0101.
+This is release 1.2. The VERSION register reads 0x0000_0102.
 
 | feature | state |
 | --- | --- |
@@ -53,11 +53,11 @@ This is release 1.1. The VERSION register reads 0x0000_0101.
 | data correction where a word is used: the load port in C3 (hits still return in 4 cycles), the drain's read-merge-write, evictions, WriteClean copies and snoop data | built, unit tests (lsu, store_buffer, mshr), top-level tests (ecc_corrected_load_port0, ecc_corrected_load_port1, ecc_flip_coherence_random, ecc_flip_tx_random) |
 | poison: load status error for a plain load of a lost word, abort with cause error for a transactional one, poison per word on both fabric data channels, stores of all 8 bytes clear it | built, unit tests, top-level tests (ecc_uncorrected_plain, ecc_uncorrected_tx, ecc_poison_*, ecc_store_clears_poison, ecc_dirty_line_kept) |
 | abort with cause error of every transaction with R or W on a line whose uncorrectable word a load port, the drain's read-merge-write, a WriteClean copy, an eviction or a snoop uses | built, unit tests of the load pipes and the drain, top-level tests (ecc_dr35_*, ecc_two_threads_*) |
-| tag checks on every lookup port; a lookup with a tag error is not used: the load replays, the drain operation and the fill install are retried, the snoop is answered SnpRetry | built, unit tests (tag_array, lsu, store_buffer), top-level test ecc_tag_flip |
+| tag checks on every lookup port; a lookup with a tag error is not used: the load replays without setting R, the drain operation and the fill install are retried, the snoop is answered SnpRetry | built, unit tests (tag_array, lsu, store_buffer), top-level tests (ecc_tag_flip, tag_load_port0, tag_load_port1, tag_read_bit_port0, tag_read_bit_port1, tag_drain, tag_fill, tag_snoop, tag_snoop_older, and the random runs tag_flip_coherence_random, tag_flip_tx_random and tag_flip_tx_random_2 with single-bit flips in all three copies) |
 | error registers: ERR_STATUS with interrupt enables and err_irq_o, first-error log with line address, saturating tag and data error counters, ERR_INJECT, per-thread abort counter of cause error | built, unit tests (dv/unit/regs), top-level tests (ecc_inject_register, ecc_log_overflow, apb_registers) |
-| data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched, a dirty one kept with the word poisoned, install interlock | built, unit test (scrub_queue), top-level tests (ecc_scrub_*, ecc_clean_line_*, ecc_dr40_*, and the ecc_* tests that read a scrubbed word), pipeline model run pipe-scrub |
-| tag scrub: the kept entry of the scrub queue, read from the control copy or a load port's copy, corrected codeword written to all three copies, install interlock | built, unit tests (tag_scrub, tag_scrub_array, scrub_queue, tag_array) |
-| retired-way table, loss of all three tag copies | not built (known issues); the tag scrub raises lost_o for a way with three uncorrectable copies |
+| data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched with every active R holder aborted with cause error, a dirty one kept with the word poisoned, install interlock | built, unit tests (scrub, scrub_queue), top-level tests (ecc_scrub_*, ecc_clean_line_*, ecc_dr40_*, lost_scrub_holder_*, and the ecc_* tests that read a scrubbed word), pipeline model run pipe-scrub |
+| tag scrub: the kept entry of the scrub queue, read from the control copy or, when it is uncorrectable, from a load port's copy, corrected codeword written to all three copies, install interlock, a stated bound on the retries of a load or snoop | built, unit tests (tag_scrub, tag_scrub_array, scrub_queue, tag_array), top-level tests (tag_control_uncorrectable, tag_two_copies_uncorrectable, tag_scrub_install, tag_inject, tag_retry_bound_load, tag_retry_bound_snoop), pipeline model runs pipe-tagscrub, pipe-tagscrub-remote and pipe-tagscrub-fault |
+| retired-way table of 8 entries: a data row whose error recurs after its scrub retires its way (dirty line written back with lost words poisoned, active R and W holders aborted with cause error, way invalidated and excluded from victim selection and the way masks), RETIRE_FULL, RETIRED_COUNT and RETIRED_WAY; a way whose three tag copies are uncorrectable is invalidated, its holders abort, and FATAL is set for a dirty way | built, unit tests (retire_table, retire, scrub_queue, tag_array, regs), top-level tests (retire_data_*, retire_table_full, retire_last_way, retire_way_masks, retire_isolation, retire_registers, retire_random, retire_random_data, tag_lost_*), pipeline model run pipe-retire. A tag error that recurs after its scrub does not retire its way (known issues) |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
 ## Measured results
@@ -135,8 +135,9 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 
 | issue | reason |
 | --- | --- |
-| Error protection is only partly built | The codes, their storage, correction where a word is used, poison, the error registers, the data and tag scrubs, the replay or retry of an operation on a tag error and the aborts of every holder of a line with an uncorrectable word are built. The retired-way table and the loss of all three tag copies are not: a way whose three tag copies are uncorrectable is not rewritten, and every lookup of its set is retried until the retire operation is built. A data scrub that invalidates a clean line with a lost word aborts the transactions with R on it, but the pipeline model still holds such a scrub until the R bit clears (doc/models.rst). ERR_STATUS never sets FATAL or RETIRE_FULL. The pipeline model carries the data scrub but not the tag scrub or the retire operation. The C2 paths through the tag decoders into the consumers' decisions have not been timed. The data scrub is a fourth control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. |
-| Random error runs flip data bits only, and count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, with the scoreboard unchanged. Tag flips and stuck bits are not used at random, because tag scrubs and the retiring of ways are not built. The runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made, not an exact count. |
+| Error protection is only partly built | A tag error that comes back after its tag scrub is scrubbed again instead of retiring its way, so a stuck tag bit in a valid way makes every lookup of that set replay or retry, and the tag scrub repeats, without the bound of one scrub and one retire. retire_tag_stuck_clean, retire_tag_stuck_dirty and retire_tag_stuck_read_set fail for this reason (dv/tests/known_failures.txt). Data rows that recur are retired. A retire that waits for free write-back entries stays at the head of the scrub queue, so the data scrubs behind it wait as well. The queue's history of the last 4 scrubbed rows is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row of a new line also retires the way. The loss of all three tag copies of a way that a committed transaction is still draining invalidates the way, and the drain's check that a committed store finds its line owned would then fire; no test covers that case. FATAL is checked by the retire unit testbench only, because the top-level model does not model the lost data of a dirty way. The refusal monitor of the testbench excuses a SnpRetry caused by a tag error only for the flips it made itself, so retire_random sticks no bit of the control copy's tags. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. No mutant rows have been drawn on the lines of the tag scrub, the retire operation or the retired-way table. |
+| The drain unit testbench fails at other seeds | dv/unit/store_buffer's drain bench (tb_drain) stops on the drain's assertion that every active holder of a line with a lost word aborts (g_lost_check) in its run of transactions with stored errors at seeds 2, 3 and 5, with the tag-error input held at zero as well. CI runs seed 1, which passes, and seed 4 passes. The cause has not been found. |
+| Random error runs count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, and tag_flip_coherence_random, tag_flip_tx_random and tag_flip_tx_random_2 flip single tag bits in all three copies, at most one per way and run, with the scoreboard unchanged. The data runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made. The tag runs hold ERR_TAG_CORRECTED between the loads that surely met a flip and an upper bound that adds the loads that may have met one and the cycles in which a control-copy flip may meet a snoop, fill or store of its set, because control-port lookups cannot be seen from outside. retire_random and retire_random_data make bits stuck in tags of the load ports' copies and in data, and check that every retired way names a stuck place. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. make fairness on the RTL of this tree gave the same figures at every seed. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). |
