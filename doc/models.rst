@@ -23,44 +23,6 @@ of 300 seconds. A run fails on an error, a deadlock, a cover that is never
 reached, a failed liveness property, or the time limit. Generated C,
 verifiers and logs are written to ``build/model``.
 
-Target                Model           Checks
-====================  ==============  ============================================
-``make model``        both            runs ``msg`` and ``pipe``
-``msg-requester``     ``ewh_msg.m``   requester wins: single writer, data value,
-                                      no speculative data outside a cache,
-                                      deadlock
-``msg-older``         ``ewh_msg.m``   older wins: the same, with the refusal
-                                      budget, the immediate refusal, Cancel
-                                      and the commit of the oldest transaction
-``pipe-local``        ``ewh_pipe.m``  local conflicts: read set kept, no aborted
-                                      store in a valid line, write set held by
-                                      one cache, older wins on registered ages
-                                      and tracker answers, registered aborts,
-                                      committed reads current
-``pipe-remote``       ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                      writing thread, with the snoop's tracker
-                                      take one cycle after its decision
-``pipe-kept-local``   ``ewh_pipe.m``  local conflicts under requester wins with
-                                      kept lines: the checks of ``pipe-local``,
-                                      the aborted thread off its kept line, one
-                                      abort of a holder per winning operation,
-                                      and every kept line can end
-``pipe-kept-remote``  ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                      writing thread
-``pipe-kept-older``   ``ewh_pipe.m``  local conflicts under older wins with kept
-                                      lines and without interrupts
-``pipe-scrub``        ``ewh_pipe.m``  the data scrub beside installs, drain
-                                      writes, loads and aborts: no value read
-                                      before an install written back (DR-38),
-                                      no dirty or W line dropped, R and W
-                                      untouched except by the drop of a clean
-                                      line, whose active R holders alone
-                                      abort, and the checks of ``pipe-local``
-``pipe-scrub-fault``  ``ewh_pipe.m``  ``pipe-scrub`` without the install's
-                                      cancel of a scrub, which must stop at the
-                                      DR-38 check
-====================  ==============  ============================================
-=======
 ========================  ==============  ============================================
 Target                    Model           Checks
 ========================  ==============  ============================================
@@ -158,10 +120,10 @@ Run                       Configuration                                   States
 ``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
                           interrupts other than the capacity abort, no
                           partial chunks
-``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   303 s   passed
+``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   82 s    passed
                           with one row's bit flips and the data scrub,
                           transactions of thread 0 only
-``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         103,157     729,944      6 s     fault
+``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         70,901      492,770      3 s     fault
                           cancel                                                                           found
 ``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    69 s    passed
                           interrupts, with flips in the three tag
@@ -180,10 +142,7 @@ met, ``pipe-scrub-fault`` stops at its planted fault, and ``make model``
 exits with status 0 after about 1,090 seconds, compilation included. The
 earlier figures of the same runs, at a load average of 5 to 13, were 10 s,
 44 s, 69 s, 89 s, 54 s, 11 s and 89 s in the order of the table, with the
-same state counts. The ``pipe-scrub`` and ``pipe-scrub-fault`` figures were
-taken with 4 verifier threads at a load average of 22 to 25, after the drop
-of a clean line began to abort its R holders, and ``pipe-scrub`` passes the
-default limit of 300 s only on a machine with fewer other jobs. Before
+same state counts. Before
 decision 23 the same runs took at most 111 s at a load average of 8 to 20.
 At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
 took 127 s. The message model's runs include the rule
@@ -194,7 +153,12 @@ The four tag runs were added later, and their figures come from one ``make
 runs gave the same state counts in 48 s, 54 s, 31 s, 8 s, 93 s and 86 s, and
 ``pipe-scrub-fault`` stopped after 102,218 states, because the count at
 which a run stops depends on the timing of the verifier threads. The
-message model was not run again, because its source is unchanged.
+message model was not run again, because its source is unchanged. After the drop of a clean line began to abort its R holders, ``make -C
+model pipe`` ran again on the merged model at a load average of about 10,
+and every pipeline run passed with the state counts of the table. The
+``pipe-scrub`` and ``pipe-scrub-fault`` figures come from that run, whose
+other runs took 50 s, 42 s, 36 s, 10 s, 71 s, 67 s, 106 s, 4 s and 136 s in
+the order of the table.
 
 Message model
 -------------
@@ -1424,7 +1388,7 @@ copies that are not kept.
 =====================================  ====================================  ==========
 Fault                                  Check that fires                      States
 =====================================  ====================================  ==========
-no cancel of a granted scrub by an     error found before an install         103,157
+no cancel of a granted scrub by an     error found before an install         70,901
 install (``pipe-scrub-fault``)
 a hold decided in C2 beside a commit   held scrub waits for an R bit         336,524
 or abort holds the entry (the former   (Case PIPE-10)
