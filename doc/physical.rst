@@ -656,6 +656,24 @@ predate the command register of ewh_tx_mgr.
        buffering, 00fc282
      - +38.4 (no failing endpoint)
      - make synth
+   * - ewh_l1d cells after synthesis, with the tag scrub, the retire
+       operation and the retired-way table, 8896978
+     - 465,094
+     - make synth
+   * - ewh_l1d cell area after synthesis, 8896978
+     - 87,977.8
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 8896978
+     - 15 min 54 s and 1.91 GB, beside a CI run and fairness runs
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       8896978
+     - -22,630.7 (8,662 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 8896978
+     - +14.3 (no failing endpoint)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -1025,6 +1043,17 @@ registered abort and now runs through the abort ranking of ewh_tx_mgr and
 the drain's late stage to the target flops of the MSHR entries. Before
 buffering, the worst endpoint is an input of a tag-check register file
 (-43,667.1), reached from the same registered abort.
+
+Commit 8896978 adds the tag scrub, the use of the tag error bit in the C2
+decisions of the load pipes, the drain, the fill path and the snoop unit,
+the retire operation and the retired-way table. Its make synth leaves no
+failing endpoint after pre-placement buffering (+14.3), with 465,094 cells
+(ewh_retire 10,957, ewh_retire_table 887, ewh_tag_scrub 756, ewh_tag_array
+101,576). The worst path is the same as on 00fc282, from a load pipe's
+registered abort through the abort ranking of ewh_tx_mgr and the drain's
+late stage, and ends at the ownership-request flops of a store buffer. An
+earlier run on 19b26a8, with the tag scrub but before the retire operation,
+gave +55.0 with 452,273 cells.
 
 Gate-level check
 ----------------
