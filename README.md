@@ -62,7 +62,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 
 ## Measured results
 
-Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (149 passed and the 3 known failures), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Every make fairness figure was measured on the RTL of this tree (00fc282). Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from the suite of the .ci/run of 8896978 (192 passed and the 3 known failures), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Every make fairness figure was measured on the RTL of this tree (8896978), and each equals the figure of the same run on 00fc282, before the tag scrub and way retirement. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -73,6 +73,7 @@ Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (14
 | commit latency | 4 cycles | 2 cycles | make test (perf_tx_latency) |
 | explicit and interrupt abort latency | 4 cycles | 3 and 2 cycles | make test (perf_tx_latency) |
 | snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
+| cycles from the first lookup that meets a single-bit tag error to the rewrite of the way, with ReserveWait 4 | the specification's bound: 16 from the control copy, 19 or 22 from a load port's copy (Interface, section Scrubbing) | 9 after a load's lookup and 5 to 6 after a snoop's, over 8 trials each | make test (tag_retry_bound_load, tag_retry_bound_snoop) |
 | fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.921 (seed 63) | make test (fairness_single_16_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1) and make fairness (_1 to _5) |
@@ -83,9 +84,9 @@ Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (14
 | fairness with the retry predictor, one counter, budget 1,024, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.900 and 3 at seed 61; 0.806 (seed 62) and 5 over five seeds (seeds 62 and 63) | make test (fairness_single_predictor_1024_1) and make fairness (_1 to _5) |
 | fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.914 (lowest 265, highest 290) and 13 at seed 61; worst of 5 seeds 0.888 (seed 63), 14 (seed 64) and 260 (seed 62) | make fairness (fairness_all_predictor_16_1 to _5) |
 | fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.951 (lowest 251, highest 264) and 13 at seed 61; worst of 5 seeds 0.951 (seed 61), 16 (seed 65) and 247 (seeds 62 and 63) | make fairness (fairness_all_predictor_1024_1 to _5) |
-| the same workload in CI, 200,000-cycle window at seed 61, predictor on: most conflict aborts of one transaction at budgets 16 and 1,024 (the window is too short for the 200-commit floor, so its commit ratio is printed and not checked; the ratio and floor are checked by make fairness alone) | 16 | 12 and 13 (commit ratios 0.860 and 0.941, no target), on f120b70 | make test (fairness_all_predictor_16_short, fairness_all_predictor_1024_short) |
+| the same workload in CI, 200,000-cycle window at seed 61, predictor on: most conflict aborts of one transaction at budgets 16 and 1,024 (the window is too short for the 200-commit floor, so its commit ratio is printed and not checked; the ratio and floor are checked by make fairness alone) | 16 | 12 and 13 (commit ratios 0.860 and 0.941, no target) | make test (fairness_all_predictor_16_short, fairness_all_predictor_1024_short) |
 | one counter under requester wins, for contrast | none | 0.909 and 9 conflict aborts | make test (fairness_single_requester_wins) |
-| load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 00fc282 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
+| load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 8896978 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
 | cells after synthesis, with error protection, the data and tag scrubs and way retirement (tag array 101,576, MSHR 77,697, write-back buffer 40,505, retire 10,957, scrub 7,989, scrub queue 3,120, retired-way table 887, tag scrub 756) | none | 465,094 | make synth (8896978) |
@@ -93,11 +94,11 @@ Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (14
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 354,585 cells (00fc282) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 354,585 cells (00fc282), 1 min 55 s under Icarus; on the netlist of ee678b7 a copy with two response data bits swapped failed it, and a copy with a status bit and data bit 0 swapped passed because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | +14.3 ps, no failing endpoint, with the SECDED checks, the tag error bit in the C2 decisions, the data and tag scrubs and the retire operation, before placement (known issues) | make synth (8896978) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.0% and 98.5% (693 of 707, 900 of 914) | make coverage, in the .ci/run of 80af4b5 |
-| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage, in the .ci/run of 80af4b5 |
-| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 80af4b5 |
+| RTL line and branch coverage (Verilator points) | 90% | 98.5% and 98.5% (765 of 777, 1,007 of 1,022) | make coverage, in the .ci/run of 8896978 |
+| test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage, in the .ci/run of 8896978 |
+| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 8896978 |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 11 of 11 runs pass on the model of this tree, the longest (pipe-retire) 136 s at a load average of about 10, and the planted-fault runs of the data scrub's and the tag scrub's install cancel stop at their checks. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs carry the tag copies, the tag scrub and the retire operation, without interrupts in the local runs | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 67 rows: 65 run, of which 61 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). The 8 rows M63 to M70 are drawn on the lines of the data scrub and the aborts of every holder of a lost line | make mutants (dv/mutants/run.sh), in the .ci/run of 80af4b5 |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 67 rows: 65 run, of which 61 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). The 8 rows M63 to M70 are drawn on the lines of the data scrub and the aborts of every holder of a lost line | make mutants (dv/mutants/run.sh), in the .ci/run of 8896978 |
 
 ## Documents
 
@@ -128,7 +129,7 @@ Figures of the top-level tests come from the suite of the .ci/run of 80af4b5 (14
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 0,1 bash .ci/run` on a clean clone of 6a59c67, the commit that moved the long fairness runs to make fairness, passed (513 passed, 0 failed, no known failure) in 3,845 s (64 minutes), with every other process of the machine confined to cores 2 to 7, where test builds, tests, model checking and a layout kept a load average of about 20, so the figure is an upper bound for an idle 2-core machine. Its stages ended at about: lint 0.3 minutes, elaboration 1, the proofs 5, the configuration sweep 6, the suite on the coverage model 20, the reduced build and its tests 23, the unit testbenches 26, the coverage report 45 (it waits for the plain model that the mutant rows share) and the mutant rows 64. Line and branch coverage (98.0% and 98.5%) and the cover points (112 of 112) were the same as with the long runs in the suite. No 8-core run of this tree was timed.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 0,1 bash .ci/run` on a clean clone of 6a59c67, the commit that moved the long fairness runs to make fairness, passed (513 passed, 0 failed, no known failure) in 3,845 s (64 minutes), with every other process of the machine confined to cores 2 to 7, where test builds, tests, model checking and a layout kept a load average of about 20, so the figure is an upper bound for an idle 2-core machine. Its stages ended at about: lint 0.3 minutes, elaboration 1, the proofs 5, the configuration sweep 6, the suite on the coverage model 20, the reduced build and its tests 23, the unit testbenches 26, the coverage report 45 (it waits for the plain model that the mutant rows share) and the mutant rows 64. Line and branch coverage (98.0% and 98.5%) and the cover points (112 of 112) were the same as with the long runs in the suite. `taskset -c 0,1 bash .ci/run` on a clean clone of 8896978, with the tag scrub, way retirement and their tests, passed (983 passed, 0 failed, 3 known failures) in 3,907 s (65 minutes), while make fairness ran on cores 2 to 5 and make synth on cores 6 and 7, so this figure too is an upper bound for an idle 2-core machine. Its stages ended at about: lint and elaboration 1 minute, the proofs 4, the configuration sweep 5, the suite 18 (192 passed, 3 known failures), the reduced build 20, the unit testbenches 24, the coverage report 43 and the mutant rows 65. No 8-core run was timed, and no run on an otherwise idle machine.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
