@@ -218,17 +218,16 @@ This is the case for the macro branch under ``EWH_ASAP7_MACROS`` in
 Results
 -------
 
-The figures below come from the .ci/run of 80af4b5, which ran the 152 tests
+The figures below come from the .ci/run of 8896978, which ran the 195 tests
 of the test list once, on the coverage model. The 3 known failures among
-them (the seed-61 every-counter fairness runs with the retry predictor off,
-and their requester-wins contrast) are run as well and are not counted as
-failures.
+them (the tests of a recurring tag error, whose retire is not built) are run
+as well and are not counted as failures.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
 ================  =======  =====  =======  ==================
-Line              693      707    98.0     pass
-Branch            900      914    98.5     pass
+Line              765      777    98.5     pass
+Branch            1,007    1,022  98.5     pass
 Cover-point bins  112      112    100.0    pass, 1 unreachable
 ================  =======  =====  =======  ==================
 
@@ -241,18 +240,19 @@ The least covered files, lines and branches together:
 File                           Covered  Total  Percent
 =============================  =======  =====  =======
 ``ewh_mshr_respond.sv``        34       39     87.2
-``ewh_scrub_queue.sv``         64       69     92.8
 ``ewh_wb_buffer.sv``           60       64     93.8
 ``ewh_lsu.sv``                 17       18     94.4
 ``ewh_load_pipe.sv``           83       87     95.4
 ``ewh_mshr_request.sv``        22       23     95.7
-``ewh_scrub.sv``               38       39     97.4
+``ewh_scrub_queue.sv``         96       99     97.0
+``ewh_scrub.sv``               43       44     97.7
 ``ewh_tx_mgr.sv``              86       88     97.7
+``ewh_tag_scrub.sv``           44       45     97.8
 ``ewh_drain.sv``               101      103    98.1
-``ewh_apb_regs.sv``            117      119    98.3
 =============================  =======  =====  =======
 
-The report lists ten files. ``ewh_age_fair.sv`` misses one branch as well, and every other file under ``rtl/`` is covered in full.
+No cover points were added for the tag scrub or way retirement. The report
+lists ten files, and files past the tenth are not shown.
 
 Mutants
 -------
