@@ -105,7 +105,7 @@ module tb_retire_table;
                          entries[index].valid, entries[index].set, entries[index].way,
                          model_set[index], model_way[index]));
       end else if (entries[index] !== '0) begin
-        fail($sformatf("entry %0d reads %0h errors_before it is filled", index, entries[index]));
+        fail($sformatf("entry %0d reads %0h before it is filled", index, entries[index]));
       end
     end
     if (expect_known && retired !== expect_retired)
