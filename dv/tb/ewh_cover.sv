@@ -69,7 +69,32 @@ module ewh_cover
     input logic [NumThreads-1:0] begin_hold_i,
     input logic [NumThreads-1:0] interrupt_i,
     input logic [NumThreads-1:0] ack_i,
-    input logic [NumThreads-1:0] ack_abandon_i
+    input logic [NumThreads-1:0] ack_abandon_i,
+
+    input lookup_result_t [  LoadPorts-1:0] load_result_i,
+    input ecc_report_t    [EccReporters-1:0] ecc_report_i,
+    input state_update_t                     install_i,
+
+    input scrub_op_t                  tag_scrub_op_i,
+    input logic                       tag_scrub_take_i,
+    input logic                       tag_scrub_done_i,
+    input scrub_op_t                  tag_scrub_lost_i,
+    input logic                       tag_scrub_lookup_i,
+    input logic          [LoadPorts-1:0] tag_scrub_steal_i,
+    input logic          [  LoadPorts:0] tag_scrub_present_i,
+    input state_update_t              tag_scrub_update_i,
+
+    input set_t                            retire_set_i,
+    input way_t                            retire_way_i,
+    input logic                            retire_enter_i,
+    input logic                            retire_refused_i,
+    input logic                            retire_full_i,
+    input logic                            retire_fatal_i,
+    input state_update_t                   retire_update_i,
+    input lookup_result_t                  retire_probe_i,
+    input logic                            retire_push_valid_i,
+    input scrub_done_t                     retire_done_i,
+    input abort_req_t     [NumThreads-1:0] retire_abort_i
 );
 
   localparam int unsigned SnoopIds = 2 ** SnoopIdWidth;
@@ -285,6 +310,118 @@ module ewh_cover
     }
   endgroup
 
+  typedef enum logic [2:0] {
+    TagSourceLoad0 = 3'd0,
+    TagSourceLoad1 = 3'd1,
+    TagSourceDrain = 3'd2,
+    TagSourceFill  = 3'd3,
+    TagSourceSnoop = 3'd4
+  } tag_source_e;
+
+  covergroup tag_error_cover with function sample (tag_source_e tag_source);
+    option.per_instance = 0;
+    source: coverpoint tag_source {
+      bins load_port_0 = {TagSourceLoad0};
+      bins load_port_1 = {TagSourceLoad1};
+      bins drain = {TagSourceDrain};
+      bins fill = {TagSourceFill};
+      bins snoop = {TagSourceSnoop};
+    }
+  endgroup
+
+  typedef enum logic [2:0] {
+    TagScrubControlCopy = 3'd0,
+    TagScrubLoad0Copy   = 3'd1,
+    TagScrubLoad1Copy   = 3'd2,
+    TagScrubWayInvalid  = 3'd3,
+    TagScrubCancelled   = 3'd4,
+    TagScrubLost        = 3'd5
+  } tag_scrub_end_e;
+
+  covergroup tag_scrub_cover with function sample (tag_scrub_end_e tag_scrub_end);
+    option.per_instance = 0;
+    scrub_end: coverpoint tag_scrub_end {
+      bins control_copy = {TagScrubControlCopy};
+      bins load_port_0_copy = {TagScrubLoad0Copy};
+      bins load_port_1_copy = {TagScrubLoad1Copy};
+      bins way_invalid = {TagScrubWayInvalid};
+      bins cancelled_by_install = {TagScrubCancelled};
+      bins all_copies_lost = {TagScrubLost};
+    }
+  endgroup
+
+  typedef enum logic [1:0] {
+    TagQueueMerged    = 2'd0,
+    TagQueueNotQueued = 2'd1,
+    TagQueueDropped   = 2'd2
+  } tag_queue_event_e;
+
+  covergroup tag_queue_cover with function sample (tag_queue_event_e tag_queue_event);
+    option.per_instance = 0;
+    queue_event: coverpoint tag_queue_event {
+      bins merged = {TagQueueMerged};
+      bins other_way_not_queued = {TagQueueNotQueued};
+      bins dropped_by_install = {TagQueueDropped};
+    }
+  endgroup
+
+  typedef enum logic [3:0] {
+    RetireInvalidWay     = 4'd0,
+    RetireCleanLine      = 4'd1,
+    RetireWriteSetLine   = 4'd2,
+    RetireDirtyLine      = 4'd3,
+    RetireTableFull      = 4'd4,
+    RetireLastWay        = 4'd5,
+    RetireDeferred       = 4'd6,
+    RetireAlreadyRetired = 4'd7,
+    RetireDirtyTagLost   = 4'd8,
+    RetireTagRecurs      = 4'd9
+  } retire_event_e;
+
+  covergroup retire_cover with function sample (retire_event_e retire_event);
+    option.per_instance = 0;
+    retire_seen: coverpoint retire_event {
+      bins invalid_way = {RetireInvalidWay};
+      bins clean_line = {RetireCleanLine};
+      bins write_set_line = {RetireWriteSetLine};
+      bins dirty_line_written_back = {RetireDirtyLine};
+      bins refused_table_full = {RetireTableFull};
+      bins refused_last_way = {RetireLastWay};
+      bins deferred_for_drain = {RetireDeferred};
+      bins already_retired = {RetireAlreadyRetired};
+      bins dirty_tag_lost_scrubbed = {RetireDirtyTagLost};
+      bins tag_error_recurs = {RetireTagRecurs};
+    }
+  endgroup
+
+  covergroup retire_abort_cover with function sample (logic abort_lost, logic abort_write);
+    option.per_instance = 0;
+    operation: coverpoint abort_lost {
+      bins retire = {1'b0};
+      bins lost_tag = {1'b1};
+    }
+    holder: coverpoint abort_write {
+      bins read_bit = {1'b0};
+      bins write_bit = {1'b1};
+    }
+    operation_holder: cross operation, holder;
+  endgroup
+
+  typedef enum logic [1:0] {
+    LostClean    = 2'd0,
+    LostWriteSet = 2'd1,
+    LostDirty    = 2'd2
+  } lost_way_e;
+
+  covergroup tag_lost_cover with function sample (lost_way_e lost_way);
+    option.per_instance = 0;
+    way_state: coverpoint lost_way {
+      bins clean_way = {LostClean};
+      bins write_set_way = {LostWriteSet};
+      bins dirty_way_fatal = {LostDirty};
+    }
+  endgroup
+
   conflict_cover conflict_points = new();
   error_cover error_points = new();
   hold_cover hold_points = new();
@@ -297,6 +434,12 @@ module ewh_cover
   wb_full_cover wb_full_points = new();
   victim_cover victim_points = new();
   signature_cover signature_points = new();
+  tag_error_cover tag_error_points = new();
+  tag_scrub_cover tag_scrub_points = new();
+  tag_queue_cover tag_queue_points = new();
+  retire_cover retire_points = new();
+  retire_abort_cover retire_abort_points = new();
+  tag_lost_cover tag_lost_points = new();
 
   function automatic void sample_conflict(logic remote, logic tx, logic requester_older,
                                          outcome_e outcome);
@@ -598,6 +741,198 @@ module ewh_cover
           signature_points.sample(thread_t'(thread), SignatureDrainHit);
         end
       end
+    end
+  end
+
+  // tag checks, the tag scrub and the retire operation
+  localparam int unsigned CtrlCopy = LoadPorts;
+
+  typedef logic [$bits(set_t)+$bits(way_t)-1:0] way_key_t;
+
+  function automatic logic installs(set_t set, way_t way);
+    return install_i.valid && install_i.tag_write && (install_i.set == set) &&
+        (install_i.way == way);
+  endfunction
+
+  logic [CtrlAgents-1:0] agent_c2;
+  logic [LoadPorts-1:0] steal_c2;
+  logic tag_scrub_c2;
+
+  // the tag scrub in flight, from its take to its done
+  logic tag_scrub_busy;
+  set_t tag_scrub_set;
+  way_t tag_scrub_way;
+  int tag_scrub_copy;
+  logic tag_scrub_wrote;
+  logic tag_scrub_absent;
+  logic tag_scrub_installed;
+
+  // the retire decision of the cycle before, for its aborts and its end
+  logic retire_decided_q;
+  logic retire_lost_q;
+  logic [NumThreads-1:0] retire_write_q;
+  logic retire_entered_q;
+  logic retire_refused_q;
+
+  // whether the latest error report of a way was a tag report
+  logic tag_reported[way_key_t];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_c2 <= '0;
+      steal_c2 <= '0;
+      tag_scrub_c2 <= 1'b0;
+      tag_scrub_busy = 1'b0;
+      tag_scrub_set = '0;
+      tag_scrub_way = '0;
+      tag_scrub_copy = CtrlCopy;
+      tag_scrub_wrote = 1'b0;
+      tag_scrub_absent = 1'b0;
+      tag_scrub_installed = 1'b0;
+      retire_decided_q <= 1'b0;
+      retire_lost_q <= 1'b0;
+      retire_write_q <= '0;
+      retire_entered_q <= 1'b0;
+      retire_refused_q <= 1'b0;
+      tag_reported.delete();
+    end else begin
+      agent_c2 <= agent_lookup_i;
+      steal_c2 <= tag_scrub_steal_i;
+      tag_scrub_c2 <= tag_scrub_lookup_i;
+
+      // tag errors met by a lookup; the tag scrub's own lookups are left out
+      for (int port = 0; port < LoadPorts; port++) begin
+        if (load_result_i[port].tag_error && !steal_c2[port]) begin
+          tag_error_points.sample(port == 0 ? TagSourceLoad0 : TagSourceLoad1);
+        end
+      end
+      if (ctrl_result_i.tag_error) begin
+        if (agent_c2[AgentDrain]) tag_error_points.sample(TagSourceDrain);
+        if (agent_c2[AgentFill]) tag_error_points.sample(TagSourceFill);
+        if (agent_c2[AgentSnoop]) tag_error_points.sample(TagSourceSnoop);
+      end
+
+      // tag reports against the kept entry
+      for (int source = ReportTag0; source <= ReportTagControl; source++) begin
+        ecc_report_t report;
+        report = ecc_report_i[source];
+        if (report.valid && report.tag) begin
+          if (tag_scrub_op_i.valid) begin
+            tag_queue_points.sample(((report.set == tag_scrub_op_i.set) &&
+                                     (report.way == tag_scrub_op_i.way)) ?
+                                    TagQueueMerged : TagQueueNotQueued);
+          end else if (tag_scrub_busy) begin
+            tag_queue_points.sample(((report.set == tag_scrub_set) &&
+                                     (report.way == tag_scrub_way)) ?
+                                    TagQueueMerged : TagQueueNotQueued);
+          end
+        end
+      end
+
+      if (tag_scrub_op_i.valid && !tag_scrub_take_i &&
+          installs(tag_scrub_op_i.set, tag_scrub_op_i.way)) begin
+        tag_queue_points.sample(TagQueueDropped);
+      end
+
+      // tag scrub passes: the copy read, an invalid way, an install of the way
+      if (tag_scrub_busy) begin
+        for (int port = 0; port < LoadPorts; port++) begin
+          if (tag_scrub_steal_i[port]) tag_scrub_copy = port;
+          if (steal_c2[port] && !tag_scrub_present_i[port]) tag_scrub_absent = 1'b1;
+        end
+        if (tag_scrub_c2 && !tag_scrub_present_i[CtrlCopy]) tag_scrub_absent = 1'b1;
+        if (tag_scrub_update_i.valid && tag_scrub_update_i.tag_write) tag_scrub_wrote = 1'b1;
+        if (installs(tag_scrub_set, tag_scrub_way)) tag_scrub_installed = 1'b1;
+      end
+
+      if (tag_scrub_done_i && tag_scrub_busy) begin
+        if (tag_scrub_lost_i.valid) begin
+          tag_scrub_points.sample(TagScrubLost);
+        end else if (tag_scrub_wrote) begin
+          tag_scrub_points.sample(tag_scrub_copy == 0 ? TagScrubLoad0Copy :
+                                  tag_scrub_copy == 1 ? TagScrubLoad1Copy :
+                                                        TagScrubControlCopy);
+        end else if (tag_scrub_installed) begin
+          tag_scrub_points.sample(TagScrubCancelled);
+        end else if (tag_scrub_absent) begin
+          tag_scrub_points.sample(TagScrubWayInvalid);
+        end
+        tag_scrub_busy = 1'b0;
+      end
+
+      if (tag_scrub_take_i) begin
+        tag_scrub_busy = 1'b1;
+        tag_scrub_set = tag_scrub_op_i.set;
+        tag_scrub_way = tag_scrub_op_i.way;
+        tag_scrub_copy = CtrlCopy;
+        tag_scrub_wrote = 1'b0;
+        tag_scrub_absent = 1'b0;
+        tag_scrub_installed = installs(tag_scrub_op_i.set, tag_scrub_op_i.way);
+      end
+
+      // retire decisions in C2: the state of the way, a refusal, a lost tag
+      if (retire_enter_i) begin
+        way_key_t key;
+        key = {retire_set_i, retire_way_i};
+        if (tag_reported.exists(key) && tag_reported[key]) begin
+          retire_points.sample(RetireTagRecurs);
+        end
+        case (retire_probe_i.state)
+          MesiI: retire_points.sample(RetireInvalidWay);
+          MesiM: if (retire_probe_i.write != '0) retire_points.sample(RetireWriteSetLine);
+          default: retire_points.sample(RetireCleanLine);
+        endcase
+      end
+
+      if (retire_refused_i) begin
+        retire_points.sample(retire_full_i ? RetireTableFull : RetireLastWay);
+      end
+
+      if (retire_update_i.valid && !retire_enter_i) begin
+        if (retire_fatal_i) begin
+          tag_lost_points.sample(LostDirty);
+        end else if (retire_probe_i.state == MesiM) begin
+          tag_lost_points.sample(LostWriteSet);
+        end else begin
+          tag_lost_points.sample(LostClean);
+        end
+      end
+
+      // the WriteBack of a dirty line, a cycle after the decision
+      if (retire_push_valid_i) retire_points.sample(RetireDirtyLine);
+
+      // the end of a pass that retired nothing
+      if (retire_done_i.valid) begin
+        case (retire_done_i.outcome)
+          ScrubAgain: retire_points.sample(RetireDeferred);
+          ScrubFree: if (!retire_entered_q) retire_points.sample(RetireAlreadyRetired);
+          ScrubDemote: if (!retire_refused_q) retire_points.sample(RetireDirtyTagLost);
+          default: ;
+        endcase
+      end
+
+      // R and W holders abort a cycle after the invalidation
+      if (retire_decided_q) begin
+        for (int thread = 0; thread < NumThreads; thread++) begin
+          if (retire_abort_i[thread].valid) begin
+            retire_abort_points.sample(retire_lost_q, retire_write_q[thread]);
+          end
+        end
+      end
+
+      retire_decided_q <= retire_update_i.valid;
+      retire_lost_q <= !retire_enter_i;
+      retire_write_q <= retire_probe_i.write;
+      retire_entered_q <= retire_enter_i;
+      retire_refused_q <= retire_refused_i;
+
+      for (int source = 0; source < EccReporters; source++) begin
+        if (ecc_report_i[source].valid) begin
+          tag_reported[{ecc_report_i[source].set, ecc_report_i[source].way}] =
+              ecc_report_i[source].tag;
+        end
+      end
+      if (retire_enter_i) tag_reported.delete({retire_set_i, retire_way_i});
     end
   end
 

@@ -148,7 +148,29 @@ module ewh_tb_top;
       .begin_hold_i        ({g_thread[1].u_tx_mgr.begin_hold_i, g_thread[0].u_tx_mgr.begin_hold_i}),
       .interrupt_i         (interrupt_i),
       .ack_i               ({g_thread[1].u_tx_mgr.ack_o, g_thread[0].u_tx_mgr.ack_o}),
-      .ack_abandon_i       ({g_thread[1].u_tx_mgr.ack_abandon_o, g_thread[0].u_tx_mgr.ack_abandon_o})
+      .ack_abandon_i       ({g_thread[1].u_tx_mgr.ack_abandon_o, g_thread[0].u_tx_mgr.ack_abandon_o}),
+      .load_result_i       (tag_load_result),
+      .ecc_report_i        (ecc_reports),
+      .install_i           (scrub_install),
+      .tag_scrub_op_i      (scrub_tag),
+      .tag_scrub_take_i    (scrub_tag_take),
+      .tag_scrub_done_i    (scrub_tag_done),
+      .tag_scrub_lost_i    (scrub_tag_lost),
+      .tag_scrub_lookup_i  (tag_scrub_lookup),
+      .tag_scrub_steal_i   (tag_scrub_steal),
+      .tag_scrub_present_i (tag_scrub_present),
+      .tag_scrub_update_i  (tag_scrub_update),
+      .retire_set_i        (retire_set),
+      .retire_way_i        (retire_way),
+      .retire_enter_i      (retire_enter),
+      .retire_refused_i    (retire_refused),
+      .retire_full_i       (retire_full),
+      .retire_fatal_i      (retire_fatal),
+      .retire_update_i     (retire_update),
+      .retire_probe_i      (scrub_probe),
+      .retire_push_valid_i (retire_push_valid),
+      .retire_done_i       (retire_done),
+      .retire_abort_i      (retire_abort)
   );
 
   `include "ewh_probe.svh"
