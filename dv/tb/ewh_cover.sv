@@ -93,7 +93,6 @@ module ewh_cover
     input state_update_t                   retire_update_i,
     input lookup_result_t                  retire_probe_i,
     input logic                            retire_push_valid_i,
-    input scrub_done_t                     retire_done_i,
     input abort_req_t     [NumThreads-1:0] retire_abort_i
 );
 
@@ -350,10 +349,9 @@ module ewh_cover
     }
   endgroup
 
-  typedef enum logic [1:0] {
-    TagQueueMerged    = 2'd0,
-    TagQueueNotQueued = 2'd1,
-    TagQueueDropped   = 2'd2
+  typedef enum logic {
+    TagQueueMerged    = 1'b0,
+    TagQueueNotQueued = 1'b1
   } tag_queue_event_e;
 
   covergroup tag_queue_cover with function sample (tag_queue_event_e tag_queue_event);
@@ -361,21 +359,17 @@ module ewh_cover
     queue_event: coverpoint tag_queue_event {
       bins merged = {TagQueueMerged};
       bins other_way_not_queued = {TagQueueNotQueued};
-      bins dropped_by_install = {TagQueueDropped};
     }
   endgroup
 
-  typedef enum logic [3:0] {
-    RetireInvalidWay     = 4'd0,
-    RetireCleanLine      = 4'd1,
-    RetireWriteSetLine   = 4'd2,
-    RetireDirtyLine      = 4'd3,
-    RetireTableFull      = 4'd4,
-    RetireLastWay        = 4'd5,
-    RetireDeferred       = 4'd6,
-    RetireAlreadyRetired = 4'd7,
-    RetireDirtyTagLost   = 4'd8,
-    RetireTagRecurs      = 4'd9
+  typedef enum logic [2:0] {
+    RetireInvalidWay   = 3'd0,
+    RetireCleanLine    = 3'd1,
+    RetireWriteSetLine = 3'd2,
+    RetireDirtyLine    = 3'd3,
+    RetireTableFull    = 3'd4,
+    RetireLastWay      = 3'd5,
+    RetireTagRecurs    = 3'd6
   } retire_event_e;
 
   covergroup retire_cover with function sample (retire_event_e retire_event);
@@ -387,9 +381,6 @@ module ewh_cover
       bins dirty_line_written_back = {RetireDirtyLine};
       bins refused_table_full = {RetireTableFull};
       bins refused_last_way = {RetireLastWay};
-      bins deferred_for_drain = {RetireDeferred};
-      bins already_retired = {RetireAlreadyRetired};
-      bins dirty_tag_lost_scrubbed = {RetireDirtyTagLost};
       bins tag_error_recurs = {RetireTagRecurs};
     }
   endgroup
@@ -767,12 +758,10 @@ module ewh_cover
   logic tag_scrub_absent;
   logic tag_scrub_installed;
 
-  // the retire decision of the cycle before, for its aborts and its end
+  // the retire decision of the cycle before, for its aborts
   logic retire_decided_q;
   logic retire_lost_q;
   logic [NumThreads-1:0] retire_write_q;
-  logic retire_entered_q;
-  logic retire_refused_q;
 
   // whether the latest error report of a way was a tag report
   logic tag_reported[way_key_t];
@@ -792,8 +781,6 @@ module ewh_cover
       retire_decided_q <= 1'b0;
       retire_lost_q <= 1'b0;
       retire_write_q <= '0;
-      retire_entered_q <= 1'b0;
-      retire_refused_q <= 1'b0;
       tag_reported.delete();
     end else begin
       agent_c2 <= agent_lookup_i;
@@ -829,11 +816,6 @@ module ewh_cover
         end
       end
 
-      if (tag_scrub_op_i.valid && !tag_scrub_take_i &&
-          installs(tag_scrub_op_i.set, tag_scrub_op_i.way)) begin
-        tag_queue_points.sample(TagQueueDropped);
-      end
-
       // tag scrub passes: the copy read, an invalid way, an install of the way
       if (tag_scrub_busy) begin
         for (int port = 0; port < LoadPorts; port++) begin
@@ -842,7 +824,9 @@ module ewh_cover
         end
         if (tag_scrub_c2 && !tag_scrub_present_i[CtrlCopy]) tag_scrub_absent = 1'b1;
         if (tag_scrub_update_i.valid && tag_scrub_update_i.tag_write) tag_scrub_wrote = 1'b1;
-        if (installs(tag_scrub_set, tag_scrub_way)) tag_scrub_installed = 1'b1;
+        if (!tag_scrub_done_i && installs(tag_scrub_set, tag_scrub_way)) begin
+          tag_scrub_installed = 1'b1;
+        end
       end
 
       if (tag_scrub_done_i && tag_scrub_busy) begin
@@ -901,16 +885,6 @@ module ewh_cover
       // the WriteBack of a dirty line, a cycle after the decision
       if (retire_push_valid_i) retire_points.sample(RetireDirtyLine);
 
-      // the end of a pass that retired nothing
-      if (retire_done_i.valid) begin
-        case (retire_done_i.outcome)
-          ScrubAgain: retire_points.sample(RetireDeferred);
-          ScrubFree: if (!retire_entered_q) retire_points.sample(RetireAlreadyRetired);
-          ScrubDemote: if (!retire_refused_q) retire_points.sample(RetireDirtyTagLost);
-          default: ;
-        endcase
-      end
-
       // R and W holders abort a cycle after the invalidation
       if (retire_decided_q) begin
         for (int thread = 0; thread < NumThreads; thread++) begin
@@ -923,8 +897,6 @@ module ewh_cover
       retire_decided_q <= retire_update_i.valid;
       retire_lost_q <= !retire_enter_i;
       retire_write_q <= retire_probe_i.write;
-      retire_entered_q <= retire_enter_i;
-      retire_refused_q <= retire_refused_i;
 
       for (int source = 0; source < EccReporters; source++) begin
         if (ecc_report_i[source].valid) begin

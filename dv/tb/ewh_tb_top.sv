@@ -169,7 +169,6 @@ module ewh_tb_top;
       .retire_update_i     (retire_update),
       .retire_probe_i      (scrub_probe),
       .retire_push_valid_i (retire_push_valid),
-      .retire_done_i       (retire_done),
       .retire_abort_i      (retire_abort)
   );
 
