@@ -95,6 +95,21 @@ hold_cover           9     the retry hold of either thread: its start, and its e
                            abandon or reset, and a hold that lasted HOLD_CAP cycles
 error_cover          2     a fill beat that carries a poisoned word, and an abort of
                            cause error
+tag_error_cover      5     a lookup that meets a tag error, by source (load port 0,
+                           load port 1, drain, fill path, snoop unit)
+tag_scrub_cover      6     the end of a tag scrub: rewritten from the control copy,
+                           from load port 0's or from load port 1's copy, its way
+                           found invalid, cancelled by an install, all copies lost
+tag_queue_cover      2     a tag report while the kept entry is in use, merged into it
+                           or, for another way, not queued
+retire_cover         7     a retire decision: an invalid way, a clean line, a W line
+                           of an active transaction, a dirty line written back, a
+                           refusal by a full table or for the last way of a set, and
+                           the retire of a recurring tag error
+retire_abort_cover   8     an error abort of an R or a W holder by a retire or by the
+                           invalidation of a lost tag, and their cross
+tag_lost_cover       3     the invalidation of a way whose three tag copies are lost:
+                           clean, a W line of an active transaction, or dirty (FATAL)
 ===================  ====  ==========================================================
 
 The hold is the transaction manager's ``begin_hold_i`` of each thread. Its
@@ -149,6 +164,51 @@ masked when the victim mask of the fill is not all ones. A signature hit of
 the snoop unit is counted in the cycle of its write-back lookup, which is
 its decision cycle, and one of the drain in the cycle after the drain's
 control-port lookup.
+
+A tag error of a load port is read from that port's lookup result in C2, except
+in the cycle after a lookup that the tag scrub took from the port. A tag error
+of the control copy is read from the control result in the cycle after a
+lookup of the drain, the fill path or the snoop unit. Lookups of the scrub
+agent are not counted.
+
+A tag scrub is followed from its take to its done, both from the scrub queue's
+kept entry. The copy it rewrote from is the last load port whose lookup it took
+before its tag write, and the control copy when it took none. A scrub that
+writes nothing counts as cancelled when the fill path installs its set and way
+between the take and the end of its last pass, and as finding its way invalid
+when one of its own lookups reports the way not present. A tag report of any
+copy counts as merged when the kept entry, queued or in flight, holds its set
+and way, and as not queued when the entry holds another way.
+
+The retire operation decides in its C2. A way that enters the table is classed
+by the state and W bits of the scrub probe in that cycle, as invalid, S or E,
+or M with a W bit. A dirty line is counted at its WriteBack push in the next
+cycle. A refusal is put down to a full table when the table's full flag is set,
+and to the last way of the set otherwise. A state update of the retire
+operation without a table entry is the invalidation of a way whose tag is
+lost. It counts as dirty when FATAL is raised with it, as a W line when the way
+is otherwise in M, and as clean in every other state. An error abort of the
+retire operation in the next cycle counts as one of a W holder when the probe
+showed the thread's W bit, and of an R holder otherwise.
+
+A retire counts as the retire of a recurring tag error when the latest error
+report that named its set and way was a tag report. Only recurring data errors
+retire a way at present, so ``retire_cover.retire_seen.tag_error_recurs`` is
+not hit and ``dv/coverage/known.txt`` names it. The tests retire_tag_stuck_clean,
+retire_tag_stuck_dirty and retire_tag_stuck_read_set reach it once a recurring
+tag error retires its way.
+
+Some events of the tag scrub and way retirement show only inside a unit and
+carry no bin. These are the reservation that the tag scrub makes after waiting
+``ReserveWait`` cycles (made by the macro scheduler inside ewh_lsu), a tag
+report that the scrub queue drops because an install of its way followed the
+read, and the comparison of a data report with the scrub history. Four visible
+events carry no bin yet, because no test of the test list reaches them. They
+are a queued tag scrub dropped by an install (the tag scrub is granted in the
+cycle it is queued unless a reservation holds the control port), a retire
+deferred because a draining or committing thread holds W on the line, a retire
+of a way that is already in the table, and a dirty line whose control tag copy
+is uncorrectable, which is scrubbed instead of retired.
 
 Unreachable bins
 ----------------
@@ -251,8 +311,14 @@ File                           Covered  Total  Percent
 ``ewh_drain.sv``               101      103    98.1
 =============================  =======  =====  =======
 
-No cover points were added for the tag scrub or way retirement. The report
-lists ten files, and files past the tenth are not shown.
+The report lists ten files, and files past the tenth are not shown.
+
+The six groups of the tag checks, the tag scrub and way retirement (31 bins)
+came after that run, and bring the total to 143 bins. They were measured on
+the 43 tests that reach them: the tag, retire and tag_lost tests, the three
+ecc_scrub_install tests and the two ecc_flip tests. All 40 tests off the
+known-failures list passed. Of the 31 bins, 30 were hit, and
+``tag_error_recurs`` was not hit and is reported as KNOWN.
 
 Mutants
 -------
