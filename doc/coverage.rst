@@ -204,9 +204,7 @@ carry no bin. These are the reservation that the tag scrub makes after waiting
 report that the scrub queue drops because an install of its way followed the
 read, and the comparison of a data report with the scrub history. Four visible
 events carry no bin yet, because no test of the test list reaches them. They
-are a queued tag scrub dropped by an install (the tag scrub is granted in the
-cycle it is queued unless a reservation holds the control port), a retire
-deferred because a draining or committing thread holds W on the line, a retire
+are a queued tag scrub dropped by an install, a retire deferred because a draining or committing thread holds W on the line, a retire
 of a way that is already in the table, and a dirty line whose control tag copy
 is uncorrectable, which is scrubbed instead of retired.
 
@@ -315,10 +313,10 @@ The report lists ten files, and files past the tenth are not shown.
 
 The six groups of the tag checks, the tag scrub and way retirement (31 bins)
 came after that run, and bring the total to 143 bins. They were measured on
-the 43 tests that reach them: the tag, retire and tag_lost tests, the three
-ecc_scrub_install tests and the two ecc_flip tests. All 40 tests off the
-known-failures list passed. Of the 31 bins, 30 were hit, and
-``tag_error_recurs`` was not hit and is reported as KNOWN.
+43 tests: the tag, retire and tag_lost tests, the three ecc_scrub_install
+tests and the two ecc_flip tests. The 40 tests off the known-failures list
+passed. Of the 31 bins, 30 were hit, all of them by tag, retire and tag_lost
+tests, and ``tag_error_recurs`` was not hit and is reported as KNOWN.
 
 Mutants
 -------
