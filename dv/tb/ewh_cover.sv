@@ -71,18 +71,18 @@ module ewh_cover
     input logic [NumThreads-1:0] ack_i,
     input logic [NumThreads-1:0] ack_abandon_i,
 
-    input lookup_result_t [  LoadPorts-1:0] load_result_i,
+    input lookup_result_t [   LoadPorts-1:0] load_result_i,
     input ecc_report_t    [EccReporters-1:0] ecc_report_i,
     input state_update_t                     install_i,
 
-    input scrub_op_t                  tag_scrub_op_i,
-    input logic                       tag_scrub_take_i,
-    input logic                       tag_scrub_done_i,
-    input scrub_op_t                  tag_scrub_lost_i,
-    input logic                       tag_scrub_lookup_i,
+    input scrub_op_t                     tag_scrub_op_i,
+    input logic                          tag_scrub_take_i,
+    input logic                          tag_scrub_done_i,
+    input scrub_op_t                     tag_scrub_lost_i,
+    input logic                          tag_scrub_lookup_i,
     input logic          [LoadPorts-1:0] tag_scrub_steal_i,
     input logic          [  LoadPorts:0] tag_scrub_present_i,
-    input state_update_t              tag_scrub_update_i,
+    input state_update_t                 tag_scrub_update_i,
 
     input set_t                            retire_set_i,
     input way_t                            retire_way_i,
@@ -802,16 +802,16 @@ module ewh_cover
       // tag reports against the kept entry
       for (int source = ReportTag0; source <= ReportTagControl; source++) begin
         ecc_report_t report;
+        logic queued_same;
+        logic busy_same;
         report = ecc_report_i[source];
+        queued_same = (report.set == tag_scrub_op_i.set) && (report.way == tag_scrub_op_i.way);
+        busy_same = (report.set == tag_scrub_set) && (report.way == tag_scrub_way);
         if (report.valid && report.tag) begin
           if (tag_scrub_op_i.valid) begin
-            tag_queue_points.sample(((report.set == tag_scrub_op_i.set) &&
-                                     (report.way == tag_scrub_op_i.way)) ?
-                                    TagQueueMerged : TagQueueNotQueued);
+            tag_queue_points.sample(queued_same ? TagQueueMerged : TagQueueNotQueued);
           end else if (tag_scrub_busy) begin
-            tag_queue_points.sample(((report.set == tag_scrub_set) &&
-                                     (report.way == tag_scrub_way)) ?
-                                    TagQueueMerged : TagQueueNotQueued);
+            tag_queue_points.sample(busy_same ? TagQueueMerged : TagQueueNotQueued);
           end
         end
       end
@@ -832,10 +832,12 @@ module ewh_cover
       if (tag_scrub_done_i && tag_scrub_busy) begin
         if (tag_scrub_lost_i.valid) begin
           tag_scrub_points.sample(TagScrubLost);
+        end else if (tag_scrub_wrote && tag_scrub_copy == 0) begin
+          tag_scrub_points.sample(TagScrubLoad0Copy);
+        end else if (tag_scrub_wrote && tag_scrub_copy == 1) begin
+          tag_scrub_points.sample(TagScrubLoad1Copy);
         end else if (tag_scrub_wrote) begin
-          tag_scrub_points.sample(tag_scrub_copy == 0 ? TagScrubLoad0Copy :
-                                  tag_scrub_copy == 1 ? TagScrubLoad1Copy :
-                                                        TagScrubControlCopy);
+          tag_scrub_points.sample(TagScrubControlCopy);
         end else if (tag_scrub_installed) begin
           tag_scrub_points.sample(TagScrubCancelled);
         end else if (tag_scrub_absent) begin
@@ -861,11 +863,13 @@ module ewh_cover
         if (tag_reported.exists(key) && tag_reported[key]) begin
           retire_points.sample(RetireTagRecurs);
         end
-        case (retire_probe_i.state)
-          MesiI: retire_points.sample(RetireInvalidWay);
-          MesiM: if (retire_probe_i.write != '0) retire_points.sample(RetireWriteSetLine);
-          default: retire_points.sample(RetireCleanLine);
-        endcase
+        if (retire_probe_i.state == MesiI) begin
+          retire_points.sample(RetireInvalidWay);
+        end else if (retire_probe_i.state != MesiM) begin
+          retire_points.sample(RetireCleanLine);
+        end else if (retire_probe_i.write != '0) begin
+          retire_points.sample(RetireWriteSetLine);
+        end
       end
 
       if (retire_refused_i) begin
@@ -899,10 +903,9 @@ module ewh_cover
       retire_write_q <= retire_probe_i.write;
 
       for (int source = 0; source < EccReporters; source++) begin
-        if (ecc_report_i[source].valid) begin
-          tag_reported[{ecc_report_i[source].set, ecc_report_i[source].way}] =
-              ecc_report_i[source].tag;
-        end
+        way_key_t key;
+        key = {ecc_report_i[source].set, ecc_report_i[source].way};
+        if (ecc_report_i[source].valid) tag_reported[key] = ecc_report_i[source].tag;
       end
       if (retire_enter_i) tag_reported.delete({retire_set_i, retire_way_i});
     end
