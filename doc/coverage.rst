@@ -194,9 +194,9 @@ showed the thread's W bit, and of an R holder otherwise.
 A retire counts as the retire of a recurring tag error when the latest error
 report that named its set and way was a tag report. Only recurring data errors
 retire a way at present, so ``retire_cover.retire_seen.tag_error_recurs`` is
-not hit and ``dv/coverage/known.txt`` names it. The tests retire_tag_stuck_clean,
-retire_tag_stuck_dirty and retire_tag_stuck_read_set reach it once a recurring
-tag error retires its way.
+not hit and ``dv/coverage/known.txt`` names it. The tests
+retire_tag_stuck_clean, retire_tag_stuck_dirty and retire_tag_stuck_read_set
+are meant to reach it once a recurring tag error retires its way.
 
 Some events of the tag scrub and way retirement show only inside a unit and
 carry no bin. These are the reservation that the tag scrub makes after waiting
@@ -204,9 +204,10 @@ carry no bin. These are the reservation that the tag scrub makes after waiting
 report that the scrub queue drops because an install of its way followed the
 read, and the comparison of a data report with the scrub history. Four visible
 events carry no bin yet, because no test of the test list reaches them. They
-are a queued tag scrub dropped by an install, a retire deferred because a draining or committing thread holds W on the line, a retire
-of a way that is already in the table, and a dirty line whose control tag copy
-is uncorrectable, which is scrubbed instead of retired.
+are a queued tag scrub dropped by an install, a retire deferred because a
+draining or committing thread holds W on the line, a retire of a way that is
+already in the table, and a dirty line whose control tag copy is
+uncorrectable, which is scrubbed instead of retired.
 
 Unreachable bins
 ----------------
