@@ -369,13 +369,6 @@ module tb_drain;
     return -1;
   endfunction
 
-  function automatic int find_line(set_t set, tag_t tag);
-    for (int i = 0; i < Lines; i++) begin
-      if (present[i] && line_addr[i] == {tag, set}) return i;
-    end
-    return -1;
-  endfunction
-
   function automatic int find_way(set_t set, way_t way);
     for (int i = 0; i < Lines; i++) begin
       if (present[i] && set_of(line_addr[i]) == set && way_of[i] == way) return i;
@@ -498,6 +491,52 @@ module tb_drain;
   always @(posedge clk) set_c1 <= ctrl_set;
   always @(posedge clk) sig_line_c1 <= sig_line;
 
+  // The inputs of the design come from copies of the model state that the model's clock
+  // block updates with nonblocking assignments. The block changes the model itself with
+  // blocking assignments at the edge, and an input computed from those would race with the
+  // flops of the design that sample it at the same edge.
+  phase_e phase_drive[T];
+  epoch_t epoch_drive[T];
+  timestamp_t stamp_drive[T];
+  bit present_drive[Lines];
+  way_t way_drive[Lines];
+  mesi_e state_drive[Lines];
+  bit read_drive[Lines][T];
+  bit write_drive[Lines][T];
+  bit signature_drive[Lines][T];
+  bit mshr_drive[Lines];
+  thread_t mshr_thread_drive[Lines];
+  bit mshr_tx_drive[Lines];
+
+  task automatic update_drive();
+    bit busy[Lines];
+    thread_t owner[Lines];
+    bit tx[Lines];
+    for (int i = 0; i < Lines; i++) begin
+      busy[i] = 0;
+      owner[i] = '0;
+      tx[i] = 0;
+    end
+    // the entries of one line share thread and kind
+    foreach (mshr[k]) begin
+      busy[mshr[k].line] = 1;
+      owner[mshr[k].line] = mshr[k].thread;
+      tx[mshr[k].line] = mshr[k].tx;
+    end
+    phase_drive <= phase;
+    epoch_drive <= epoch;
+    stamp_drive <= stamp;
+    present_drive <= present;
+    way_drive <= way_of;
+    state_drive <= state_of;
+    read_drive <= read_bit;
+    write_drive <= write_bit;
+    signature_drive <= signature;
+    mshr_drive <= busy;
+    mshr_thread_drive <= owner;
+    mshr_tx_drive <= tx;
+  endtask
+
   // no draw while the rate is zero, so the other runs keep their random sequence
   always @(posedge clk)
     tag_error_draw <= rst_n && (p_tag_error != 0) && ($urandom_range(0, 99) < p_tag_error);
@@ -506,19 +545,19 @@ module tb_drain;
     int i;
     ctrl_result = '0;
     ctrl_result.tag_error = tag_error_draw;
-    i = find_line(set_c1, ctrl_tag);
-    if (i >= 0) begin
+    i = line_index({ctrl_tag, set_c1});
+    if (i >= 0 && present_drive[i]) begin
       ctrl_result.hit   = 1;
-      ctrl_result.way   = way_of[i];
-      ctrl_result.state = state_of[i];
+      ctrl_result.way   = way_drive[i];
+      ctrl_result.state = state_drive[i];
       for (int t = 0; t < T; t++) begin
-        ctrl_result.read[t]  = read_bit[i][t];
-        ctrl_result.write[t] = write_bit[i][t];
+        ctrl_result.read[t]  = read_drive[i][t];
+        ctrl_result.write[t] = write_drive[i][t];
       end
     end
     sig_hit = '0;
     i = line_index(sig_line_c1);
-    if (i >= 0) for (int t = 0; t < T; t++) sig_hit[t] = signature[i][t];
+    if (i >= 0) for (int t = 0; t < T; t++) sig_hit[t] = signature_drive[i][t];
   end
 
   // ownership requests: join an entry of the same thread and kind, else one entry per line
@@ -528,13 +567,8 @@ module tb_drain;
     miss_ack = 0;
     i = line_index(line_of(miss_req.addr));
     if (miss_req.valid && ack_roll && i >= 0) begin
-      miss_ack = 1;
-      foreach (mshr[k]) begin
-        if (mshr[k].line == i &&
-            (mshr[k].thread != miss_req.thread || mshr[k].tx != miss_req.tx)) begin
-          miss_ack = 0;
-        end
-      end
+      miss_ack = !mshr_drive[i] ||
+          (mshr_thread_drive[i] == miss_req.thread && mshr_tx_drive[i] == miss_req.tx);
     end
   end
 
@@ -542,19 +576,19 @@ module tb_drain;
   // thread is active in their epoch. The planned causes stand for those of other units.
   always_comb begin
     for (int t = 0; t < T; t++) begin
-      tx_age[t].timestamp = stamp[t];
+      tx_age[t].timestamp = stamp_drive[t];
       tx_age[t].core = CoreId;
       tx_age[t].thread = thread_t'(t);
+      tx_state[t].active = phase_drive[t] == PhaseActive;
+      tx_state[t].aborted = phase_drive[t] == PhaseAborted;
+      tx_state[t].draining = phase_drive[t] == PhaseDraining;
+      tx_state[t].epoch = epoch_drive[t];
+      tx_state[t].depth = phase_drive[t] == PhaseActive ? 3'd1 : 3'd0;
       tx_abort[t] = tx_state[t].active &&
-          (cause[t] || (drain_abort[t].valid && drain_abort[t].epoch == epoch[t]) ||
-           (store_abort[t].valid && store_abort[t].epoch == epoch[t]));
+          (cause[t] || (drain_abort[t].valid && drain_abort[t].epoch == epoch_drive[t]) ||
+           (store_abort[t].valid && store_abort[t].epoch == epoch_drive[t]));
       tx_commit[t] = commit_plan[t] && !tx_abort[t];
-      release_pulse[t] = phase[t] == PhaseDraining && !sb_committed[t];
-      tx_state[t].active = phase[t] == PhaseActive;
-      tx_state[t].aborted = phase[t] == PhaseAborted;
-      tx_state[t].draining = phase[t] == PhaseDraining;
-      tx_state[t].epoch = epoch[t];
-      tx_state[t].depth = phase[t] == PhaseActive ? 3'd1 : 3'd0;
+      release_pulse[t] = phase_drive[t] == PhaseDraining && !sb_committed[t];
     end
   end
 
@@ -908,6 +942,7 @@ module tb_drain;
       if (event_kind == EventInstall && !grant_next) seen_withheld++;
       if (ctrl_req.valid && ctrl_gnt && ctrl_req.tag_port == 0) fail("drain request without tag");
     end
+    update_drive();
   end
 
   // The written row is encoded clean. A word the store covers is unpoisoned, and a merge keeps
