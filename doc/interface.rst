@@ -2189,6 +2189,16 @@ update as a report raised in that C2. The way is invalidated even when a
 committed transaction still has stores to drain to it, because every lookup
 of its set fails until then.
 
+The committed stores of such a line that are still in the store buffer are
+dropped. Each is popped without a data write or a state change when it
+reaches the head of its buffer and its store write finds the line without
+its thread's W bit, either absent or fetched again by another request. The
+line's data is known lost and FATAL reports it, so writing the rest of the
+transaction's stores over the home node's copy would only hide the loss.
+Committed stores of other lines drain as usual, and the thread's W bits are
+released when its last committed store has left. Later stores of the line
+look it up again like any store whose line is not in the cache.
+
 Registers
 ---------
 

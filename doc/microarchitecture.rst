@@ -692,7 +692,9 @@ store write        for the head entry once its line is owned. The line
                    becomes M. A full chunk is written in C2. A partial chunk
                    is read in C2, corrected, merged and written in C3. A
                    line that was lost since the lookup sends the entry back
-                   to a lookup.
+                   to a lookup. A committed entry that finds its line
+                   without its thread's W bit is popped in C2 instead, with
+                   no state change and no data write.
 copy               claims the four macros of the line in its first slot. In
                    C2 an M line without the thread's W bit is read, becomes
                    E and gets W, and the read data is pushed to the
@@ -704,6 +706,14 @@ Lookups of one thread can be granted in consecutive cycles. Because marks
 reach the store buffer only at the end of C3, the buffer's lookup candidate
 skips every entry whose line has a lookup in C1 or C2, or a mark or an
 ownership miss in C3, so that no line is looked up twice at once.
+
+A committed entry keeps the W bit of its line until its write, and only the
+invalidation of a way whose three tag copies are lost takes that bit away
+(Interface, section Uncorrectable errors). Its store is then dropped, because
+the store buffer offers no lookup for a committed entry, so sending it back
+would leave it at the head for good. The drop is decided from the same hit
+and W bit as the write and pops the head as a full-chunk write does, so it
+adds no path.
 
 Ownership lookups, copies and plain store writes check the other thread's R,
 W and signature. A transactional store write needs no check, because the W
@@ -1175,7 +1185,8 @@ thread) and goes to both load pipes and the drain.
    * - store drain
      - ``u_drain.win_q[t]``, store-buffer index and line
      - the pop of that entry from the winner's store buffer with its data
-       write (C2 for a full chunk, C3 for a merge), a decision of an older
+       write (C2 for a full chunk, C3 for a merge) or, for a committed
+       store whose line has lost its tag, without one, a decision of an older
        entry of the same buffer that aborts thread t again, or the abort
        pulse or an epoch change of the winner's transaction for a
        transactional operation

@@ -349,6 +349,7 @@ module ewh_drain
   logic performed;
   logic reserved;
   logic tag_error2;
+  logic dropped;
   logic same_win;
   logic win_busy;
   logic win;
@@ -378,6 +379,12 @@ module ewh_drain
   assign conflict = checked && epoch_ok2 && other_holds && !reserved && !tag_error2;
   assign live = c2_q.valid && epoch_ok2 && !conflict && !reserved && !tag_error2;
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
+
+  // A committed store keeps its W bit until it is written, so a write that finds the line
+  // without it has lost the line with the way's tag. The store is popped and nothing is
+  // written, because the line's data is known lost and FATAL reports it.
+  assign dropped = live && write_ok2 && c2_q.kind == OpWrite && sb_head_i[thread2].committed &&
+      !(ctrl_result_i.hit && own_write);
 
   // conflict decision, the conflicting operation is always retried
   assign holder_older = !c2_q.tx || ((other2 == thread_t'(0)) == thread0_older_i);
@@ -528,7 +535,9 @@ module ewh_drain
         end
 
         OpWrite: begin
-          if (live && writable) begin
+          if (dropped) begin
+            early_pop = 1'b1;
+          end else if (live && writable) begin
             if (ctrl_result_i.state != MesiM || (c2_q.tx && !own_write)) begin
               update.valid = 1'b1;
               update.state_write = 1'b1;
@@ -833,10 +842,13 @@ module ewh_drain
           late_pop && thread3 == thread_t'(thread)
         }
     ));
-    // a committed store always finds its line owned, unless its lookup is not used
+    // a committed store is written only with its W bit, and is dropped otherwise
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      c2_q.valid && c2_q.kind == OpWrite && c2_q.thread == thread_t'(thread) &&
-                     sb_head_i[thread].committed && epoch_ok2 && !tag_error2 |-> writable);
+                     sb_head_i[thread].committed && epoch_ok2 && !tag_error2 |->
+                     (ctrl_result_i.hit && own_write && writable) ||
+                     (sb_pop_o[thread] && !update.valid && !early_access.valid &&
+                      !late_next.op.valid));
   end
 `endif
 

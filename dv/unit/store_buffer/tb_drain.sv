@@ -204,6 +204,8 @@ module tb_drain;
   codeword_t row_flip[Macros][256][WordsPerChunk];
   bit memory_poison[Lines][WordsPerLine];
   bit ever_lost[Lines][WordsPerLine];
+  // bytes whose data left with a way that lost all three tag copies, until a store writes them
+  bit lost_byte[Lines][64];
 
   // the last read of each macro, for the write or push that uses it a cycle later
   logic [ChunkWidth-1:0] read_data[Macros];
@@ -216,6 +218,11 @@ module tb_drain;
   int unsigned p_tag_error;
   bit tag_error_draw;
   int unsigned seen_tag_error;
+  // per mille of cycles in which a way loses all three tag copies
+  int unsigned p_tag_lost;
+  int unsigned seen_tag_lost;
+  int unsigned seen_tag_lost_committed;
+  int unsigned seen_committed_dropped;
   int unsigned seen_merge_corrected;
   int unsigned seen_merge_lost;
   int unsigned seen_merge_poison_kept;
@@ -601,7 +608,8 @@ module tb_drain;
     EventEvict,
     EventLoad,
     EventReadShared,
-    EventSpill
+    EventSpill,
+    EventTagLost
   } event_e;
   event_e event_kind;
   int event_line;
@@ -629,6 +637,7 @@ module tb_drain;
       cycle++;
       grant_history <= {grant_history[1:0], ctrl_req.valid && ctrl_gnt};
       check_decision();
+      check_committed_pops();
 
       // the drain reports the error of the write or push of the cycle before
       if (drain_report != report_expect) begin
@@ -765,6 +774,12 @@ module tb_drain;
                               read_poison[macro][0] || read_poison[macro][1]);
                 end
               end
+              // a transactional store counts from its commit
+              if (i >= 0 && !sb_head[bank/2].tx) begin
+                for (int b = 0; b < ChunkBytes; b++) begin
+                  if (sb_head[bank/2].mask[b]) lost_byte[i][16*bank+b] = 0;
+                end
+              end
               macro_data[macro][access.row] = access.data[bank];
               for (int word = 0; word < int'(WordsPerChunk); word++) begin
                 row_poison[macro][access.row][word] = access.meta[bank][word].poison;
@@ -841,6 +856,21 @@ module tb_drain;
         end
         EventReadShared: install(event_line, MesiS);
         EventSpill: if (!kept_from(event_thread, event_line)) signature[event_line][event_thread] = 1;
+        EventTagLost: begin
+          bit committed_w;
+          // The way is invalidated and nothing is written back. Dirty data and the committed
+          // stores still to be written to the line are lost.
+          committed_w = 0;
+          for (int t = 0; t < T; t++) begin
+            if (write_bit[event_line][t] && phase[t] == PhaseDraining) committed_w = 1;
+          end
+          if (state_of[event_line] == MesiM || committed_w) begin
+            for (int b = 0; b < 64; b++) lost_byte[event_line][b] = 1;
+          end
+          if (committed_w) seen_tag_lost_committed++;
+          present[event_line] = 0;
+          seen_tag_lost++;
+        end
         default: ;
       endcase
 
@@ -868,6 +898,7 @@ module tb_drain;
               if (speculative[t][k].mask[b]) begin
                 expect_mem[speculative[t][k].line][16*speculative[t][k].chunk+b] =
                     speculative[t][k].data[8*b+:8];
+                lost_byte[speculative[t][k].line][16*speculative[t][k].chunk+b] = 0;
               end
             end
           end
@@ -986,6 +1017,24 @@ module tb_drain;
     end
   endtask
 
+  // A way loses its tags at a rate of p_tag_lost per mille, and forty times as often while a
+  // draining thread holds W on a line, because the committed stores drain within a few cycles.
+  function automatic bit tag_lost_draw();
+    int count;
+    count = 0;
+    for (int i = 0; i < Lines; i++) begin
+      for (int k = 0; k < T; k++) begin
+        if (present[i] && write_bit[i][k] && phase[k] == PhaseDraining) begin
+          count++;
+          if ($urandom_range(1, count) == 1) event_line = i;
+        end
+      end
+    end
+    if (count != 0) return $urandom_range(0, 999) < 40 * p_tag_lost;
+    event_line = $urandom_range(0, Lines - 1);
+    return present[event_line] && $urandom_range(0, 999) < p_tag_lost;
+  endfunction
+
   // stimulus for the next cycle
   int unsigned p_store;
   int unsigned p_device;
@@ -1087,6 +1136,8 @@ module tb_drain;
           grant_thread = owner;
           grant_line = line_addr[i];
           grant_late = $urandom_range(0, 1);
+        end else if (p_tag_lost != 0 && tag_lost_draw()) begin
+          event_kind = EventTagLost;
         end else if ($urandom_range(0, 99) < p_event) begin
           event_line = $urandom_range(0, Lines - 1);
           event_thread = thread_t'($urandom_range(0, 1));
@@ -1172,6 +1223,14 @@ module tb_drain;
             cause[~event_thread] = 1;
           end
         end
+        EventTagLost: begin
+          for (int k = 0; k < T; k++) begin
+            if ((read_bit[event_line][k] || write_bit[event_line][k]) &&
+                phase[k] == PhaseActive) begin
+              cause[k] = 1;
+            end
+          end
+        end
         default: ;
       endcase
     end
@@ -1236,6 +1295,31 @@ module tb_drain;
   function automatic bit kept_from(int thread, int i);
     return i >= 0 && kept_valid[thread] && kept_line[thread] == line_addr[i];
   endfunction
+
+  // a committed head store popped without a data write
+  function automatic bit committed_dropped(int thread);
+    return sb_pop[thread] && sb_head[thread].valid && !sb_head[thread].device &&
+        sb_head[thread].committed && store_written() != thread;
+  endfunction
+
+  // A committed store is written only while its thread holds W on the line. Once the line has
+  // lost its tag, each committed store of it is popped with no data write.
+  task automatic check_committed_pops();
+    for (int t = 0; t < T; t++) begin
+      int i;
+      bit held;
+      bit written;
+      if (!sb_head[t].valid || sb_head[t].device || !sb_head[t].committed) continue;
+      i = line_index(line_of(sb_head[t].addr));
+      held = i >= 0 && present[i] && write_bit[i][t];
+      written = store_written() == t;
+      if (written && !held) fail($sformatf("committed store of thread %0d written without W", t));
+      if (committed_dropped(t)) begin
+        if (held) fail($sformatf("committed store of thread %0d dropped while it holds W", t));
+        else seen_committed_dropped++;
+      end
+    end
+  endtask
 
   task automatic check_decision();
     bit older_wins;
@@ -1316,7 +1400,8 @@ module tb_drain;
           (kept_valid[h] && reserve_out[h].line != kept_line[h])) begin
         fail($sformatf("kept line of thread %0d: %p", h, reserve_out[h]));
       end
-      if (kept_valid[h] && store_written() == 1 - h && sb_head[1-h].index == kept_index[h]) begin
+      if (kept_valid[h] && (store_written() == 1 - h || committed_dropped(1 - h)) &&
+          sb_head[1-h].index == kept_index[h]) begin
         kept_valid[h] = 0;
         seen_kept_written++;
       end
@@ -1423,6 +1508,7 @@ module tb_drain;
       for (int b = 0; b < 64; b++) begin
         byte_t actual;
         bit poison;
+        if (lost_byte[i][b]) continue;
         if (present[i]) begin
           actual = 8'(cache_chunk(i, b / 16) >> (8 * (b % 16)));
           poison = row_poison[{2'(b / 16), line_addr[i][1:0]}][row_of(
@@ -1479,6 +1565,7 @@ module tb_drain;
     int unsigned p_allowed;
     int unsigned p_inject;
     int unsigned p_tag_error;
+    int unsigned p_tag_lost;
     mode_cfg_t   mode;
   } run_knobs_t;
 
@@ -1497,6 +1584,7 @@ module tb_drain;
     knobs.p_allowed = p_allowed;
     knobs.p_inject = p_inject;
     knobs.p_tag_error = p_tag_error;
+    knobs.p_tag_lost = p_tag_lost;
     knobs.mode = mode;
     runs.push_back(knobs);
   endtask
@@ -1513,6 +1601,7 @@ module tb_drain;
     p_inject = 0;
     p_tag_error = 0;
     seen_tag_error = 0;
+    p_tag_lost = 0;
     for (int macro = 0; macro < Macros; macro++) begin
       for (int row = 0; row < 256; row++) begin
         for (int word = 0; word < int'(WordsPerChunk); word++) begin
@@ -1527,6 +1616,7 @@ module tb_drain;
         memory_poison[i][word] = 1'b0;
         ever_lost[i][word] = 1'b0;
       end
+      for (int b = 0; b < 64; b++) lost_byte[i][b] = 0;
       for (int b = 0; b < 64; b++) begin
         memory[i][b] = byte_t'($urandom);
         expect_mem[i][b] = memory[i][b];
@@ -1621,6 +1711,10 @@ module tb_drain;
     p_begin = 5;
     p_tag_error = 0;
 
+    p_tag_lost = 10;
+    note_run("transactions with lost tags", RandomCycles / 2);
+    p_tag_lost = 0;
+
     mode.policy = PolicyOlderWins;
     p_store = 50;
     p_event = 25;
@@ -1646,6 +1740,7 @@ module tb_drain;
       p_allowed = runs[index].p_allowed;
       p_inject = runs[index].p_inject;
       p_tag_error = runs[index].p_tag_error;
+      p_tag_lost = runs[index].p_tag_lost;
       mode = runs[index].mode;
       run(runs[index].name, runs[index].cycles);
     end
@@ -1671,6 +1766,8 @@ module tb_drain;
     $display("covered: holders aborted for a lost word %0d, holders of a poisoned word %0d",
              seen_lost_abort, seen_poison_holder);
     $display("covered: operations with a tag error %0d", seen_tag_error);
+    $display("covered: ways with lost tags %0d, with a committed W bit %0d, stores dropped %0d",
+             seen_tag_lost, seen_tag_lost_committed, seen_committed_dropped);
     if (seen_lost_abort == 0 || seen_poison_holder == 0 ||seen_copy == 0 || seen_full == 0 || seen_partial == 0 || seen_conflict == 0 ||
         seen_device == 0 || seen_commit == 0 || seen_abort == 0 || seen_refused == 0 ||
         seen_spent_plain == 0 || seen_spent_tx == 0 || seen_requester_older == 0 ||
@@ -1678,7 +1775,8 @@ module tb_drain;
         seen_kept == 0 || seen_kept_replay == 0 || seen_kept_written == 0 ||
         seen_hold == 0 || seen_merge_corrected == 0 || seen_merge_lost == 0 ||
         seen_merge_poison_kept == 0 || seen_merge_poison_cleared == 0 ||
-        seen_copy_corrected == 0 || seen_copy_poison == 0 || seen_tag_error == 0) begin
+        seen_copy_corrected == 0 || seen_copy_poison == 0 || seen_tag_error == 0 ||
+        seen_tag_lost_committed == 0 || seen_committed_dropped == 0) begin
       $display("coverage hole");
       failed++;
     end else begin
