@@ -136,8 +136,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 
 | issue | reason |
 | --- | --- |
-| Error protection is only partly built | A tag error that comes back after its tag scrub is scrubbed again instead of retiring its way, so a stuck tag bit in a valid way makes every lookup of that set replay or retry, and the tag scrub repeats, without the bound of one scrub and one retire. retire_tag_stuck_clean, retire_tag_stuck_dirty and retire_tag_stuck_read_set fail for this reason (dv/tests/known_failures.txt). Data rows that recur are retired. A retire that waits for free write-back entries stays at the head of the scrub queue, so the data scrubs behind it wait as well. The queue's history of the last 4 scrubbed rows is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row of a new line also retires the way. The loss of all three tag copies of a way that a committed transaction is still draining invalidates the way, and the drain's check that a committed store finds its line owned would then fire; no test covers that case. FATAL is checked by the retire unit testbench only, because the top-level model does not model the lost data of a dirty way. The refusal monitor of the testbench excuses a SnpRetry caused by a tag error only for the flips it made itself, so retire_random sticks no bit of the control copy's tags. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. No mutant rows have been drawn on the lines of the tag scrub, the retire operation or the retired-way table. |
-| The drain unit testbench fails at other seeds | dv/unit/store_buffer's drain bench (tb_drain) stops on the drain's assertion that every active holder of a line with a lost word aborts (g_lost_check) in its run of transactions with stored errors at seeds 2, 3 and 5, with the tag-error input held at zero as well. CI runs seed 1, which passes, and seed 4 passes. The cause has not been found. |
+| Error protection is only partly built | A tag error that comes back after its tag scrub is scrubbed again instead of retiring its way, so a stuck tag bit in a valid way makes every lookup of that set replay or retry, and the tag scrub repeats, without the bound of one scrub and one retire. retire_tag_stuck_clean, retire_tag_stuck_dirty and retire_tag_stuck_read_set fail for this reason (dv/tests/known_failures.txt). Data rows that recur are retired. A retire that waits for free write-back entries stays at the head of the scrub queue, so the data scrubs behind it wait as well. The queue's history of the last 4 scrubbed rows is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row of a new line also retires the way. When all three tag copies of a way are lost while a committed transaction still drains to its line, the drain drops the committed stores of that line. The drain unit testbench covers this, and no top-level test does yet. FATAL is checked by the retire unit testbench only, because the top-level model does not model the lost data of a dirty way. The refusal monitor of the testbench excuses a SnpRetry caused by a tag error only for the flips it made itself, so retire_random sticks no bit of the control copy's tags. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. No mutant rows have been drawn on the lines of the tag scrub, the retire operation or the retired-way table. |
 | Random error runs count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, and tag_flip_coherence_random, tag_flip_tx_random and tag_flip_tx_random_2 flip single tag bits in all three copies, at most one per way and run, with the scoreboard unchanged. The data runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made. The tag runs hold ERR_TAG_CORRECTED between the loads that surely met a flip and an upper bound that adds the loads that may have met one and the cycles in which a control-copy flip may meet a snoop, fill or store of its set, because control-port lookups cannot be seen from outside. retire_random and retire_random_data make bits stuck in tags of the load ports' copies and in data, and check that every retired way names a stuck place. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
