@@ -119,7 +119,6 @@ type
     valid: boolean;
     lost: boolean;
     busy: boolean;
-    held: boolean;
     stale: boolean;
     old: boolean;
   end;
@@ -136,8 +135,6 @@ type
     read: boolean;
     kept: boolean;
     clean: boolean;
-    hold: boolean;
-    released: boolean;
     line: Line;
     err: RowError;
     poison: boolean;
@@ -634,7 +631,6 @@ var
   keptNow: array[Thread] of Kept;
   installNow: boolean;
   interlock: boolean;
-  releaseHeld: boolean;
   report: boolean;
   reportLost: boolean;
   sc3Next: ScrubLate;
@@ -742,7 +738,6 @@ begin
     alias op: sc2 do
       sc3Next.valid := true;
       sc3Next.read := false;
-      sc3Next.hold := false;
       sc3Next.kept := false;
       sc3Next.clean := false;
       if !op.cancel & way.state != I then
@@ -1542,11 +1537,9 @@ begin
   end;
   end;
 
-  -- The scrub queue: the grant, the outcome of C3, the release of held
-  -- entries by a commit or abort, the install, then the report.
+  -- The scrub queue: the grant, the outcome of C3, the install, then the
+  -- report.
   if Scrub = 1 then
-    releaseHeld := exists t: Thread do commitPoint[t] | abortNow[t] end;
-
     -- An install cancels a scrub granted in its cycle or in C1, before it
     -- reads the state (DR-38).
     interlock := installNow;
@@ -1569,24 +1562,14 @@ begin
     end;
     if sc3.valid then
       scrubEntry.busy := false;
-      if scrubEntry.stale | !(scrubAgain | sc3.hold) then
+      if scrubEntry.stale | !scrubAgain then
         ClearScrubEntry(scrubEntry);
-      elsif scrubAgain then
-        scrubEntry.lost := true;
       else
-        -- A commit or abort in the cycle of the C2 read may have cleared
-        -- the R bit seen there, so the entry is not held.
-        scrubEntry.held := !sc3.released;
+        scrubEntry.lost := true;
       end;
     end;
     sc3 := sc3Next;
-    if sc3.valid & sc3.hold then
-      sc3.released := releaseHeld;
-    end;
     if scrubEntry.valid then
-      if releaseHeld then
-        scrubEntry.held := false;
-      end;
       if installNow then
         if scrubEntry.busy then
           scrubEntry.stale := true;
@@ -1605,7 +1588,6 @@ begin
         scrubEntry.valid := true;
         scrubEntry.lost := reportLost;
         scrubEntry.busy := false;
-        scrubEntry.held := false;
         scrubEntry.stale := false;
         scrubEntry.old := false;
       end;
@@ -1930,7 +1912,7 @@ end;
 -- macro in its second slot, which is the scrub's first.
 function ScrubReady(): boolean;
 begin
-  return Scrub = 1 & scrubEntry.valid & !scrubEntry.busy & !scrubEntry.held &
+  return Scrub = 1 & scrubEntry.valid & !scrubEntry.busy &
          !sc1.valid & !sc2.valid & !sc3.valid &
          !(k1.valid & !k1.snoop & !k1.own & k1.partial);
 end;
@@ -2346,12 +2328,6 @@ liveness "kept lines end"
 -- the row of a valid way holds that line's data
 invariant "row of the installed line"
   Scrub = 1 -> (way.state != I -> way.data.line = way.tag);
-
--- A held scrub waits for an R bit to be cleared by a commit or an abort,
--- which also lets it go.
-invariant "held scrub waits for an R bit"
-  (scrubEntry.valid & scrubEntry.held) ->
-  (way.state != I & exists t: Thread do way.r[t] end);
 
 invariant "tracker entries held"
   forall i: EntryIndex do
