@@ -3,7 +3,7 @@ RUMUR ?= rumur
 CC ?= cc
 CFLAGS ?= -O2 -mcx16
 LIMIT ?= 300
-THREADS ?= 3
+THREADS ?= 2
 
 RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
 

@@ -8,6 +8,7 @@ const
   Interrupts: 1;
   Scrub: 0;
   Tags: 0;
+  Turn: 0;
   ScrubBound: 11;
   RetireBound: 12;
 
@@ -28,7 +29,8 @@ type
   -- the interrupts of the local run. Scrub 1 adds bit flips in one row of
   -- the way, and the data scrub, to the local run. Tags 1 adds errors in
   -- the way's tag copies and the tag scrub, and Tags 2 also the retire
-  -- operation.
+  -- operation. Turn 1 lets a recurring report turn a demoted entry back
+  -- into a retire.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -144,12 +146,16 @@ type
   -- The queue's tag entry of the way, and the tag scrub or retire operation
   -- in flight. The stage is the one that the operation is in for the
   -- cycle. err and line are the registered decode of the last copy read,
-  -- and outcome is the retire's decision of C2, which the queue takes in C3.
-  -- age counts the cycles since the entry was written.
+  -- room is the table's answer of C1, and outcome is the retire's decision
+  -- of C2, which the queue takes in C3. age counts the cycles since the
+  -- entry was written. stale marks a retire in flight met by an install,
+  -- and demoted a tag scrub that a retire was turned back into.
   TagEntry: record
     valid: boolean;
     busy: boolean;
     retire: boolean;
+    stale: boolean;
+    demoted: boolean;
     age: 0..RetireBound;
   end;
 
@@ -164,6 +170,7 @@ type
     cancel: boolean;
     err: RowError;
     line: Line;
+    room: boolean;
     outcome: TagOutcome;
   end;
 
@@ -202,6 +209,7 @@ type
     own: boolean;
     other: boolean;
     scrub: boolean;
+    hold: boolean;
   end;
 
 var
@@ -248,13 +256,16 @@ var
   sc3: ScrubLate;
 
   -- tag copies of the way, the queue's tag entry, one tag operation in
-  -- flight, the completed tag scrub that the queue remembers, and the
-  -- retired-way table's entry of the way
+  -- flight, the completed tag scrub that the queue remembers, the
+  -- retired-way table's entry of the way, the table full of other ways, and
+  -- a tag pass held off for one cycle by another agent's reservation
   copies: array[Copy] of TagCopy;
   tagEntry: TagEntry;
   tg: TagOp;
   remembered: boolean;
   retired: boolean;
+  tableFull: boolean;
+  tagWaited: boolean;
 
   -- ghosts
   dirty: boolean;
@@ -571,6 +582,19 @@ begin
   return !TagReady() & !TagIn(WriteGrant);
 end;
 
+-- In the retire run another agent can hold a reservation in the cycle in
+-- which the entry is presented, so the tag pass waits one cycle and that
+-- agent's operation takes the control port.
+function TagHold(): boolean;
+begin
+  return Tags = 2 & TagReady() & !tagWaited;
+end;
+
+function CtlGrant(hold: boolean): boolean;
+begin
+  return hold ? TagHold() : CtlFree();
+end;
+
 -- no install in the C2 of a tag pass on the control port
 function FillFree(): boolean;
 begin
@@ -655,6 +679,7 @@ var
   captured: array[Copy] of TagCopy;
   reportMerged: boolean;
   retireNow: boolean;
+  turnable: boolean;
   writeBack: boolean;
   fillWaits: boolean;
   drainWait: boolean;
@@ -682,7 +707,7 @@ begin
     tagRead := way.tag;
   end;
   copiesBefore := copies;
-  tagGrant := TagReady();
+  tagGrant := TagReady() & !ev.hold;
   drainWait := Tags = 2 & tagEntry.valid & !tagEntry.busy & tagEntry.retire & DrainHolds();
   tagReport := false;
   tagWrite := false;
@@ -814,14 +839,15 @@ begin
       case RetireC2:
         activeW := exists t: Thread do way.w[t] & tx[t] = Active & !committing[t] end;
         writeBack := way.state = M & !activeW;
-        if exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end then
+        if !op.room | (writeBack & op.err = Lost) then
+          op.outcome := Demoted;
+          writeBack := false;
+        elsif exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end then
           op.outcome := Again;
+          writeBack := false;
         elsif way.state = I then
           op.outcome := Retired;
           retireNow := true;
-        elsif writeBack & op.err = Lost then
-          op.outcome := Demoted;
-          writeBack := false;
         else
           if op.err != Lost & way.tag != op.line then
             error "retire flushed a line installed after its tag read";
@@ -1605,7 +1631,9 @@ begin
     reportMerged := tagReport & tagEntry.valid;
     if tg.valid then
       if tagDone then
-        if tg.retire then
+        if tg.retire & tagEntry.stale then
+          ClearTagEntry(tagEntry);
+        elsif tg.retire then
           switch tg.outcome
           case Retired:
             ClearTagEntry(tagEntry);
@@ -1616,6 +1644,7 @@ begin
           case Demoted:
             tagEntry.busy := false;
             tagEntry.retire := false;
+            tagEntry.demoted := true;
           end;
         else
           ClearTagEntry(tagEntry);
@@ -1656,6 +1685,9 @@ begin
         -- update.
         switch tg.stage
         case ReadC2, RetireC2:
+          if tg.stage = RetireC2 then
+            tg.room := !tableFull;
+          end;
           tg.err := installNow ? Good : copiesBefore[2].err;
           undefine tg.line;
           if tg.err != Lost then
@@ -1678,10 +1710,20 @@ begin
       tagEntry.busy := true;
     end;
 
+    -- A recurring report turns a waiting tag scrub into a retire. A demoted
+    -- entry stays a tag scrub until its pass has rewritten the tag.
+    if Tags = 2 & reportMerged & !tagDone & tagEntry.valid & !tagEntry.busy &
+       !tagEntry.retire & remembered then
+      turnable := Turn = 1 | !tagEntry.demoted;
+      if turnable then
+        tagEntry.retire := true;
+      end;
+    end;
+
     -- The age counts every cycle except those in which a retire waits for a
-    -- committed drain, and starts again from the outcome of a retire that
-    -- met one.
-    if tagEntry.valid & !drainWait then
+    -- committed drain or a pass is held off, and starts again from the
+    -- outcome of a retire that met a drain.
+    if tagEntry.valid & !drainWait & !ev.hold then
       if tagEntry.age = (Tags = 2 ? RetireBound : ScrubBound) then
         error "tag entry not done within the bound";
       end;
@@ -1692,11 +1734,16 @@ begin
       tagEntry.valid := true;
       tagEntry.busy := false;
       tagEntry.retire := Tags = 2 & remembered;
+      tagEntry.stale := false;
+      tagEntry.demoted := false;
       tagEntry.age := 0;
     end;
     if installNow & tagEntry.valid & !tagEntry.busy then
       ClearTagEntry(tagEntry);
+    elsif installNow & tagEntry.valid & tagEntry.retire then
+      tagEntry.stale := true;
     end;
+    tagWaited := ev.hold;
 
     -- the errors of an invalid way no longer count
     if way.state = I then
@@ -1904,6 +1951,7 @@ begin
   ev.kind := Nothing;
   ev.other := false;
   ev.scrub := false;
+  ev.hold := false;
   return ev;
 end;
 
@@ -2009,6 +2057,8 @@ begin
   ClearTagOp(tg);
   remembered := false;
   retired := false;
+  tableFull := false;
+  tagWaited := false;
   flipSinceScrub := false;
   for l: Line do
     snoopRetry[l] := false;
@@ -2074,9 +2124,9 @@ ruleset a: AbortIn do
     Clock(ev, a);
   end;
 
-  ruleset l: Line; unique: boolean; position: Position do
+  ruleset l: Line; unique: boolean; position: Position; hold: boolean do
     rule "snoop"
-      a = 2 & (!k1.valid | (k1.snoop & k1.line != l & unique)) & Scope != 0 & CtlFree() &
+      a = 2 & (!k1.valid | (k1.snoop & k1.line != l & unique)) & Scope != 0 & CtlGrant(hold) &
       ((Older = 1 & position >= Nearest) | (Older = 0 & position = 0)) &
       (exists t: Thread do tx[t] = Active end) &
       (Present(l) | miss[l].valid | exists t: Thread do signature[t][l] end)
@@ -2089,6 +2139,7 @@ ruleset a: AbortIn do
       ev.line := l;
       ev.unique := unique;
       ev.position := position;
+      ev.hold := hold;
       Clock(ev, a);
     end;
   end;
@@ -2114,9 +2165,9 @@ ruleset a: AbortIn do
     end;
   end;
 
-  ruleset t: Thread; l: Line do
+  ruleset t: Thread; l: Line; hold: boolean do
     rule "ownership lookup"
-      a = 2 & tx[t] = Active & !owned[t][l] & !Held(t, l) & !k1.valid & CtlFree() &
+      a = 2 & tx[t] = Active & !owned[t][l] & !Held(t, l) & !k1.valid & CtlGrant(hold) &
       (Scope != 1 | t = 1) & !Overflows(t, l)
     ==>
     var
@@ -2127,13 +2178,14 @@ ruleset a: AbortIn do
       ev.thread := t;
       ev.line := l;
       ev.partial := false;
+      ev.hold := hold;
       Clock(ev, a);
     end;
   end;
 
-  ruleset t: Thread; l: Line; partial: boolean do
+  ruleset t: Thread; l: Line; partial: boolean; hold: boolean do
     rule "store drain"
-      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid & RowFree() & CtlFree() &
+      a = 2 & (tx[t] = Idle | owned[t][l]) & !k1.valid & RowFree() & CtlGrant(hold) &
       ((tx[t] = Idle & Interrupts = 1) | !partial) &
       (tx[t] != Idle | Scope = 2 | (Scope = 0 & t = 1))
     ==>
@@ -2145,15 +2197,17 @@ ruleset a: AbortIn do
       ev.thread := t;
       ev.line := l;
       ev.partial := partial;
+      ev.hold := hold;
       Clock(ev, a);
     end;
   end;
 
   -- A load accepted beside the other thread's ownership lookup or plain store
   -- of the same line meets it with C2 in the cycle of K2.
-  ruleset t: Thread; l: Line; own: boolean; partial: boolean do
+  ruleset t: Thread; l: Line; own: boolean; partial: boolean; hold: boolean do
     rule "load and store"
-      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) & CtlFree() &
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) &
+      CtlGrant(hold) &
       (Interrupts = 1 | !partial) & RowFree() &
       (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
                !Held(Other(t), l) & !Overflows(Other(t), l))) &
@@ -2169,6 +2223,7 @@ ruleset a: AbortIn do
       ev.line := l;
       ev.own := own;
       ev.partial := partial;
+      ev.hold := hold;
       Clock(ev, a);
     end;
   end;
@@ -2261,6 +2316,16 @@ ruleset k: Copy; e: RowError; matches: boolean do
     copies[k].err := e;
     flipSinceScrub := true;
   end;
+end;
+
+-- Retires of other ways fill the retired-way table, which is never emptied,
+-- so a retire of the way can find no room. Only the retire operation makes
+-- entries, so the table changes only while none is in flight.
+rule "table filled"
+  Tags = 2 & !tableFull & tagEntry.valid & tagEntry.retire & !(tg.valid & tg.retire)
+==>
+begin
+  tableFull := true;
 end;
 
 -- properties
@@ -2548,6 +2613,15 @@ cover "retire waits for a committed drain"
 
 cover "retire demoted by a lost control copy"
   Tags < 2 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
+
+cover "retire demoted on a full table"
+  Tags < 2 | (TagIn(RetireC2) & !tg.room);
+
+cover "retire met by an install"
+  Tags < 2 | (tg.valid & tg.retire & tagEntry.stale);
+
+cover "tag pass held off by a reservation"
+  Tags < 2 | (tagWaited & TagReady());
 
 cover "fill after the retire"
   Tags < 2 | (retired & exists l: Line do miss[l].valid end);
