@@ -1250,7 +1250,7 @@ uncorrectable word. A load of another chunk meets no error and is not kept
 off the scrub's macro.
 
 The scrub queue has one entry, because every report of the row merges, with
-the flags lost, busy, held and stale of ``ewh_scrub_queue``. The scrub uses
+the flags lost, busy and stale of ``ewh_scrub_queue``. The scrub uses
 the stages of the control port.
 
 =========  ====================================================================
@@ -1273,9 +1273,8 @@ C3         the row written back corrected, an uncorrectable word poisoned,
            or keeps the entry
 =========  ====================================================================
 
-No pass holds its entry on an R bit any more, so the held flag of the queue
-is never set in this run. An install
-drops the entry when it is not busy and marks it stale when it is, and a
+No pass holds its entry on an R bit. A clean line with a known lost word
+is dropped at once, and its R holders abort. An install drops the entry when it is not busy and marks it stale when it is, and a
 stale entry is dropped at the end of its pass. The slots of the control
 port are kept as follows: no install comes in the scrub's C2 or C3, no load
 of the row or drain write is accepted in the cycle after the grant, and no
@@ -1288,7 +1287,7 @@ Rules taken
 ~~~~~~~~~~~
 
 The run follows the microarchitecture's cycle rules for the queue and the
-scrub, with these readings and one change.
+scrub, with these readings.
 
 1. The C2 decision reads the flops at the start of its cycle. A thread at
    its commit point or in its abort cycle still counts as active there,
@@ -1296,17 +1295,14 @@ scrub, with these readings and one change.
 2. The invalidation is a C2 state update, so a load in C2 whose line it
    invalidates is replayed whatever its chunk, as for any control-port
    update of the way it hits.
-3. A hold decided in C2 does not hold the entry when a commit or an abort
-   takes effect in that same cycle. The entry stays queued with lost set, and
-   its next pass decides again. The block follows this rule since Case
-   PIPE-10, before which a release went only to entries already held.
+3. A thread whose COMMIT takes effect in the C2 cycle counts as committed
+   and is not aborted by the drop. The block drops such an abort request
+   in C3 by its epoch, and the model asserts that no decision aborts a
+   thread at its commit point.
 
 The scrub has no path to the conflict check, the refusal tracker or the MSHR
-file, so it makes no request. Aborts of cause error come only from the load
-that reads a lost word, as in the block. The architecture's rule that every
-active transaction with R or W on a line with a lost word aborts is not
-built, and the run does not follow it (specification, chapter Interface,
-section Data errors).
+file, so it makes no request. Aborts of cause error come from the load that
+reads a lost word and from the drop of a clean line.
 
 Left out
 ~~~~~~~~
@@ -1324,8 +1320,15 @@ Left out
 * Plain loads, loads and transactions of thread 1, older wins and kept
   lines. With transactions of thread 1 the run was stopped after 2,030,000
   states and 600 seconds with its queue still draining (three verifier
-  threads, load average 14 to 37). A plain load's ``LoadReplay`` on a clean
-  line is what the held check below protects.
+  threads, load average 14 to 37).
+* The aborts of the other holders of a line whose lost word an operation
+  uses (specification, chapter Interface, section Data errors). In this run
+  only thread 0 is transactional, so a load of a lost word aborts every
+  holder. The WriteClean copy of a transactional ownership lookup does not
+  look at the row, so the abort of its own thread when the row holds a lost
+  word is not followed. A read-merge-write of thread 1 meets no R or W bit
+  of thread 0, which its conflict check or the replay of a load beside it
+  keeps off the line.
 * A second row, and a store write to another chunk of the line in the
   scrub's C3 cycle, which the slots allow and the model's one row cannot
   tell apart from the scrub's own.
@@ -1356,9 +1359,6 @@ R and W untouched                 assertion   The scrub's stages change no W bit
 aborts of a drop                  assertion   The scrub aborts only threads with R on a
                                               clean line that it drops, active and not at
                                               their commit point.
-held scrub waits for an R bit     invariant   A held entry's line is valid with an R bit on
-                                              it. No pass holds its entry any more, so this
-                                              holds trivially.
 checks of ``pipe-local``          as above    Read set kept (also for a load in C2 beside
                                               the invalidation), owned entries pinned, write
                                               set owned here only and the others.
@@ -1367,11 +1367,11 @@ scenarios                         cover       Each is reached: an install in a s
                                               its C3 cycle, a store write just before its
                                               read, a load of another chunk in the C2 cycle
                                               of an invalidation, an abort in its C2 or C3
-                                              cycle, a clean line invalidated, a held
-                                              scrub, a second pass, a lost word of a dirty
-                                              line poisoned, a write set left, and a load
-                                              that misses on a line that a scrub
-                                              invalidated.
+                                              cycle, a clean line invalidated, one
+                                              dropped under an active R holder, a second
+                                              pass, a lost word of a dirty line poisoned,
+                                              a write set left, and a load that misses on
+                                              a line that a scrub invalidated.
 ================================  ==========  ==============================================
 
 Planted faults
@@ -1382,44 +1382,14 @@ scrub removed (the line ``interlock := installNow;`` made ``false`` in the
 copy). In the trace found, a load reports a lost word of line A, the scrub
 is granted, line B is installed into the way in the scrub's C1 cycle, and
 the scrub's C2 would invalidate B on A's lost flag. The run stops at
-the check "error found before an install". The other faults were run on
-copies that are not kept.
+the check "error found before an install".
 
-=====================================  ====================================  ==========
-Fault                                  Check that fires                      States
-=====================================  ====================================  ==========
-no cancel of a granted scrub by an     error found before an install         70,901
-install (``pipe-scrub-fault``)
-a hold decided in C2 beside a commit   held scrub waits for an R bit         336,524
-or abort holds the entry (the former   (Case PIPE-10)
-rule of the block)
-=====================================  ====================================  ==========
-
-Counterexamples
-~~~~~~~~~~~~~~~
-
-Case PIPE-10, a scrub held after the R bit has gone. Found against the
-microarchitecture's rule, with the hold of the block planted in a copy of
-``pipe-scrub``. The model's trace uses a transactional load of another
-chunk and an interrupt, and a plain load shows the effect.
-
-* Initial state: line A clean in the cache (E, no W bit). Thread 0 is in a
-  transaction and has loaded word 2 of A, so it holds R0 on A.
-* A double-bit flip is made in word 0 of A. Thread 1's plain load of word 0
-  is answered ``LoadReplay`` and queues the row's scrub with lost set.
-* Cycle t: the scrub is granted. Cycle t+2: the scrub's C2 reads R0 and
-  decides to hold, and thread 0's abort (an interrupt, or its COMMIT) takes
-  effect in the same cycle and clears R0.
-* Cycle t+3: the outcome marks the entry held. The release of cycle t+2
-  found no held entry, and no other commit or abort follows.
-* Block outcome: the entry stays held, A is never invalidated, and thread
-  1's load of word 0 is answered ``LoadReplay`` at every retry.
-* Expected: the entry is not held, its next pass invalidates A, and the
-  replayed load misses and returns the home node's data within the bound
-  of section Data errors.
-* Fix: the scrub queue registers the release, and a hold outcome that
-  arrives in the cycle after a release leaves the entry queued with lost
-  set. The scrub-queue unit testbench expects that outcome.
+Case PIPE-10, a scrub held after its R bit had gone, belonged to the hold
+of a clean line under an R bit, which the block no longer has. The drop
+that replaced it aborts the R holders in its own decision cycle, so a
+commit or abort in that cycle needs no release. With the hold removed
+from the model ``pipe-scrub`` explores the same number of states, because
+no pass had set the held flag.
 
 Tag scrub and retire runs
 -------------------------
@@ -1496,16 +1466,18 @@ of a pass on the control port. An install drops an entry that is not busy.
 
 In ``pipe-retire`` the queue remembers a completed tag scrub of the way,
 whatever the pass found, and a report that makes a new entry after that is
-queued as a retire. The retire decides in C2, in this order:
+taken into the kept entry as a retire. The retire registers the table's
+answer in C1 and decides in C2, in this order:
 
 ===============================================  ==========================
 State of the way in C2                           Retire
 ===============================================  ==========================
+no room in the table                             demoted
+M with no W bit of an active transaction and     demoted
+an uncorrectable control copy
 W bit of a draining thread or of one at its      again, after the drain
 commit point                                     ends
 invalid                                          retired
-M with no W bit of an active transaction and     demoted to a tag scrub
-an uncorrectable control copy
 otherwise                                        written back when in M with
                                                  no W bit of an active
                                                  transaction, invalidated
@@ -1519,6 +1491,19 @@ cycle after C2 the way is in the retired-way table, and every later fill
 installs into another way of the set, which the model does not follow. A
 transactional load's R bit there is kept as a signature bit.
 
+A demoted entry becomes a tag scrub of the way, which reads load port 0's
+copy when the control copy is uncorrectable and writes the tag to all three
+copies. The table's answer, registered in the retire's C1, can be that it
+has no room, because other ways fill it or the way is the last of its set.
+The answer is chosen for each retire, so a later retire can find room that
+the block's table would not give back, which adds behaviour and leaves none
+out. An install that meets the entry
+while its retire is in flight marks it stale, and the pass then frees it
+whatever its outcome. Another agent can hold a reservation in the first
+cycle in which the entry is presented, so the read grant or the retire's
+grant waits one cycle and an ownership lookup or a drain write takes the
+control port in its place.
+
 Rules taken
 ~~~~~~~~~~~
 
@@ -1528,27 +1513,31 @@ Rules taken
    merges its report into the busy entry, and a lookup in C1 in the write
    cycle registers the new codeword, as in the block.
 2. A cancelled scrub runs its remaining stages and writes nothing.
-3. A merged report does not turn the entry into a retire. Only a report
-   that makes a new entry after a completed tag scrub does.
-4. The retire's rules in the table above go beyond the specification in
-   two places. The specification's rule that a line in M is written back
-   would, for a line with the W bit of an active transaction, send its
-   speculative data to the home node, so the model writes back only a line
-   with no such bit. The specification gives no rule for a W bit of a
-   draining thread, and the model's retire waits for the drain, because
-   the committed stores still to drain need the line.
+3. A recurring report merged into a waiting tag scrub turns it into a
+   retire, except when a retire was demoted to that scrub, which stays a
+   tag scrub until its pass. The design turns the demoted entry as well,
+   and its loop is Case PIPE-11. A waiting tag scrub of a remembered way is
+   always a demoted one in the model, so no entry is turned there.
+4. A retire that meets the W bit of a draining thread is presented again
+   only after the drain has ended. The block presents it at once and finds
+   the same W bit until then. The way cannot change in that time other
+   than by the drain's own writes, because a fill never evicts a way with a
+   W bit and a snoop of the line is answered SnpRetry.
 
 Left out
 ~~~~~~~~
 
-* The loss of all three copies (FATAL), tag injection, the reservation after
-  ``ReserveWait`` cycles, and the tag entry's full case. A tag pass is never
-  held off by another agent.
+* The loss of all three copies (FATAL), tag injection and the tag entry's
+  full case. A tag pass is held off by another agent only in
+  ``pipe-retire``, for one cycle of each presentation of the entry
+  (``ReserveWait`` of 1), and the write pass is never held off.
 * The data scrub beside the tag scrub, and retires that a recurring data
   error starts. The history of completed scrubs is the one way's, and it is
   never pushed out by other scrubs.
-* The table's full and last-way cases and the write-back buffer's room. A
-  retire always finds room.
+* A retire of a way already in the table, which never arises with one way
+  followed, RETIRE_FULL, and the write-back buffer's room. A retire always finds
+  room in the buffer, so the queue's data scrubs past a waiting retire are
+  not followed.
 * Interrupts and partial chunks in the local runs, and transactions of
   thread 1 there. Without partial chunks the retire's wait for the second
   slot of a read-merge-write never arises. With interrupts
@@ -1593,7 +1582,8 @@ tag entry not done within the bound     assertion   The entry is freed within 11
                                                     its report in ``pipe-tagscrub`` and 12
                                                     in ``pipe-retire``, leaving out the
                                                     cycles in which a retire waits for a
-                                                    committed drain.
+                                                    committed drain and those in which a
+                                                    pass is held off.
 tag entries end                         liveness    Every tag entry can end.
 loads retried on a tag error complete   liveness    A thread whose load was replayed on a
                                                     tag error can complete a load.
@@ -1617,15 +1607,18 @@ scenarios                               cover       Each is reached: a load repl
                                                     ``pipe-retire`` a retire of a dirty
                                                     line, of a W line, one that aborts, one
                                                     that waits for a drain, one demoted,
-                                                    one beside an install in its C1, and a
-                                                    fill after a retire.
+                                                    one demoted with no room in the table,
+                                                    one beside an install in its C1, one
+                                                    met by an install, a pass held off,
+                                                    and a fill after a retire.
 ======================================  ==========  ========================================
 
 The bounds follow from the stages. A report in cycle r is granted in r+1,
 and the write comes in r+6, or 3 cycles later for each load-port copy read,
 so the entry is freed by r+12. A retire demoted in its C3 at r+4 is granted
 again as a scrub in r+5 with one load-port copy to read, and writes by r+13.
-The liveness properties hold when the loads, snoops and fills are sent
+A cycle in which a pass is held off adds one to each of these and is not
+counted. The liveness properties hold when the loads, snoops and fills are sent
 again, which the model leaves to its inputs. A count of the replays of one
 load is not bounded in ``pipe-tagscrub``, because the flip rule can put a new
 error into the way after every scrub, so the bound is checked on the entry
@@ -1657,11 +1650,52 @@ every line in M written back by a        speculative data written back by a     
 retire, in ``pipe-retire``               retire
 no wait for a committed drain, in        owned entries pinned                    301,951
 ``pipe-retire``
+a demoted entry turned back into a       tag entry not done within the bound     1,460,544
+retire by a recurring report
+(``Turn`` 1), in ``pipe-retire``
 =======================================  ======================================  ==========
 
 In the second, a retire is granted for line B and line A is installed into
 the way in the retire's C1 cycle. The retire's C2 would flush A under B's
 tag, so the block's C1 bypass of the control copy is what keeps a retire
-off a line installed under it. The last two take the specification's
-retire rules as written, and are the reason for the model's reading of
-them (Rules taken, item 4).
+off a line installed under it. The third and fourth faults, run on an
+earlier form of ``pipe-retire``, show why a line with the W bit of an
+active transaction is not written back and why a retire waits for a
+committed drain, which the specification now states. The last is the
+design's rule for a recurring report as written (Case PIPE-11).
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Case PIPE-11, a demoted retire turned back into a retire. Found against the
+design of the retire through the kept entry (specification, chapter
+Interface, section Way retirement, and chapter Microarchitecture, sections
+Tag scrub and Way retirement), with ``Turn`` set to 1 in a copy of
+``pipe-retire``.
+
+* Initial state: line B in the way. A single-bit error in load port 0's
+  copy is scrubbed, and the completed tag scrub is in the history. Thread
+  1's plain store makes B M, so a retire must write it back.
+* The control copy takes a double-bit error. A fill of line A meets it, is
+  held, and its report is taken into the kept entry as a retire.
+* Cycle t: the retire is granted. In t+2 (C2) it finds B in M with an
+  uncorrectable control copy and is demoted, and in t+3 the kept entry
+  becomes a tag scrub of the way. Thread 0's ownership lookup of B is
+  granted in t+3.
+* Cycle t+4: another agent holds a reservation, so the tag scrub waits.
+  The ownership lookup finds the tag error in its C2, and its report,
+  which recurs on a way in the history, turns the waiting tag scrub back
+  into a retire.
+* The retire is granted in t+5, reads the uncorrectable control copy again
+  and is demoted in t+7. The run stops at the bound of the tag entry,
+  during the tag scrub that follows.
+* Block outcome: each pass needs only one cycle of reservation and one
+  report of the way, and the drain's retried lookup and the held fill give
+  a report in every such window. The tag scrub that would rewrite the
+  control copy can be put off without bound, and the lookups of the set
+  replay meanwhile. A retire demoted on a full table loops in the same way.
+* Expected: the demoted entry stays a tag scrub until its pass has written
+  the tag to all three copies, and the next recurrence retires the way.
+  In the design the turn of a waiting tag scrub is reached only by a
+  demoted entry, because a new report of a way in the history is already
+  taken as a retire.

@@ -257,14 +257,13 @@ var
 
   -- tag copies of the way, the queue's tag entry, one tag operation in
   -- flight, the completed tag scrub that the queue remembers, the
-  -- retired-way table's entry of the way, the table full of other ways, and
-  -- a tag pass held off for one cycle by another agent's reservation
+  -- retired-way table's entry of the way, and a tag pass held off for one
+  -- cycle by another agent's reservation
   copies: array[Copy] of TagCopy;
   tagEntry: TagEntry;
   tg: TagOp;
   remembered: boolean;
   retired: boolean;
-  tableFull: boolean;
   tagWaited: boolean;
 
   -- ghosts
@@ -1686,7 +1685,7 @@ begin
         switch tg.stage
         case ReadC2, RetireC2:
           if tg.stage = RetireC2 then
-            tg.room := !tableFull;
+            tg.room := true;
           end;
           tg.err := installNow ? Good : copiesBefore[2].err;
           undefine tg.line;
@@ -2057,7 +2056,6 @@ begin
   ClearTagOp(tg);
   remembered := false;
   retired := false;
-  tableFull := false;
   tagWaited := false;
   flipSinceScrub := false;
   for l: Line do
@@ -2318,14 +2316,15 @@ ruleset k: Copy; e: RowError; matches: boolean do
   end;
 end;
 
--- Retires of other ways fill the retired-way table, which is never emptied,
--- so a retire of the way can find no room. Only the retire operation makes
--- entries, so the table changes only while none is in flight.
-rule "table filled"
-  Tags = 2 & !tableFull & tagEntry.valid & tagEntry.retire & !(tg.valid & tg.retire)
+-- The table's answer registered in a retire's C1 can be that it has no
+-- room, because other ways fill it or the way is the last of its set. The
+-- answer is chosen for each retire, which also lets a later retire find
+-- room that the block's table would not give back.
+rule "table without room"
+  Tags = 2 & TagIn(RetireC2) & tg.room
 ==>
 begin
-  tableFull := true;
+  tg.room := false;
 end;
 
 -- properties
@@ -2614,7 +2613,7 @@ cover "retire waits for a committed drain"
 cover "retire demoted by a lost control copy"
   Tags < 2 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
 
-cover "retire demoted on a full table"
+cover "retire demoted with no room in the table"
   Tags < 2 | (TagIn(RetireC2) & !tg.room);
 
 cover "retire met by an install"
