@@ -73,17 +73,19 @@ Target                    Model           Checks
 ``pipe-tagscrub-fault``   ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
                                           cancel of a tag scrub, which must stop at
                                           the DR-38 check
-``pipe-retire``           ``ewh_pipe.m``  a recurring tag error retires the way: no
-                                          flush under a wrong tag, no committed or
-                                          speculative data lost or written back,
-                                          holders aborted, the retired way never
-                                          holds a line again, and the checks of
+``pipe-retire``           ``ewh_pipe.m``  a recurring tag error retires the way
+                                          through the kept entry: no flush under a
+                                          wrong tag, no committed or speculative
+                                          data lost or written back, holders
+                                          aborted, a demoted retire scrubbed within
+                                          the bound, the retired way never holds a
+                                          line again, and the checks of
                                           ``pipe-tagscrub``
 ========================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
-verifier threads in ``THREADS`` (3 by default, 0 uses every core). Each model
+verifier threads in ``THREADS`` (2 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
 model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub`` and
 ``Tags`` in the pipeline model), and the Makefile sets them in a copy placed
@@ -1650,7 +1652,7 @@ every line in M written back by a        speculative data written back by a     
 retire, in ``pipe-retire``               retire
 no wait for a committed drain, in        owned entries pinned                    301,951
 ``pipe-retire``
-a demoted entry turned back into a       tag entry not done within the bound     1,460,544
+a demoted entry turned back into a       tag entry not done within the bound     1,182,276
 retire by a recurring report
 (``Turn`` 1), in ``pipe-retire``
 =======================================  ======================================  ==========
@@ -1679,11 +1681,11 @@ Tag scrub and Way retirement), with ``Turn`` set to 1 in a copy of
 * The control copy takes a double-bit error. A fill of line A meets it, is
   held, and its report is taken into the kept entry as a retire.
 * Cycle t: the retire is granted. In t+2 (C2) it finds B in M with an
-  uncorrectable control copy and is demoted, and in t+3 the kept entry
-  becomes a tag scrub of the way. Thread 0's ownership lookup of B is
-  granted in t+3.
+  uncorrectable control copy and is demoted, and in t+3 (C3) the kept
+  entry becomes a tag scrub of the way. Thread 0's ownership lookup of B is
+  granted in t+2.
 * Cycle t+4: another agent holds a reservation, so the tag scrub waits.
-  The ownership lookup finds the tag error in its C2, and its report,
+  The ownership lookup finds the tag error in its K2, and its report,
   which recurs on a way in the history, turns the waiting tag scrub back
   into a retire.
 * The retire is granted in t+5, reads the uncorrectable control copy again
