@@ -1439,7 +1439,8 @@ Every such lookup reports the way to the queue's tag entry in its C2 cycle,
 and a report of a way that the entry holds is merged. The tag scrub and the
 retire operation use the stages below. The control port grants a tag pass
 in the first cycle in which the entry is presented, ahead of every other
-agent, and takes no other control-port operation in that cycle.
+agent, and takes no other control-port operation in that cycle, except in
+``pipe-retire`` when another agent holds a reservation (see below).
 
 ==============  ============================================================
 Stage           Action in the model
