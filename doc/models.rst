@@ -96,71 +96,62 @@ and the target passes only if the run stops at the named error.
 Results
 -------
 
-The figures below are from ``make model`` (three verifier threads, limit
-300 seconds), run beside other jobs on the 8-core build machine at a
-one-minute load average of 7 to 37. The time is wall-clock time, and for
+The figures below are from ``make model`` (two verifier threads, limit
+300 seconds), run beside other jobs on the 6-core build machine at a
+one-minute load average of 1 to 15. The time is wall-clock time, and for
 the runs with kept lines it includes the liveness check.
 
 ========================  ==============================================  ==========  ===========  ======  ======
 Run                       Configuration                                   States      Rules fired  Time    Result
 ========================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      22 s    passed
-``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    78 s    passed
+``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      12 s    passed
+``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    62 s    passed
                           progress bound 6
-``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    89 s    passed
+``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    101 s   passed
                           load pipe, tracker of one entry, no snoops,
                           loads of thread 0, plain stores of thread 1,
                           registered aborts, load beside a store,
                           ownership miss from K3, no kept lines
-``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    98 s    passed
+``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    114 s   passed
                           of thread 0 and stores of thread 1, late
                           tracker take, back-to-back snoops
-``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    62 s    passed
+``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    57 s    passed
                           kept lines
 ``pipe-kept-remote``      as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
                           kept lines
-``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
+``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    122 s   passed
                           interrupts other than the capacity abort, no
                           partial chunks
-``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   82 s    passed
+``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   190 s   passed
                           with one row's bit flips and the data scrub,
                           transactions of thread 0 only
-``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         70,901      492,770      3 s     fault
+``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         118,746     863,774      8 s     fault
                           cancel                                                                           found
-``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    69 s    passed
+``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    122 s   passed
                           interrupts, with flips in the three tag
                           copies and the tag scrub
-``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    115 s   passed
+``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    151 s   passed
                           with single-bit flips in the control copy
                           and the tag scrub
-``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      107,026     453,063      2 s     fault
+``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      179,038     888,059      9 s     fault
                           cancel                                                                           found
-``pipe-retire``           as ``pipe-tagscrub`` with the retire            620,683     4,022,243    59 s    passed
-                          operation and one copy in error at a time
+``pipe-retire``           as ``pipe-tagscrub`` with the retire            996,916     6,230,013    127 s   passed
+                          operation, one copy in error at a time, the
+                          table's answer and a tag pass held off one
+                          cycle
 ========================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
-met, ``pipe-scrub-fault`` stops at its planted fault, and ``make model``
-exits with status 0 after about 1,090 seconds, compilation included. The
-earlier figures of the same runs, at a load average of 5 to 13, were 10 s,
-44 s, 69 s, 89 s, 54 s, 11 s and 89 s in the order of the table, with the
-same state counts. Before
-decision 23 the same runs took at most 111 s at a load average of 8 to 20.
-At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
-took 127 s. The message model's runs include the rule
-that a request keeps the transactional flag of its allocation.
-
-The four tag runs were added later, and their figures come from one ``make
--C model pipe`` at a load average of 6 to 12. In it the earlier pipeline
-runs gave the same state counts in 48 s, 54 s, 31 s, 8 s, 93 s and 86 s, and
-``pipe-scrub-fault`` stopped after 102,218 states, because the count at
-which a run stops depends on the timing of the verifier threads. The
-message model was not run again, because its source is unchanged. After the drop of a clean line began to abort its R holders, ``make -C
-model pipe`` ran again on the merged model at a load average of about 10,
-and every pipeline run passed with the state counts of the table. The
-``pipe-scrub`` and ``pipe-scrub-fault`` figures come from that run, whose
-other runs took 50 s, 42 s, 36 s, 10 s, 71 s, 67 s, 106 s, 4 s and 136 s in
-the order of the table.
+met, the two fault runs stop at their planted faults, and ``make model``
+exits with status 0 after 1,539 seconds, compilation included. The state
+counts of the runs other than ``pipe-retire`` are those of the earlier
+figures, taken with three threads at a load average of 5 to 37, and the
+fault runs stop at a count that depends on the timing of the verifier
+threads. ``pipe-scrub`` keeps its count after the removal of the scrub's
+hold. ``pipe-retire`` grew from 620,683 states with the retire through the
+kept entry, the table's answer and the held tag pass. With two threads
+beside another two-thread run at a load average of 12 to 16 it took
+197 seconds, and ``pipe-scrub`` took 267 seconds.
 
 Message model
 -------------
