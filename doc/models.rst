@@ -73,17 +73,19 @@ Target                    Model           Checks
 ``pipe-tagscrub-fault``   ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
                                           cancel of a tag scrub, which must stop at
                                           the DR-38 check
-``pipe-retire``           ``ewh_pipe.m``  a recurring tag error retires the way: no
-                                          flush under a wrong tag, no committed or
-                                          speculative data lost or written back,
-                                          holders aborted, the retired way never
-                                          holds a line again, and the checks of
+``pipe-retire``           ``ewh_pipe.m``  a recurring tag error retires the way
+                                          through the kept entry: no flush under a
+                                          wrong tag, no committed or speculative
+                                          data lost or written back, holders
+                                          aborted, a demoted retire scrubbed within
+                                          the bound, the retired way never holds a
+                                          line again, and the checks of
                                           ``pipe-tagscrub``
 ========================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
-verifier threads in ``THREADS`` (3 by default, 0 uses every core). Each model
+verifier threads in ``THREADS`` (2 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
 model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub`` and
 ``Tags`` in the pipeline model), and the Makefile sets them in a copy placed
@@ -94,71 +96,62 @@ and the target passes only if the run stops at the named error.
 Results
 -------
 
-The figures below are from ``make model`` (three verifier threads, limit
-300 seconds), run beside other jobs on the 8-core build machine at a
-one-minute load average of 7 to 37. The time is wall-clock time, and for
+The figures below are from ``make model`` (two verifier threads, limit
+300 seconds), run beside other jobs on the 6-core build machine at a
+one-minute load average of 1 to 15. The time is wall-clock time, and for
 the runs with kept lines it includes the liveness check.
 
 ========================  ==============================================  ==========  ===========  ======  ======
 Run                       Configuration                                   States      Rules fired  Time    Result
 ========================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      22 s    passed
-``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    78 s    passed
+``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      12 s    passed
+``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    62 s    passed
                           progress bound 6
-``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    89 s    passed
+``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    101 s   passed
                           load pipe, tracker of one entry, no snoops,
                           loads of thread 0, plain stores of thread 1,
                           registered aborts, load beside a store,
                           ownership miss from K3, no kept lines
-``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    98 s    passed
+``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    114 s   passed
                           of thread 0 and stores of thread 1, late
                           tracker take, back-to-back snoops
-``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    62 s    passed
+``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    57 s    passed
                           kept lines
 ``pipe-kept-remote``      as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
                           kept lines
-``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    138 s   passed
+``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    122 s   passed
                           interrupts other than the capacity abort, no
                           partial chunks
-``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   82 s    passed
+``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   190 s   passed
                           with one row's bit flips and the data scrub,
                           transactions of thread 0 only
-``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         70,901      492,770      3 s     fault
+``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         118,746     863,774      8 s     fault
                           cancel                                                                           found
-``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    69 s    passed
+``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    122 s   passed
                           interrupts, with flips in the three tag
                           copies and the tag scrub
-``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    115 s   passed
+``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    151 s   passed
                           with single-bit flips in the control copy
                           and the tag scrub
-``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      107,026     453,063      2 s     fault
+``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      179,038     888,059      9 s     fault
                           cancel                                                                           found
-``pipe-retire``           as ``pipe-tagscrub`` with the retire            620,683     4,022,243    59 s    passed
-                          operation and one copy in error at a time
+``pipe-retire``           as ``pipe-tagscrub`` with the retire            996,916     6,230,013    127 s   passed
+                          operation, one copy in error at a time, the
+                          table's answer and a tag pass held off one
+                          cycle
 ========================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
-met, ``pipe-scrub-fault`` stops at its planted fault, and ``make model``
-exits with status 0 after about 1,090 seconds, compilation included. The
-earlier figures of the same runs, at a load average of 5 to 13, were 10 s,
-44 s, 69 s, 89 s, 54 s, 11 s and 89 s in the order of the table, with the
-same state counts. Before
-decision 23 the same runs took at most 111 s at a load average of 8 to 20.
-At 28 to 35 ``pipe-local`` took 180 s, and at 18 to 22 ``pipe-kept-older``
-took 127 s. The message model's runs include the rule
-that a request keeps the transactional flag of its allocation.
-
-The four tag runs were added later, and their figures come from one ``make
--C model pipe`` at a load average of 6 to 12. In it the earlier pipeline
-runs gave the same state counts in 48 s, 54 s, 31 s, 8 s, 93 s and 86 s, and
-``pipe-scrub-fault`` stopped after 102,218 states, because the count at
-which a run stops depends on the timing of the verifier threads. The
-message model was not run again, because its source is unchanged. After the drop of a clean line began to abort its R holders, ``make -C
-model pipe`` ran again on the merged model at a load average of about 10,
-and every pipeline run passed with the state counts of the table. The
-``pipe-scrub`` and ``pipe-scrub-fault`` figures come from that run, whose
-other runs took 50 s, 42 s, 36 s, 10 s, 71 s, 67 s, 106 s, 4 s and 136 s in
-the order of the table.
+met, the two fault runs stop at their planted faults, and ``make model``
+exits with status 0 after 1,539 seconds, compilation included. The state
+counts of the runs other than ``pipe-retire`` are those of the earlier
+figures, taken with three threads at a load average of 5 to 37, and the
+fault runs stop at a count that depends on the timing of the verifier
+threads. ``pipe-scrub`` keeps its count after the removal of the scrub's
+hold. ``pipe-retire`` grew from 620,683 states with the retire through the
+kept entry, the table's answer and the held tag pass. With two threads
+beside another two-thread run at a load average of 12 to 16 it took
+197 seconds, and ``pipe-scrub`` took 267 seconds.
 
 Message model
 -------------
@@ -1250,7 +1243,7 @@ uncorrectable word. A load of another chunk meets no error and is not kept
 off the scrub's macro.
 
 The scrub queue has one entry, because every report of the row merges, with
-the flags lost, busy, held and stale of ``ewh_scrub_queue``. The scrub uses
+the flags lost, busy and stale of ``ewh_scrub_queue``. The scrub uses
 the stages of the control port.
 
 =========  ====================================================================
@@ -1273,9 +1266,8 @@ C3         the row written back corrected, an uncorrectable word poisoned,
            or keeps the entry
 =========  ====================================================================
 
-No pass holds its entry on an R bit any more, so the held flag of the queue
-is never set in this run. An install
-drops the entry when it is not busy and marks it stale when it is, and a
+No pass holds its entry on an R bit. A clean line with a known lost word
+is dropped at once, and its R holders abort. An install drops the entry when it is not busy and marks it stale when it is, and a
 stale entry is dropped at the end of its pass. The slots of the control
 port are kept as follows: no install comes in the scrub's C2 or C3, no load
 of the row or drain write is accepted in the cycle after the grant, and no
@@ -1288,7 +1280,7 @@ Rules taken
 ~~~~~~~~~~~
 
 The run follows the microarchitecture's cycle rules for the queue and the
-scrub, with these readings and one change.
+scrub, with these readings.
 
 1. The C2 decision reads the flops at the start of its cycle. A thread at
    its commit point or in its abort cycle still counts as active there,
@@ -1296,17 +1288,14 @@ scrub, with these readings and one change.
 2. The invalidation is a C2 state update, so a load in C2 whose line it
    invalidates is replayed whatever its chunk, as for any control-port
    update of the way it hits.
-3. A hold decided in C2 does not hold the entry when a commit or an abort
-   takes effect in that same cycle. The entry stays queued with lost set, and
-   its next pass decides again. The block follows this rule since Case
-   PIPE-10, before which a release went only to entries already held.
+3. A thread whose COMMIT takes effect in the C2 cycle counts as committed
+   and is not aborted by the drop. The block drops such an abort request
+   in C3 by its epoch, and the model asserts that no decision aborts a
+   thread at its commit point.
 
 The scrub has no path to the conflict check, the refusal tracker or the MSHR
-file, so it makes no request. Aborts of cause error come only from the load
-that reads a lost word, as in the block. The architecture's rule that every
-active transaction with R or W on a line with a lost word aborts is not
-built, and the run does not follow it (specification, chapter Interface,
-section Data errors).
+file, so it makes no request. Aborts of cause error come from the load that
+reads a lost word and from the drop of a clean line.
 
 Left out
 ~~~~~~~~
@@ -1324,8 +1313,15 @@ Left out
 * Plain loads, loads and transactions of thread 1, older wins and kept
   lines. With transactions of thread 1 the run was stopped after 2,030,000
   states and 600 seconds with its queue still draining (three verifier
-  threads, load average 14 to 37). A plain load's ``LoadReplay`` on a clean
-  line is what the held check below protects.
+  threads, load average 14 to 37).
+* The aborts of the other holders of a line whose lost word an operation
+  uses (specification, chapter Interface, section Data errors). In this run
+  only thread 0 is transactional, so a load of a lost word aborts every
+  holder. The WriteClean copy of a transactional ownership lookup does not
+  look at the row, so the abort of its own thread when the row holds a lost
+  word is not followed. A read-merge-write of thread 1 meets no R or W bit
+  of thread 0, which its conflict check or the replay of a load beside it
+  keeps off the line.
 * A second row, and a store write to another chunk of the line in the
   scrub's C3 cycle, which the slots allow and the model's one row cannot
   tell apart from the scrub's own.
@@ -1356,9 +1352,6 @@ R and W untouched                 assertion   The scrub's stages change no W bit
 aborts of a drop                  assertion   The scrub aborts only threads with R on a
                                               clean line that it drops, active and not at
                                               their commit point.
-held scrub waits for an R bit     invariant   A held entry's line is valid with an R bit on
-                                              it. No pass holds its entry any more, so this
-                                              holds trivially.
 checks of ``pipe-local``          as above    Read set kept (also for a load in C2 beside
                                               the invalidation), owned entries pinned, write
                                               set owned here only and the others.
@@ -1367,11 +1360,11 @@ scenarios                         cover       Each is reached: an install in a s
                                               its C3 cycle, a store write just before its
                                               read, a load of another chunk in the C2 cycle
                                               of an invalidation, an abort in its C2 or C3
-                                              cycle, a clean line invalidated, a held
-                                              scrub, a second pass, a lost word of a dirty
-                                              line poisoned, a write set left, and a load
-                                              that misses on a line that a scrub
-                                              invalidated.
+                                              cycle, a clean line invalidated, one
+                                              dropped under an active R holder, a second
+                                              pass, a lost word of a dirty line poisoned,
+                                              a write set left, and a load that misses on
+                                              a line that a scrub invalidated.
 ================================  ==========  ==============================================
 
 Planted faults
@@ -1382,44 +1375,14 @@ scrub removed (the line ``interlock := installNow;`` made ``false`` in the
 copy). In the trace found, a load reports a lost word of line A, the scrub
 is granted, line B is installed into the way in the scrub's C1 cycle, and
 the scrub's C2 would invalidate B on A's lost flag. The run stops at
-the check "error found before an install". The other faults were run on
-copies that are not kept.
+the check "error found before an install".
 
-=====================================  ====================================  ==========
-Fault                                  Check that fires                      States
-=====================================  ====================================  ==========
-no cancel of a granted scrub by an     error found before an install         70,901
-install (``pipe-scrub-fault``)
-a hold decided in C2 beside a commit   held scrub waits for an R bit         336,524
-or abort holds the entry (the former   (Case PIPE-10)
-rule of the block)
-=====================================  ====================================  ==========
-
-Counterexamples
-~~~~~~~~~~~~~~~
-
-Case PIPE-10, a scrub held after the R bit has gone. Found against the
-microarchitecture's rule, with the hold of the block planted in a copy of
-``pipe-scrub``. The model's trace uses a transactional load of another
-chunk and an interrupt, and a plain load shows the effect.
-
-* Initial state: line A clean in the cache (E, no W bit). Thread 0 is in a
-  transaction and has loaded word 2 of A, so it holds R0 on A.
-* A double-bit flip is made in word 0 of A. Thread 1's plain load of word 0
-  is answered ``LoadReplay`` and queues the row's scrub with lost set.
-* Cycle t: the scrub is granted. Cycle t+2: the scrub's C2 reads R0 and
-  decides to hold, and thread 0's abort (an interrupt, or its COMMIT) takes
-  effect in the same cycle and clears R0.
-* Cycle t+3: the outcome marks the entry held. The release of cycle t+2
-  found no held entry, and no other commit or abort follows.
-* Block outcome: the entry stays held, A is never invalidated, and thread
-  1's load of word 0 is answered ``LoadReplay`` at every retry.
-* Expected: the entry is not held, its next pass invalidates A, and the
-  replayed load misses and returns the home node's data within the bound
-  of section Data errors.
-* Fix: the scrub queue registers the release, and a hold outcome that
-  arrives in the cycle after a release leaves the entry queued with lost
-  set. The scrub-queue unit testbench expects that outcome.
+Case PIPE-10, a scrub held after its R bit had gone, belonged to the hold
+of a clean line under an R bit, which the block no longer has. The drop
+that replaced it aborts the R holders in its own decision cycle, so a
+commit or abort in that cycle needs no release. With the hold removed
+from the model ``pipe-scrub`` explores the same number of states, because
+no pass had set the held flag.
 
 Tag scrub and retire runs
 -------------------------
@@ -1467,7 +1430,8 @@ Every such lookup reports the way to the queue's tag entry in its C2 cycle,
 and a report of a way that the entry holds is merged. The tag scrub and the
 retire operation use the stages below. The control port grants a tag pass
 in the first cycle in which the entry is presented, ahead of every other
-agent, and takes no other control-port operation in that cycle.
+agent, and takes no other control-port operation in that cycle, except in
+``pipe-retire`` when another agent holds a reservation (see below).
 
 ==============  ============================================================
 Stage           Action in the model
@@ -1496,16 +1460,18 @@ of a pass on the control port. An install drops an entry that is not busy.
 
 In ``pipe-retire`` the queue remembers a completed tag scrub of the way,
 whatever the pass found, and a report that makes a new entry after that is
-queued as a retire. The retire decides in C2, in this order:
+taken into the kept entry as a retire. The retire registers the table's
+answer in C1 and decides in C2, in this order:
 
 ===============================================  ==========================
 State of the way in C2                           Retire
 ===============================================  ==========================
+no room in the table                             demoted
+M with no W bit of an active transaction and     demoted
+an uncorrectable control copy
 W bit of a draining thread or of one at its      again, after the drain
 commit point                                     ends
 invalid                                          retired
-M with no W bit of an active transaction and     demoted to a tag scrub
-an uncorrectable control copy
 otherwise                                        written back when in M with
                                                  no W bit of an active
                                                  transaction, invalidated
@@ -1519,6 +1485,19 @@ cycle after C2 the way is in the retired-way table, and every later fill
 installs into another way of the set, which the model does not follow. A
 transactional load's R bit there is kept as a signature bit.
 
+A demoted entry becomes a tag scrub of the way, which reads load port 0's
+copy when the control copy is uncorrectable and writes the tag to all three
+copies. The table's answer, registered in the retire's C1, can be that it
+has no room, because other ways fill it or the way is the last of its set.
+The answer is chosen for each retire, so a later retire can find room that
+the block's table would not give back, which adds behaviour and leaves none
+out. An install that meets the entry
+while its retire is in flight marks it stale, and the pass then frees it
+whatever its outcome. Another agent can hold a reservation in the first
+cycle in which the entry is presented, so the read grant or the retire's
+grant waits one cycle and an ownership lookup or a drain write takes the
+control port in its place.
+
 Rules taken
 ~~~~~~~~~~~
 
@@ -1528,27 +1507,31 @@ Rules taken
    merges its report into the busy entry, and a lookup in C1 in the write
    cycle registers the new codeword, as in the block.
 2. A cancelled scrub runs its remaining stages and writes nothing.
-3. A merged report does not turn the entry into a retire. Only a report
-   that makes a new entry after a completed tag scrub does.
-4. The retire's rules in the table above go beyond the specification in
-   two places. The specification's rule that a line in M is written back
-   would, for a line with the W bit of an active transaction, send its
-   speculative data to the home node, so the model writes back only a line
-   with no such bit. The specification gives no rule for a W bit of a
-   draining thread, and the model's retire waits for the drain, because
-   the committed stores still to drain need the line.
+3. A recurring report merged into a waiting tag scrub turns it into a
+   retire, except when a retire was demoted to that scrub, which stays a
+   tag scrub until its pass. The design turns the demoted entry as well,
+   and its loop is Case PIPE-11. A waiting tag scrub of a remembered way is
+   always a demoted one in the model, so no entry is turned there.
+4. A retire that meets the W bit of a draining thread is presented again
+   only after the drain has ended. The block presents it at once and finds
+   the same W bit until then. The way cannot change in that time other
+   than by the drain's own writes, because a fill never evicts a way with a
+   W bit and a snoop of the line is answered SnpRetry.
 
 Left out
 ~~~~~~~~
 
-* The loss of all three copies (FATAL), tag injection, the reservation after
-  ``ReserveWait`` cycles, and the tag entry's full case. A tag pass is never
-  held off by another agent.
+* The loss of all three copies (FATAL), tag injection and the tag entry's
+  full case. A tag pass is held off by another agent only in
+  ``pipe-retire``, for one cycle of each presentation of the entry
+  (``ReserveWait`` of 1), and the write pass is never held off.
 * The data scrub beside the tag scrub, and retires that a recurring data
   error starts. The history of completed scrubs is the one way's, and it is
   never pushed out by other scrubs.
-* The table's full and last-way cases and the write-back buffer's room. A
-  retire always finds room.
+* A retire of a way already in the table, which never arises with one way
+  followed, RETIRE_FULL, and the write-back buffer's room. A retire always finds
+  room in the buffer, so the queue's data scrubs past a waiting retire are
+  not followed.
 * Interrupts and partial chunks in the local runs, and transactions of
   thread 1 there. Without partial chunks the retire's wait for the second
   slot of a read-merge-write never arises. With interrupts
@@ -1593,7 +1576,8 @@ tag entry not done within the bound     assertion   The entry is freed within 11
                                                     its report in ``pipe-tagscrub`` and 12
                                                     in ``pipe-retire``, leaving out the
                                                     cycles in which a retire waits for a
-                                                    committed drain.
+                                                    committed drain and those in which a
+                                                    pass is held off.
 tag entries end                         liveness    Every tag entry can end.
 loads retried on a tag error complete   liveness    A thread whose load was replayed on a
                                                     tag error can complete a load.
@@ -1617,15 +1601,18 @@ scenarios                               cover       Each is reached: a load repl
                                                     ``pipe-retire`` a retire of a dirty
                                                     line, of a W line, one that aborts, one
                                                     that waits for a drain, one demoted,
-                                                    one beside an install in its C1, and a
-                                                    fill after a retire.
+                                                    one demoted with no room in the table,
+                                                    one beside an install in its C1, one
+                                                    met by an install, a pass held off,
+                                                    and a fill after a retire.
 ======================================  ==========  ========================================
 
 The bounds follow from the stages. A report in cycle r is granted in r+1,
 and the write comes in r+6, or 3 cycles later for each load-port copy read,
 so the entry is freed by r+12. A retire demoted in its C3 at r+4 is granted
 again as a scrub in r+5 with one load-port copy to read, and writes by r+13.
-The liveness properties hold when the loads, snoops and fills are sent
+A cycle in which a pass is held off adds one to each of these and is not
+counted. The liveness properties hold when the loads, snoops and fills are sent
 again, which the model leaves to its inputs. A count of the replays of one
 load is not bounded in ``pipe-tagscrub``, because the flip rule can put a new
 error into the way after every scrub, so the bound is checked on the entry
@@ -1657,11 +1644,52 @@ every line in M written back by a        speculative data written back by a     
 retire, in ``pipe-retire``               retire
 no wait for a committed drain, in        owned entries pinned                    301,951
 ``pipe-retire``
+a demoted entry turned back into a       tag entry not done within the bound     1,182,276
+retire by a recurring report
+(``Turn`` 1), in ``pipe-retire``
 =======================================  ======================================  ==========
 
 In the second, a retire is granted for line B and line A is installed into
 the way in the retire's C1 cycle. The retire's C2 would flush A under B's
 tag, so the block's C1 bypass of the control copy is what keeps a retire
-off a line installed under it. The last two take the specification's
-retire rules as written, and are the reason for the model's reading of
-them (Rules taken, item 4).
+off a line installed under it. The third and fourth faults, run on an
+earlier form of ``pipe-retire``, show why a line with the W bit of an
+active transaction is not written back and why a retire waits for a
+committed drain, which the specification now states. The last is the
+design's rule for a recurring report as written (Case PIPE-11).
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Case PIPE-11, a demoted retire turned back into a retire. Found against the
+design of the retire through the kept entry (specification, chapter
+Interface, section Way retirement, and chapter Microarchitecture, sections
+Tag scrub and Way retirement), with ``Turn`` set to 1 in a copy of
+``pipe-retire``.
+
+* Initial state: line B in the way. A single-bit error in load port 0's
+  copy is scrubbed, and the completed tag scrub is in the history. Thread
+  1's plain store makes B M, so a retire must write it back.
+* The control copy takes a double-bit error. A fill of line A meets it, is
+  held, and its report is taken into the kept entry as a retire.
+* Cycle t: the retire is granted. In t+2 (C2) it finds B in M with an
+  uncorrectable control copy and is demoted, and in t+3 (C3) the kept
+  entry becomes a tag scrub of the way. Thread 0's ownership lookup of B is
+  granted in t+2.
+* Cycle t+4: another agent holds a reservation, so the tag scrub waits.
+  The ownership lookup finds the tag error in its K2, and its report,
+  which recurs on a way in the history, turns the waiting tag scrub back
+  into a retire.
+* The retire is granted in t+5, reads the uncorrectable control copy again
+  and is demoted in t+7. The run stops at the bound of the tag entry,
+  during the tag scrub that follows.
+* Block outcome: each pass needs only one cycle of reservation and one
+  report of the way, and the drain's retried lookup and the held fill give
+  a report in every such window. The tag scrub that would rewrite the
+  control copy can be put off without bound, and the lookups of the set
+  replay meanwhile. A retire demoted on a full table loops in the same way.
+* Expected: the demoted entry stays a tag scrub until its pass has written
+  the tag to all three copies, and the next recurrence retires the way.
+  In the design the turn of a waiting tag scrub is reached only by a
+  demoted entry, because a new report of a way in the history is already
+  taken as a retire.
