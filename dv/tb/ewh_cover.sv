@@ -334,7 +334,8 @@ module ewh_cover
     TagScrubLoad1Copy   = 3'd2,
     TagScrubWayInvalid  = 3'd3,
     TagScrubCancelled   = 3'd4,
-    TagScrubLost        = 3'd5
+    TagScrubLost        = 3'd5,
+    TagScrubDropped     = 3'd6
   } tag_scrub_end_e;
 
   covergroup tag_scrub_cover with function sample (tag_scrub_end_e tag_scrub_end);
@@ -346,6 +347,7 @@ module ewh_cover
       bins way_invalid = {TagScrubWayInvalid};
       bins cancelled_by_install = {TagScrubCancelled};
       bins all_copies_lost = {TagScrubLost};
+      bins dropped_by_install = {TagScrubDropped};
     }
   endgroup
 
@@ -362,14 +364,17 @@ module ewh_cover
     }
   endgroup
 
-  typedef enum logic [2:0] {
-    RetireInvalidWay   = 3'd0,
-    RetireCleanLine    = 3'd1,
-    RetireWriteSetLine = 3'd2,
-    RetireDirtyLine    = 3'd3,
-    RetireTableFull    = 3'd4,
-    RetireLastWay      = 3'd5,
-    RetireTagRecurs    = 3'd6
+  typedef enum logic [3:0] {
+    RetireInvalidWay   = 4'd0,
+    RetireCleanLine    = 4'd1,
+    RetireWriteSetLine = 4'd2,
+    RetireDirtyLine    = 4'd3,
+    RetireTableFull    = 4'd4,
+    RetireLastWay      = 4'd5,
+    RetireTagRecurs    = 4'd6,
+    RetireDeferred     = 4'd7,
+    RetireKnownWay     = 4'd8,
+    RetireTagDemoted   = 4'd9
   } retire_event_e;
 
   covergroup retire_cover with function sample (retire_event_e retire_event);
@@ -382,6 +387,9 @@ module ewh_cover
       bins refused_table_full = {RetireTableFull};
       bins refused_last_way = {RetireLastWay};
       bins tag_error_recurs = {RetireTagRecurs};
+      bins deferred_draining_write = {RetireDeferred};
+      bins way_already_retired = {RetireKnownWay};
+      bins demoted_lost_control_tag = {RetireTagDemoted};
     }
   endgroup
 
@@ -766,6 +774,9 @@ module ewh_cover
   // whether the latest error report of a way was a tag report
   logic tag_reported[way_key_t];
 
+  // the ways entered in the retired-way table
+  logic retired_seen[way_key_t];
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agent_c2 <= '0;
@@ -782,6 +793,7 @@ module ewh_cover
       retire_lost_q <= 1'b0;
       retire_write_q <= '0;
       tag_reported.delete();
+      retired_seen.delete();
     end else begin
       agent_c2 <= agent_lookup_i;
       steal_c2 <= tag_scrub_steal_i;
@@ -814,6 +826,12 @@ module ewh_cover
             tag_queue_points.sample(busy_same ? TagQueueMerged : TagQueueNotQueued);
           end
         end
+      end
+
+      // a queued tag scrub that an install of its way drops before its take
+      if (tag_scrub_op_i.valid && !tag_scrub_busy && !tag_scrub_take_i &&
+          installs(tag_scrub_op_i.set, tag_scrub_op_i.way)) begin
+        tag_scrub_points.sample(TagScrubDropped);
       end
 
       // tag scrub passes: the copy read, an invalid way, an install of the way
@@ -876,6 +894,21 @@ module ewh_cover
         retire_points.sample(retire_full_i ? RetireTableFull : RetireLastWay);
       end
 
+      // a pass of the retire operation that neither enters nor refuses its way
+      if (agent_c2[AgentScrub] && !tag_scrub_c2 && !retire_enter_i && !retire_refused_i) begin
+        logic [NumThreads-1:0] draining;
+        for (int thread = 0; thread < NumThreads; thread++) begin
+          draining[thread] = tx_state_i[thread].draining;
+        end
+        if (retired_seen.exists({retire_set_i, retire_way_i})) begin
+          retire_points.sample(RetireKnownWay);
+        end else if ((retire_probe_i.write & draining) != '0 && !ctrl_result_i.tag_error) begin
+          retire_points.sample(RetireDeferred);
+        end else if (retire_probe_i.state == MesiM && ctrl_result_i.tag_error) begin
+          retire_points.sample(RetireTagDemoted);
+        end
+      end
+
       if (retire_update_i.valid && !retire_enter_i) begin
         if (retire_fatal_i) begin
           tag_lost_points.sample(LostDirty);
@@ -907,7 +940,10 @@ module ewh_cover
         key = {ecc_report_i[source].set, ecc_report_i[source].way};
         if (ecc_report_i[source].valid) tag_reported[key] = ecc_report_i[source].tag;
       end
-      if (retire_enter_i) tag_reported.delete({retire_set_i, retire_way_i});
+      if (retire_enter_i) begin
+        tag_reported.delete({retire_set_i, retire_way_i});
+        retired_seen[{retire_set_i, retire_way_i}] = 1'b1;
+      end
     end
   end
 

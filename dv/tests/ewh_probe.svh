@@ -41,5 +41,9 @@
       probe_drain_tag[c] = gen_core[c].dut.u_drain.ctrl_tag_o;
       probe_drain_miss[c] = gen_core[c].dut.u_drain.miss_req_o;
       probe_drain_miss_ack[c] = gen_core[c].dut.u_drain.miss_ack_i;
+      probe_tag_entry[c] = gen_core[c].dut.scrub_tag;
+      probe_tag_take[c] = gen_core[c].dut.scrub_tag_take;
+      probe_tag_done[c] = gen_core[c].dut.scrub_tag_done;
+      probe_scrub_install[c] = gen_core[c].dut.scrub_install;
     end
   end

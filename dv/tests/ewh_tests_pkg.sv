@@ -21,10 +21,13 @@ package ewh_tests_pkg;
   `include "test_tag_scrub.svh"
   `include "ewh_way_backdoor.svh"
   `include "test_retire.svh"
+  `include "test_retire_cases.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     ewh_test retire_test = make_retire_test(name, env);
+    ewh_test case_test = make_retire_case_test(name, env);
     if (retire_test != null) return retire_test;
+    if (case_test != null) return case_test;
     case (name)
       "smoke": begin
         test_smoke test = new(env);
