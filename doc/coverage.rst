@@ -97,15 +97,18 @@ error_cover          2     a fill beat that carries a poisoned word, and an abor
                            cause error
 tag_error_cover      5     a lookup that meets a tag error, by source (load port 0,
                            load port 1, drain, fill path, snoop unit)
-tag_scrub_cover      6     the end of a tag scrub: rewritten from the control copy,
+tag_scrub_cover      7     the end of a tag scrub: rewritten from the control copy,
                            from load port 0's or from load port 1's copy, its way
-                           found invalid, cancelled by an install, all copies lost
+                           found invalid, cancelled by an install, all copies lost,
+                           and dropped by an install while still queued
 tag_queue_cover      2     a tag report while the kept entry is in use, merged into it
                            or, for another way, not queued
-retire_cover         7     a retire decision: an invalid way, a clean line, a W line
+retire_cover         10    a retire decision: an invalid way, a clean line, a W line
                            of an active transaction, a dirty line written back, a
-                           refusal by a full table or for the last way of a set, and
-                           the retire of a recurring tag error
+                           refusal by a full table or for the last way of a set, the
+                           retire of a recurring tag error, a retire deferred by a
+                           draining W line, a way already in the table, and a dirty
+                           line whose control tag copy is uncorrectable
 retire_abort_cover   8     an error abort of an R or a W holder by a retire or by the
                            invalidation of a lost tag, and their cross
 tag_lost_cover       3     the invalidation of a way whose three tag copies are lost:
@@ -178,7 +181,9 @@ writes nothing counts as cancelled when the fill path installs its set and way
 between the take and the end of its last pass, and as finding its way invalid
 when one of its own lookups reports the way not present. A tag report of any
 copy counts as merged when the kept entry, queued or in flight, holds its set
-and way, and as not queued when the entry holds another way.
+and way, and as not queued when the entry holds another way. A queued tag scrub
+counts as dropped when the fill path installs its set and way in a cycle in
+which the kept entry holds it, before its take.
 
 The retire operation decides in its C2. A way that enters the table is classed
 by the state and W bits of the scrub probe in that cycle, as invalid, S or E,
@@ -191,6 +196,14 @@ is otherwise in M, and as clean in every other state. An error abort of the
 retire operation in the next cycle counts as one of a W holder when the probe
 showed the thread's W bit, and of an R holder otherwise.
 
+A pass of the retire operation is seen in the C2 that follows a lookup of
+the scrub agent that was not the tag scrub's. A pass that neither enters its
+way nor is refused is classed as follows. It met a way already in the table
+when the testbench saw that set and way enter the table earlier. It was
+deferred when the probe shows the W bit of a thread that is draining and the
+control lookup of that C2 found no tag error. It was demoted for its tag when
+the probe shows the way in M and the control lookup found a tag error.
+
 A retire counts as the retire of a recurring tag error when the latest error
 report that named its set and way was a tag report. Only recurring data errors
 retire a way at present, so ``retire_cover.retire_seen.tag_error_recurs`` is
@@ -202,12 +215,11 @@ Some events of the tag scrub and way retirement show only inside a unit and
 carry no bin. These are the reservation that the tag scrub makes after waiting
 ``ReserveWait`` cycles (made by the macro scheduler inside ewh_lsu), a tag
 report that the scrub queue drops because an install of its way followed the
-read, and the comparison of a data report with the scrub history. Four visible
-events carry no bin yet, because no test of the test list reaches them. They
-are a queued tag scrub dropped by an install, a retire deferred because a
-draining or committing thread holds W on the line, a retire of a way that is
-already in the table, and a dirty line whose control tag copy is
-uncorrectable, which is scrubbed instead of retired.
+read, the comparison of a data report with the scrub history, and a retire
+deferred by the W line of a thread at its commit point, which is active in
+``tx_state`` like any other. The tests that reach the four newer bins are
+tag_scrub_queued_install, retire_data_draining, retire_way_twice and
+retire_lost_control_tag.
 
 Unreachable bins
 ----------------

@@ -37,7 +37,12 @@ class test_retire_draining extends ewh_retire_test;
 
     prepare_retire();
     if (env.stopped || way_backdoor == null) return;
-    own_line(0, line);
+
+    // The line is clean before BEGIN, because the WriteClean copy of a dirty line would read
+    // the stuck word and retire the way while the transaction is active.
+    steps = script(0);
+    steps.load(word_addr(line, 0));
+    run_script(steps);
     for (int i = 0; i < OtherLines; i++) begin
       others[i] = line + line_addr_t'(4 * (i + 1));
       own_line(0, others[i]);
@@ -398,6 +403,7 @@ class test_tag_scrub_queued_install extends ewh_tag_test;
   // per offset: the queued scrub was dropped, the scrub was taken first
   int dropped;
   int taken;
+  int waited;
   longint installed;
 
   function new(ewh_env env);
@@ -423,7 +429,10 @@ class test_tag_scrub_queued_install extends ewh_tag_test;
         if (probe_tag_take[0]) begin
           taken++;
           busy = 1;
-        end else if (on_way) dropped++;
+        end else begin
+          waited++;
+          if (on_way) dropped++;
+        end
       end
       env.wait_cycles(1);
     end
@@ -484,7 +493,7 @@ class test_tag_scrub_queued_install extends ewh_tag_test;
       streamer = script(1);
       streamer.wait_for(start_flag);
       for (int i = 0; i < 64; i++) begin
-        if (i == 12) streamer.load_on(0, word_addr(old_line, 2));
+        if (i == 2) streamer.load_on(0, word_addr(old_line, 2));
         streamer.load_on(0, word_addr(first_stream, 0));
         streamer.load_on(1, word_addr(second_stream, 2));
       end
@@ -493,12 +502,21 @@ class test_tag_scrub_queued_install extends ewh_tag_test;
         env.wait_cycles(1);
       if (env.home.parked_count(new_line) < 2)
         env.error("test", $sformatf("offset %0d: fill of line %h never parked", offset, new_line));
-      since = env.cycle;
-      env.flags[start_flag] = 1;
-      env.wait_cycles(offset);
-      env.home.release_fills(new_line, env.cycle);
+      // the fill is released from six cycles before the stream starts to five after it
+      if (offset % 12 < 6) begin
+        env.home.release_fills(new_line, env.cycle);
+        env.wait_cycles(6 - offset % 12);
+        since = env.cycle;
+        env.flags[start_flag] = 1;
+      end else begin
+        since = env.cycle;
+        env.flags[start_flag] = 1;
+        env.wait_cycles(offset % 12 - 6);
+        env.home.release_fills(new_line, env.cycle);
+      end
       dropped = 0;
       taken = 0;
+      waited = 0;
       installed = -1;
       watch_entry(set, 300);
       run_programs(20000);
@@ -511,11 +529,15 @@ class test_tag_scrub_queued_install extends ewh_tag_test;
       dropped_total += dropped;
       taken_total += taken;
       $display(
-          "offset %0d: tag load first accepted in cycle %0d, install in cycle %0d, queued scrub dropped %0d, taken %0d, flip %s in cycle %0d",
-          offset, read.first_accepted_at, installed, dropped, taken,
+          "offset %0d: start in cycle %0d, tag load first accepted in cycle %0d, install in cycle %0d, queued scrub waited %0d cycles, dropped %0d, taken %0d, flip %s in cycle %0d",
+          offset, since, read.first_accepted_at, installed, waited, dropped, taken,
           flip.repaired ? "scrubbed" : "overwritten", flip.ended);
-      if (read.replays < 1)
-        env.error("test", $sformatf("offset %0d: the load on port 0 was not replayed", offset));
+      if (read.replays < 1 && (installed < 0 || read.first_accepted_at + 2 < installed))
+        env.error("test", $sformatf(
+                  "offset %0d: the load on port 0 accepted in cycle %0d before the install was not replayed",
+                  offset,
+                  read.first_accepted_at
+                  ));
       if (!flip.repaired &&
           (flip.ended == Never || flip.final_code != clean_tag_code(tag_of(new_line))))
         env.error("test", $sformatf(
