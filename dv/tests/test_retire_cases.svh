@@ -397,7 +397,7 @@ endclass
 // installs. The sweep must see at least one install that drops the queued tag scrub, and in
 // every case the new line is seen under its tag in all three copies and the old line misses.
 class test_tag_scrub_queued_install extends ewh_tag_test;
-  localparam int Offsets = 32;
+  localparam int Offsets = 48;
   localparam line_addr_t CaseLine = TagLine + 512;
 
   // per offset: the queued scrub was dropped, the scrub was taken first
@@ -502,16 +502,17 @@ class test_tag_scrub_queued_install extends ewh_tag_test;
         env.wait_cycles(1);
       if (env.home.parked_count(new_line) < 2)
         env.error("test", $sformatf("offset %0d: fill of line %h never parked", offset, new_line));
-      // the fill is released from six cycles before the stream starts to five after it
-      if (offset % 12 < 6) begin
+      // The fill is released from two cycles before the stream starts to three after it, which
+      // puts the install from about two to eight cycles after the flip is met.
+      if (offset % 6 < 2) begin
         env.home.release_fills(new_line, env.cycle);
-        env.wait_cycles(6 - offset % 12);
+        env.wait_cycles(2 - offset % 6);
         since = env.cycle;
         env.flags[start_flag] = 1;
       end else begin
         since = env.cycle;
         env.flags[start_flag] = 1;
-        env.wait_cycles(offset % 12 - 6);
+        env.wait_cycles(offset % 6 - 2);
         env.home.release_fills(new_line, env.cycle);
       end
       dropped = 0;
