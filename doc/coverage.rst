@@ -217,9 +217,11 @@ carry no bin. These are the reservation that the tag scrub makes after waiting
 report that the scrub queue drops because an install of its way followed the
 read, the comparison of a data report with the scrub history, and a retire
 deferred by the W line of a thread at its commit point, which is active in
-``tx_state`` like any other. The tests that reach the four newer bins are
-tag_scrub_queued_install, retire_data_draining, retire_way_twice and
-retire_lost_control_tag.
+``tx_state`` like any other. The bins of a deferred retire, a way already
+retired and a retire demoted for its tag are reached by retire_data_draining,
+retire_way_twice and retire_lost_control_tag. The bin of a queued tag scrub
+dropped by an install is meant for tag_scrub_queued_install, which has not
+reached it yet, so ``dv/coverage/known.txt`` names it.
 
 Unreachable bins
 ----------------
@@ -330,6 +332,17 @@ came after that run, and bring the total to 143 bins. They were measured on
 tests and the two ecc_flip tests. The 40 tests off the known-failures list
 passed. Of the 31 bins, 30 were hit, all of them by tag, retire and tag_lost
 tests, and ``tag_error_recurs`` was not hit and is reported as KNOWN.
+
+Four bins of the retire passes and the kept entry came later still and bring
+the total to 147. They were measured on ten tests: the five tests written for
+them (retire_data_draining and its older-wins run, retire_way_twice,
+retire_lost_control_tag and tag_scrub_queued_install) and tag_scrub_install,
+retire_data_clean, retire_data_dirty, retire_data_write_set and
+ecc_scrub_install_corrected. Nine passed. ``deferred_draining_write``,
+``way_already_retired`` and ``demoted_lost_control_tag`` were hit, each by
+its own test only. ``dropped_by_install`` was not hit. tag_scrub_queued_install
+fails because in its 48 offsets the queued tag scrub waited at most one cycle
+and no install fell in that cycle.
 
 Mutants
 -------
