@@ -2080,14 +2080,34 @@ load port 1's copy                 l+14+2 × ``ReserveWait``
 
 With the default ``ReserveWait`` of 4 these are l+16, l+19 and l+22.
 
+A stuck bit brings the error back after the rewrite, and the way is then
+retired (section Way retirement), so a retry on a tag error is bounded by
+one scrub and one retire. Let l' be the first lookup after the rewrite that
+finds the error again, in the copy that holds the stuck bit. The way is
+invalidated no later than cycle l'+6+``ReserveWait``, and every lookup of
+the set from the next cycle on (a load accepted in that cycle or later)
+leaves the way out and completes. This holds when all of the following
+hold from cycle l'+2 until the invalidation:
+
+- the write-back buffer has at least 4 free entries,
+- no data scrub or data retire is in flight or presented by the queue,
+- no way whose three tag copies are lost waits for the retire operation,
+- the way is not written back, or its control copy is correctable.
+
+When the copy with the stuck bit is looked up in every cycle, l' is the
+cycle after the rewrite, and a way whose tag the scrub takes from the
+control copy is invalidated no later than l+15+3 × ``ReserveWait`` (l+27
+with the default ``ReserveWait``).
+
 Way retirement
 ~~~~~~~~~~~~~~
 
 The queue remembers the set, way and row of the last 4 scrubs it has
-completed. An error found again in a way whose tag was scrubbed, or in a row
-that was scrubbed, is taken as a stuck bit, and the way is retired instead
-of being scrubbed again. The retire operation reads the way's tag (corrected
-as for a tag scrub) and the line's 8 words (corrected). A line in M is
+completed, tag scrubs and data scrubs alike. An error found again in a way
+whose tag was scrubbed, or in a row that was scrubbed, is taken as a stuck
+bit, and the way is retired instead of being scrubbed again. The retire
+operation reads the way's tag from the control copy (corrected) and the
+line's 8 words (corrected). A line in M is
 written back with a WriteBack under its corrected tag, each lost word
 poisoned. Every active transaction with an R or W bit on the line aborts
 with ``CauseError`` and the line address. The way is invalidated and its set
@@ -2107,20 +2127,35 @@ selection picks it. A read whose access phase is in the next cycle sees the
 new entry.
 
 A completed scrub is one whose queue entry is freed after its pass, whatever
-the pass found. A data error report is compared with the completed scrubs
-from the second cycle after the scrub's write, so a report of a read made
-before that write never counts as a recurrence. The history is not cleared
-by installs, because a stuck bit stays with the way when its line changes. A
-report that recurs is queued, or merged into the queued scrub of its row,
-as a retire operation in place of a data scrub. The retire operation takes
-the queue's turn like a data scrub and the same entry, and the two are
-never in flight together.
+the pass found. An error report is compared with the completed scrubs from
+the second cycle after the scrub's write, so a report of a read made before
+that write never counts as a recurrence. The history is not cleared by
+installs, because a stuck bit stays with the way when its line changes.
+
+A data report that recurs is queued, or merged into the queued scrub of its
+row, as a retire operation in place of a data scrub. The retire operation
+takes the queue's turn like a data scrub and the same entry, and the two
+are never in flight together.
+
+A tag report that recurs is taken into the entry kept for tag scrubs as a
+retire operation of its way, or turns a tag scrub of the same way that waits
+there into one. A queue full of data scrubs therefore never keeps it out.
+It goes ahead of the data entries and waits only for a data scrub or data
+retire that is in flight or already presented. A tag report of another way
+that meets the kept entry in use is counted and logged but not queued, as
+for a tag scrub.
+
+A retire operation waits until the write-back buffer has at least 4 free
+entries. While it waits, the queue presents the data scrubs behind it, so a
+full write-back buffer holds back no data scrub.
 
 The table never takes the last way of a set that is not retired, so with
 seven ways of a set retired the eighth stays in service. A retire operation
 that the table cannot take, because it is full or because the way is the
 last of its set, sets ERR_STATUS.RETIRE_FULL and goes back to the queue as a
-data scrub of its row. RETIRE_FULL is set in the same update as a report
+data scrub of its row, or for a tag error as a tag scrub of its way in the
+kept entry. Such a way is scrubbed again at each recurrence, and its errors
+are counted and logged. RETIRE_FULL is set in the same update as a report
 raised in the cycle of that decision (section Error registers). A retire of
 a way that is already in the table does nothing.
 
@@ -2147,13 +2182,20 @@ Every active transaction that is not at its commit point and has an R or W
 bit on the way aborts with ``CauseError`` in the cycle after the
 invalidation, under both conflict policies. The WriteBack leaves through
 the write-back buffer as an eviction, so a snoop of the line that follows
-the invalidation is answered from the buffer. When the control copy of the
-way's tag is uncorrectable and the line must be written back, the retire
-operation is not made and the row is scrubbed instead, and the tag is left
-to its own scrub.
+the invalidation is answered from the buffer.
 
-Not yet built: a tag error that recurs after its tag scrub is scrubbed
-again, and its way is not retired.
+The retire operation takes the tag from the control copy, corrected, also
+when the stuck bit is in the control copy. When the control copy is
+uncorrectable, the tag is needed only for a WriteBack. A way that is not
+written back is then retired, and the aborts carry the line address of the
+report. A way that must be written back is not retired in that pass. A data
+retire goes back to the queue as a data scrub of its row, and the tag is
+left to its own scrub. A tag retire goes back to the kept entry as a tag
+scrub, which takes the tag from a load port's copy (section Scrubbing) and
+writes it to all three copies, so the next recurrence retires the way under
+that tag. A control copy that stays uncorrectable after that write (two
+stuck bits in it) is scrubbed again at every recurrence and its way is not
+retired.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~

@@ -388,10 +388,9 @@ register. Every report leaves its unit from a register two cycles after the
 macro read, so a report is never older than that.
 
 Each of the 3 data entries holds the set, way, chunk, the line of the report
-and five flags: lost (an uncorrectable word is known), busy (handed to
-ewh_scrub or ewh_retire), held (a hold outcome, which ewh_scrub no longer
-returns), stale (an install met the entry while it was busy) and retire (the
-row's error recurs). A report whose set, way and chunk match an entry is
+and four flags: lost (an uncorrectable word is known), busy (handed to
+ewh_scrub or ewh_retire), stale (an install met the entry while it was busy)
+and retire (the row's error recurs). A report whose set, way and chunk match an entry is
 merged, and an uncorrectable report sets lost on an entry that is not busy.
 Of the reports that match no entry, the one of lowest index is written into
 the lowest free entry. Reports are compared with each other only through
@@ -403,26 +402,31 @@ which is the only update the queue and ewh_scrub take) drops every entry
 of its set and way that is not busy and marks a busy one stale. Reports of
 the old line can still arrive two cycles after the install, so the queue
 keeps the set and way of the installs of the last two cycles and drops
-matching reports as well. A commit or abort of either thread clears every
-held flag. The queue registers that release for one cycle, and a hold
-outcome that arrives in the next cycle was decided on R bits that the
-release has cleared, so the entry is left queued with its lost flag set
-instead of held.
+matching reports as well.
 
-The queue keeps the set, way and chunk of the last 4 data entries freed by a
-pass that was not a retire (``ScrubHistory``). The freed entry is registered
-for one cycle before it joins the history, so it is compared with the
-reports of the second cycle after the scrub's write, the first that cannot
-come from a read before that write. A new report, or a report merged into an
-entry that is not busy, whose row is in the history sets the entry's retire
-flag, and the entry is then presented as ``ScrubRetire``. The history shifts
-by one entry per completion and is cleared by reset only.
+The queue keeps the set, way and chunk of the last 4 entries freed by a pass
+that was not a retire (``ScrubHistory``), data entries and the kept entry
+alike, with a flag that tells a way whose tag was scrubbed from a row. The
+freed entry is registered for one cycle before it joins the history, so it
+is compared with the reports of the second cycle after the scrub's write,
+the first that cannot come from a read before that write. A new report, or a
+report merged into an entry that is not busy, whose row is in the history
+sets the entry's retire flag, and the entry is then presented as
+``ScrubRetire``. The history shifts by one entry per completion, by two when
+a data entry and the kept entry are freed in the same cycle, and is cleared
+by reset only.
 
 The queue presents one entry at a time and keeps presenting it until the
 scrub is granted, so a reservation is made for the macro that is asked for.
-The next entry is chosen round-robin among the entries that are neither
-busy nor held, starting after the last one granted, so a queued row waits
-behind at most the two other data entries.
+A retire of the kept entry (index 3 of ``op_entry_o``) is presented first.
+The next data entry is chosen round-robin among the entries that are not
+busy, starting after the last one granted, so a queued row waits behind at
+most the two other data entries and one retire of the kept entry. A retire
+entry is left out of the choice while ewh_retire's registered room flag
+(``room_o``, at least 4 free write-back entries) is low, so a retire that
+waits for the write-back buffer holds back no data scrub. A retire that is
+presented when the room is lost keeps its turn until it is granted or the
+room flag drops.
 
 ewh_scrub is the fourth control-port agent (``AgentScrub``). It has one
 operation in flight, from its grant until its C3, and asks again in the
@@ -490,7 +494,7 @@ and it is granted at most one cycle later, after the second slot of the
 previous grant. A report raised in cycle r is in the queue in r+1, and the
 scrub is granted by r+2+``ReserveWait`` and writes in C3, by
 r+5+``ReserveWait``. Each of the two other data entries can go first, each
-taking up to ``ReserveWait``+5 cycles from request to the next request.
+taking up to ``ReserveWait`` + 5 cycles from request to the next request.
 
 Tag scrub
 ---------
@@ -505,11 +509,21 @@ report that meets a full entry is dropped, so it is only counted. An install
 not busy, and reports of the installed way from the installs of the last two
 cycles are dropped as for data entries.
 
+A tag report whose way is in the history (section Data scrub) is taken as a
+``ScrubRetire`` of the way instead, and a recurring report of the way that
+the entry holds turns a waiting tag scrub into a retire. The kept entry's
+retire goes to ewh_retire through the queue's op output, with entry index 3,
+and not to ewh_tag_scrub. Its outcome comes back on ``done_i`` with that
+index: done frees the entry, again leaves it waiting, and demoted turns it
+back into a tag scrub of the way. An install that meets the entry while its
+retire is in flight marks it stale, and the pass then frees it whatever its
+outcome.
+
 Every consumer of a lookup checks ``tag_error`` in its C2 beside the hit,
 as the last term of its decision, so the decoders stay off the compare path
 into the state flops.
 
-==========  ===========================================================
+==========  ==================================================================
 Consumer    Lookup with a tag error
 ==========  ==================================================================
 load pipe   replay in C4, as a load that steps aside (see Load pipeline)
@@ -580,17 +594,20 @@ waits only while another agent holds a reservation, and after
 ranks first, and is granted in the next cycle. The write therefore comes by
 r+6+2 × ``ReserveWait``, and 3 cycles later for each load-port copy that is
 read.
-=======
+
 Way retirement
 --------------
 
 ewh_retire is the retire operation. It takes the queue's op when its kind is
 ``ScrubRetire`` and ewh_scrub takes it when it is ``ScrubData``. The queue's
-busy output gates both, so only one of them has an operation in flight, and
-their outputs are ORed into ``AgentScrub`` behind the tag scrub, which goes
-first. The retire operation asks for
-the tag port and for the four macros of the set in the first slot, and only
-when the write-back buffer has at least 4 free entries. It keeps the drain's
+busy output, which also counts a retire of the kept entry in flight, gates
+both, so only one of them has an operation in flight, and their outputs are
+ORed into ``AgentScrub`` behind the tag scrub, which goes first. A retire of
+the kept entry comes while the tag scrub is idle, because the entry holds
+either a tag scrub or a retire. The retire operation asks for the tag port
+and for the four macros of the set in the first slot, and only when the
+write-back buffer has at least 4 free entries. The same count is registered
+and sent to the queue as ``room_o``. It keeps the drain's
 push room low from its request to its C2, so that no WriteClean copy takes
 the entry its WriteBack needs. The 4 entries cover its own push, a push the
 drain decided before the request and two pushes of the fill path, whose own
@@ -633,8 +650,10 @@ nothing in the table and returns nothing to the queue. The data scrub is
 held off while the way waits, and a second lost way that arrives in that
 time is dropped, because the next tag scrub of the way finds it again.
 
-A demoted entry clears its retire flag and stays queued, so its next pass is
-a data scrub of the row. "Again" leaves the entry queued as it is. The line
+A demoted data entry clears its retire flag and stays queued, so its next
+pass is a data scrub of the row, and a demoted kept entry becomes a tag
+scrub of its way, which takes the tag from a load port's copy when the
+control copy is uncorrectable. "Again" leaves the entry queued as it is. The line
 is written back when it is in M and no thread that is active and not at its
 commit point holds its W bit. The holders are the threads with an R or W
 bit on the way that are active and neither draining nor at their commit
@@ -648,6 +667,11 @@ their own C3, three cycles after their grants, and only one agent is granted
 a cycle, so the two never push in the same cycle. A snoop whose C2 follows
 the retire's C2 finds the line in the buffer or in the push of that cycle,
 as after an eviction.
+
+A recurring tag report raised in cycle r is in the kept entry in r+1 and
+presented there. Its retire is granted by r+2+``ReserveWait``, as a data
+scrub, because the scrub agent ranks first for a reservation, and
+invalidates the way in its C2, by r+4+``ReserveWait``.
 
 ewh_retire_table keeps its entries in flops, filled in order and cleared by
 reset only. Its room output is low when the table is full, when the way is
