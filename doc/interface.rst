@@ -2138,8 +2138,9 @@ takes the queue's turn like a data scrub and the same entry, and the two
 are never in flight together.
 
 A tag report that recurs is taken into the entry kept for tag scrubs as a
-retire operation of its way, or turns a tag scrub of the same way that waits
-there into one. A queue full of data scrubs therefore never keeps it out.
+retire operation of its way, so a queue full of data scrubs never keeps it
+out. A recurring report that meets a tag scrub of its way waiting there is
+merged, and the scrub runs.
 It goes ahead of the data entries and waits only for a data scrub or data
 retire that is in flight or already presented. A tag report of another way
 that meets the kept entry in use is counted and logged but not queued, as

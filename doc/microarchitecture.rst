@@ -510,8 +510,9 @@ not busy, and reports of the installed way from the installs of the last two
 cycles are dropped as for data entries.
 
 A tag report whose way is in the history (section Data scrub) is taken as a
-``ScrubRetire`` of the way instead, and a recurring report of the way that
-the entry holds turns a waiting tag scrub into a retire. The kept entry's
+``ScrubRetire`` of the way instead. A recurring report of the way that the
+entry holds is merged and changes nothing, so a tag scrub that a demoted
+retire left there still runs. The kept entry's
 retire goes to ewh_retire through the queue's op output, with entry index 3,
 and not to ewh_tag_scrub. Its outcome comes back on ``done_i`` with that
 index: done frees the entry, again leaves it waiting, and demoted turns it

@@ -785,6 +785,7 @@ module ewh_l1d
   // a way whose three tag copies are lost, for the retire operation
   scrub_op_t scrub_tag_lost;
   logic retire_busy;
+  logic retire_wb_room;
 
   // only a fill installs, and the tag scrub's write drops no data scrub
   state_update_t scrub_install;
@@ -816,7 +817,7 @@ module ewh_l1d
       .rst_ni(rst_n),
       .report_i(scrub_reports),
       .install_i(scrub_install),
-      .release_i((tx_commit | tx_abort) != '0),
+      .retire_room_i(retire_wb_room),
       .op_o(scrub_op),
       .op_lost_o(scrub_op_lost),
       .op_entry_o(scrub_op_entry),
@@ -896,6 +897,7 @@ module ewh_l1d
       .lost_i(scrub_tag_lost),
       .others_busy_i(scrub_op_busy),
       .busy_o(retire_busy),
+      .room_o(retire_wb_room),
       .fatal_o(retire_fatal),
       .ctrl_req_o(retire_req),
       .ctrl_gnt_i(ctrl_gnt[AgentScrub] && !tag_scrub_first && retire_req.valid),

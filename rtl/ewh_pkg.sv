@@ -637,15 +637,14 @@ package ewh_pkg;
 
   localparam int unsigned ScrubDataEntries = ScrubEntries - 1;
   localparam int unsigned ScrubSources = 4;
-  localparam int unsigned ScrubEntryWidth = $clog2(ScrubDataEntries);
+  // the kept entry is numbered after the data entries
+  localparam int unsigned ScrubEntryWidth = $clog2(ScrubEntries);
 
   // end of a pass: free the entry, keep it (a data scrub with its word known lost, or a retire
-  // to try again), hold it until an R bit clears, or scrub the row of a retire that the table
-  // cannot take; the data scrub no longer returns a hold, which the queue still accepts
+  // to try again), or scrub the row or tag of a retire that is not made
   typedef enum logic [1:0] {
     ScrubFree   = 2'd0,
     ScrubAgain  = 2'd1,
-    ScrubHold   = 2'd2,
     ScrubDemote = 2'd3
   } scrub_outcome_e;
 

@@ -25,6 +25,7 @@ module ewh_retire
     // verilator lint_on UNUSEDSIGNAL
     input  logic                         others_busy_i,
     output logic                         busy_o,
+    output logic                         room_o,
     output logic                         fatal_o,
 
     output ctrl_req_t               ctrl_req_o,
@@ -109,6 +110,20 @@ module ewh_retire
   // request, one operation in flight
   assign busy = c1_q.valid || c2_q.valid || c3_q.valid;
   assign wb_room = wb_free >= WbCountWidth'(WbNeed);
+
+  // The queue presents a retire only while the room of the last cycle is there, so that a
+  // retire waiting for the buffer holds no data scrub back.
+  logic wb_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_room_q <= 1'b0;
+    end else begin
+      wb_room_q <= wb_room;
+    end
+  end
+
+  assign room_o = wb_room_q;
 
   // A way whose three tag copies the tag scrub found lost is kept until the agent is free, and
   // goes ahead of the queue. It needs neither the tags nor the macros.

@@ -339,9 +339,9 @@ module ewh_scrub
                      abort_o[thread].valid || abort_o[thread] == '0);
   end
 
-  // a pass never waits on an R bit
+  // a pass frees its entry or keeps it, and never waits on an R bit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   done_o.valid |-> done_o.outcome != ScrubHold);
+                   done_o.valid |-> done_o.outcome inside {ScrubFree, ScrubAgain});
 
   // the two macro slots keep every install off the row between the read and the write
   assert property (@(posedge clk_i) disable iff (!rst_ni) c3_q.valid && c3_q.read |-> !installs(

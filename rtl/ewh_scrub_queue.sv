@@ -6,7 +6,8 @@ module ewh_scrub_queue
     localparam int unsigned DataEntries = ScrubDataEntries,
     localparam int unsigned EntryWidth = ScrubEntryWidth,
     localparam int unsigned InstallDelay = 2,
-    localparam int unsigned History = ScrubHistory
+    localparam int unsigned History = ScrubHistory,
+    localparam int unsigned Kept = DataEntries
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -19,7 +20,7 @@ module ewh_scrub_queue
     input ecc_report_t [Sources-1:0] report_i,
     input state_update_t             install_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                      release_i,
+    input logic                      retire_room_i,
 
     output scrub_op_t                  op_o,
     output logic                       op_lost_o,
@@ -45,7 +46,6 @@ module ewh_scrub_queue
     logic       valid;
     logic       lost;
     logic       busy;
-    logic       held;
     logic       stale;
     logic       retire;
     set_t       set;
@@ -106,29 +106,50 @@ module ewh_scrub_queue
   // last completed scrubs
   // A report reaches the queue two cycles after its read, so a completion is compared from the
   // second cycle after the scrub's write, when no report of a read before that write is due.
+  // A tag scrub and a data pass can end in one cycle, so the history takes two a cycle.
+  scrub_op_t tag_q;
+  logic data_done;
   history_t [History-1:0] history_q;
   history_t completed_q;
   history_t completed;
+  history_t tag_completed_q;
+  history_t tag_completed;
+
+  assign data_done = done_i.valid && done_i.entry != index_t'(Kept);
 
   always_comb begin
     completed = '0;
-    if (done_i.valid && done_i.outcome == ScrubFree && !entries_q[done_i.entry].stale &&
+    if (data_done && done_i.outcome == ScrubFree && !entries_q[done_i.entry].stale &&
         !entries_q[done_i.entry].retire) begin
       completed.valid = 1'b1;
       completed.set = entries_q[done_i.entry].set;
       completed.way = entries_q[done_i.entry].way;
       completed.chunk = entries_q[done_i.entry].chunk;
     end
+
+    tag_completed = '0;
+    if (tag_done_i) begin
+      tag_completed.valid = 1'b1;
+      tag_completed.tag = 1'b1;
+      tag_completed.set = tag_q.set;
+      tag_completed.way = tag_q.way;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       completed_q <= '0;
+      tag_completed_q <= '0;
       history_q <= '0;
     end else begin
       completed_q <= completed;
-      if (completed_q.valid) begin
+      tag_completed_q <= tag_completed;
+      if (completed_q.valid && tag_completed_q.valid) begin
+        history_q <= {history_q[History-3:0], tag_completed_q, completed_q};
+      end else if (completed_q.valid) begin
         history_q <= {history_q[History-2:0], completed_q};
+      end else if (tag_completed_q.valid) begin
+        history_q <= {history_q[History-2:0], tag_completed_q};
       end
     end
   end
@@ -190,18 +211,24 @@ module ewh_scrub_queue
     end
   end
 
-  // entry presented to the scrub, kept until it is granted
-  entries_t waiting;
+  // entry presented to the scrub or retire, kept until it is granted; the kept entry's retire
+  // goes first, and a retire waits out of the choice while the write-back buffer lacks room
+  logic tag_busy_q;
+  logic kept_retire;
+  logic [DataEntries:0] waiting;
   logic choice_valid;
   index_t choice;
   logic present_valid;
   index_t present;
 
+  assign kept_retire = tag_q.valid && tag_q.kind == ScrubRetire;
+
   always_comb begin
     for (int entry = 0; entry < DataEntries; entry++) begin
       waiting[entry] = entries_q[entry].valid && !entries_q[entry].busy &&
-          !entries_q[entry].held;
+          (!entries_q[entry].retire || retire_room_i);
     end
+    waiting[Kept] = kept_retire && !tag_busy_q && retire_room_i;
 
     choice_valid = 1'b0;
     choice = '0;
@@ -217,6 +244,9 @@ module ewh_scrub_queue
     if (present_valid_q && waiting[present_q]) begin
       present_valid = 1'b1;
       present = present_q;
+    end else if (waiting[Kept]) begin
+      present_valid = 1'b1;
+      present = index_t'(Kept);
     end else begin
       present_valid = choice_valid;
       present = choice;
@@ -227,7 +257,9 @@ module ewh_scrub_queue
     op_o = '0;
     op_lost_o = 1'b0;
     op_entry_o = present;
-    if (present_valid) begin
+    if (present_valid && present == index_t'(Kept)) begin
+      op_o = tag_q;
+    end else if (present_valid) begin
       op_o.valid = 1'b1;
       op_o.kind = entries_q[present].retire ? ScrubRetire : ScrubData;
       op_o.set = entries_q[present].set;
@@ -239,22 +271,18 @@ module ewh_scrub_queue
     end
   end
 
-  assign pointer_d = (take_i && present_valid) ?
+  assign pointer_d = (take_i && present_valid && present != index_t'(Kept)) ?
       wrap_add(present, 1) : pointer_q;
 
-  // A hold decided in C2 while a commit or abort cleared R in the same cycle would miss its
-  // release, so that pass is taken as a second pass instead.
-  logic release_q;
-
-  // entry updates: take, pass outcome, install, release, merge, then the new report
+  // entry updates: take, pass outcome, install, merge, then the new report
   always_comb begin
     entries_d = entries_q;
 
-    if (take_i && present_valid) begin
+    if (take_i && present_valid && present != index_t'(Kept)) begin
       entries_d[present].busy = 1'b1;
     end
 
-    if (done_i.valid) begin
+    if (data_done) begin
       entries_d[done_i.entry].busy = 1'b0;
       case (done_i.outcome)
         ScrubAgain: begin
@@ -263,13 +291,6 @@ module ewh_scrub_queue
           end
         end
         ScrubDemote: entries_d[done_i.entry].retire = 1'b0;
-        ScrubHold: begin
-          if (release_q) begin
-            entries_d[done_i.entry].lost = 1'b1;
-          end else begin
-            entries_d[done_i.entry].held = 1'b1;
-          end
-        end
         default: entries_d[done_i.entry].valid = 1'b0;
       endcase
       if (entries_q[done_i.entry].stale) begin
@@ -278,9 +299,6 @@ module ewh_scrub_queue
     end
 
     for (int entry = 0; entry < DataEntries; entry++) begin
-      if (release_i) begin
-        entries_d[entry].held = 1'b0;
-      end
       if (entries_q[entry].valid && same_way(installs[0], entries_q[entry].set,
                                              entries_q[entry].way)) begin
         if (entries_d[entry].busy) begin
@@ -322,10 +340,8 @@ module ewh_scrub_queue
       pointer_q <= '0;
       present_valid_q <= 1'b0;
       present_q <= '0;
-      release_q <= 1'b0;
     end else begin
       entries_q <= entries_d;
-      release_q <= release_i;
       installs_q <= installs[InstallDelay-1:0];
       pointer_q <= pointer_d;
       present_valid_q <= present_valid && !take_i;
@@ -333,13 +349,16 @@ module ewh_scrub_queue
     end
   end
 
-  // entry kept for tag scrubs
-  scrub_op_t tag_q;
+  // entry kept for tag scrubs and the retire of a way whose tag error recurs
   scrub_op_t tag_d;
-  logic tag_busy_q;
   logic tag_busy_d;
+  logic tag_stale_q;
+  logic tag_stale_d;
+  logic kept_done;
   logic [TagSources-1:0] tag_live;
+  logic [TagSources-1:0] tag_recur;
   logic tag_new;
+  logic tag_new_recur;
   // verilator lint_off UNUSEDSIGNAL
   // the kept entry holds the set, way and line of a report
   ecc_report_t tag_report;
@@ -353,40 +372,71 @@ module ewh_scrub_queue
           tag_live[source] = 1'b0;
         end
       end
+      tag_recur[source] = 1'b0;
+      for (int entry = 0; entry < History; entry++) begin
+        if (history_q[entry].valid && history_q[entry].tag &&
+            history_q[entry].set == tag_report_i[source].set &&
+            history_q[entry].way == tag_report_i[source].way) begin
+          tag_recur[source] = 1'b1;
+        end
+      end
     end
 
     tag_new = 1'b0;
+    tag_new_recur = 1'b0;
     tag_report = '0;
     for (int source = TagSources - 1; source >= 0; source--) begin
       if (tag_live[source]) begin
         tag_new = 1'b1;
+        tag_new_recur = tag_recur[source];
         tag_report = tag_report_i[source];
       end
     end
   end
 
-  // A report that meets a held entry is merged when it names the same way and dropped when it
+  assign kept_done = done_i.valid && done_i.entry == index_t'(Kept);
+
+  // A report that meets an entry in use is merged when it names the same way and dropped when it
   // does not. The entry is freed a cycle after the scrub's write, so a report of a lookup that
-  // read the old codeword in the write cycle is still merged.
+  // read the old codeword in the write cycle is still merged. A retire that is not made leaves
+  // a tag scrub of the way.
+  logic kept_take;
+
+  assign kept_take = tag_take_i || (take_i && present_valid && present == index_t'(Kept));
+
   always_comb begin
     tag_d = tag_q;
     tag_busy_d = tag_busy_q;
-    if (tag_done_i) begin
+    tag_stale_d = tag_stale_q;
+    if (tag_done_i || (kept_done && (tag_stale_q || done_i.outcome == ScrubFree))) begin
       tag_d = '0;
       tag_busy_d = 1'b0;
-    end else if (tag_q.valid && !tag_busy_q && !tag_take_i &&
-                 same_way(installs[0], tag_q.set, tag_q.way)) begin
-      tag_d = '0;
+      tag_stale_d = 1'b0;
+    end else if (kept_done) begin
+      tag_busy_d = 1'b0;
+      if (done_i.outcome == ScrubDemote) begin
+        tag_d.kind = ScrubTag;
+      end
     end else if (tag_q.valid) begin
-      tag_busy_d = tag_busy_q || tag_take_i;
+      tag_busy_d = tag_busy_q || kept_take;
     end else if (tag_new) begin
       tag_d.valid = 1'b1;
-      tag_d.kind = ScrubTag;
+      tag_d.kind = tag_new_recur ? ScrubRetire : ScrubTag;
       tag_d.set = tag_report.set;
       tag_d.way = tag_report.way;
       tag_d.chunk = '0;
       tag_d.line_known = tag_report.line_known;
       tag_d.line = tag_report.line;
+    end
+
+    // an install drops a waiting entry of its way, and a retire in flight ends with it
+    if (tag_d.valid && same_way(installs[0], tag_d.set, tag_d.way)) begin
+      if (!tag_busy_d) begin
+        tag_d = '0;
+        tag_stale_d = 1'b0;
+      end else if (tag_d.kind == ScrubRetire) begin
+        tag_stale_d = 1'b1;
+      end
     end
   end
 
@@ -394,17 +444,19 @@ module ewh_scrub_queue
     if (!rst_ni) begin
       tag_q <= '0;
       tag_busy_q <= 1'b0;
+      tag_stale_q <= 1'b0;
     end else begin
       tag_q <= tag_d;
       tag_busy_q <= tag_busy_d;
+      tag_stale_q <= tag_stale_d;
     end
   end
 
-  assign tag_o = (tag_q.valid && !tag_busy_q) ? tag_q : '0;
+  assign tag_o = (tag_q.valid && tag_q.kind == ScrubTag && !tag_busy_q) ? tag_q : '0;
 
   // the data scrub and the retire operation share one agent, one pass at a time
   always_comb begin
-    op_busy_o = 1'b0;
+    op_busy_o = kept_retire && tag_busy_q;
     for (int entry = 0; entry < DataEntries; entry++) begin
       op_busy_o = op_busy_o || entries_q[entry].busy;
     end
@@ -412,6 +464,9 @@ module ewh_scrub_queue
 
   if (DataEntries < 2 || Sources < 2 || History < 2) begin : g_size_check
     $error("the scrub queue needs two data entries, two sources and two completions");
+  end
+  if (Kept >= (1 << EntryWidth)) begin : g_index_check
+    $error("the entry index must number the kept entry");
   end
 
 `ifndef SYNTHESIS
@@ -428,7 +483,8 @@ module ewh_scrub_queue
 
   // a pass ends only for an entry handed out, one at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   done_i.valid |-> entries_q[done_i.entry].valid && entries_q[done_i.entry].busy);
+                   data_done |-> entries_q[done_i.entry].valid && entries_q[done_i.entry].busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_done |-> kept_retire && tag_busy_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> present_valid);
   entries_t busy;
 
@@ -438,25 +494,43 @@ module ewh_scrub_queue
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(busy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0({busy, kept_retire && tag_busy_q}));
+
+  // no pass returns a hold
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_i.valid |-> done_i.outcome inside {ScrubFree, ScrubAgain, ScrubDemote});
 
   // a presented entry stays presented until it is taken, unless it leaves the queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_o.valid && !take_i ##1 waiting[$past(op_entry_o)] |->
                    op_o.valid && op_entry_o == $past(op_entry_o));
 
+  // a retire is presented only with room in the write-back buffer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_o.valid && op_o.kind == ScrubRetire |-> retire_room_i);
+
   // the kept entry is taken only while presented and ends only while busy
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_take_i |-> tag_o.valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_done_i |-> tag_q.valid && tag_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_done_i |-> tag_q.valid && tag_busy_q && tag_q.kind == ScrubTag);
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_busy_q |-> tag_q.valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_q.valid |-> tag_q.kind == ScrubTag);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_q.valid |-> tag_q.kind inside {ScrubTag, ScrubRetire});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_stale_q |-> kept_retire && tag_busy_q);
+
+  // the kept entry becomes a retire only on a report of a way whose tag scrub completed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tag_q.valid && tag_d.valid && tag_d.kind == ScrubRetire |-> tag_new_recur);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_o.valid && op_entry_o == index_t'(Kept) |->
+                   kept_retire && op_o.kind == ScrubRetire);
 
   // only stale or finished entries are freed while busy
   for (genvar entry = 0; entry < DataEntries; entry++) begin : g_entry_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      entries_q[entry].stale |-> entries_q[entry].busy);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     entries_q[entry].busy |-> !entries_q[entry].held);
   end
 `endif
 

@@ -3,6 +3,7 @@ module tb_retire;
 
   localparam int unsigned WbEntries = DefaultCfg.WbEntries;
   localparam int unsigned Cycles = 60000;
+  localparam int unsigned KeptEntry = ScrubEntries - 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +31,7 @@ module tb_retire;
   scrub_op_t lost_in;
   logic others_busy;
   logic busy_out;
+  logic room_out;
   logic fatal;
   ctrl_req_t request;
   logic lookup;
@@ -57,6 +59,7 @@ module tb_retire;
       .lost_i(lost_in),
       .others_busy_i(others_busy),
       .busy_o(busy_out),
+      .room_o(room_out),
       .fatal_o(fatal),
       .ctrl_req_o(request),
       .ctrl_gnt_i(grant),
@@ -173,6 +176,18 @@ module tb_retire;
   int unsigned wb_waits;
   int unsigned lost_ways;
   int unsigned fatal_seen;
+  int unsigned room_changes;
+
+  // passes of the entry kept for tag scrubs, the retire of a recurring tag error
+  int unsigned kept_retired;
+  int unsigned kept_full;
+  int unsigned kept_tag_lost_retired;
+  int unsigned kept_tag_lost_demoted;
+  int unsigned kept_again;
+
+  // free write-back entries in the last cycle, which the room flag reports
+  int unsigned last_free;
+  bit last_room;
 
   // a way whose tag copies are all lost, waiting for the agent
   stage_t lost_pending;
@@ -244,6 +259,10 @@ module tb_retire;
         !c2.valid && !(late.valid && !late.lost) && free >= 4 && !lost_pending.valid);
     if (busy_out !== (c1.valid || c2.valid || (late.valid && !late.lost) || lost_pending.valid))
       fail($sformatf("busy %b", busy_out));
+    if (room_out !== (last_free >= 4))
+      fail($sformatf("room flag %b with %0d entries free in the last cycle", room_out, last_free));
+    if (room_out !== last_room) room_changes++;
+    last_room = room_out;
     if (op.valid && op.kind == ScrubRetire && !c1.valid && !c2.valid && !late.valid &&
         free < 4)
       wb_waits++;
@@ -305,18 +324,25 @@ module tb_retire;
       end else if (!room) begin
         next.outcome = ScrubDemote;
         demoted_room++;
+        if (c2.entry == KeptEntry) kept_full++;
       end else if (dirty && tags_lost[c2.way]) begin
         next.outcome = ScrubDemote;
         demoted_tag++;
+        if (c2.entry == KeptEntry) kept_tag_lost_demoted++;
       end else if (kept) begin
         next.outcome = ScrubAgain;
         again++;
+        if (c2.entry == KeptEntry) kept_again++;
       end else begin
         next.outcome = ScrubFree;
         retire = 1;
         if (invalid) retired_invalid++;
         else if (dirty) retired_dirty++;
         else retired_clean++;
+        if (c2.entry == KeptEntry) begin
+          kept_retired++;
+          if (tags_lost[c2.way] && (probe.read | probe.write) != '0) kept_tag_lost_retired++;
+        end
       end
       if (enter !== retire) fail($sformatf("table entry %b, expected %b", enter, retire));
       if (refused !== (!c2.lost && !known && !room)) fail($sformatf("refused %b", refused));
@@ -415,6 +441,8 @@ module tb_retire;
     others_busy = 1'b0;
     late_data = '0;
     late_poison = '0;
+    last_free = WbEntries;
+    last_room = 1'b1;
 
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -437,10 +465,14 @@ module tb_retire;
           op.way = way_t'($urandom);
           op.line_known = 1'b1;
           op.line = line_addr_t'({$urandom, $urandom});
-          op_entry = ScrubEntryWidth'($urandom_range(ScrubDataEntries - 1));
+          // a recurring tag error comes from the kept entry, numbered after the data entries
+          op_entry = chance(30) ? ScrubEntryWidth'(KeptEntry) :
+              ScrubEntryWidth'($urandom_range(ScrubDataEntries - 1));
         end
       end
-      for (int entry = 0; entry < WbEntries; entry++) wb_busy[entry] = chance(35);
+      // a full buffer for some hundred cycles at a time, so the room flag stays low
+      for (int entry = 0; entry < WbEntries; entry++)
+        wb_busy[entry] = ((cycle / 300) % 5 == 4) ? chance(90) : chance(35);
       for (int thread = 0; thread < Threads; thread++) begin
         tx_state[thread] = '0;
         tx_state[thread].active = chance(60);
@@ -476,6 +508,8 @@ module tb_retire;
 
       // the line read in this cycle's C2 stays on the macro outputs into C3
       @(posedge clk);
+      last_free = 0;
+      for (int entry = 0; entry < WbEntries; entry++) last_free += !wb_busy[entry];
       late = c2.valid ? c3 : '{default: '0};
       late_data = line_data;
       late_poison = line_poison;
@@ -504,7 +538,18 @@ module tb_retire;
         "covered: retired dirty %0d, clean %0d, invalid %0d, demoted room %0d, demoted tag %0d, again %0d, already %0d, aborts %0d, lost words %0d, corrected words %0d, write-back waits %0d",
         retired_dirty, retired_clean, retired_invalid, demoted_room, demoted_tag, again,
         already, aborts_sent, lost_words, corrected_words, wb_waits);
-    $display("covered: lost ways %0d, fatal %0d", lost_ways, fatal_seen);
+    $display("covered: lost ways %0d, fatal %0d, room flag changes %0d", lost_ways, fatal_seen,
+             room_changes);
+    $display(
+        "covered kept entry: retired %0d, table full %0d, uncorrectable control tag retired with holders %0d, demoted %0d, again %0d",
+        kept_retired, kept_full, kept_tag_lost_retired, kept_tag_lost_demoted, kept_again);
+    if (kept_retired == 0 || kept_full == 0 || kept_tag_lost_retired == 0 ||
+        kept_tag_lost_demoted == 0 || kept_again == 0 || room_changes == 0) begin
+      $display("FAIL coverage: a pass of the kept entry or a room change was not reached");
+      failed++;
+    end else begin
+      passed++;
+    end
     if (errors == 0) passed++;
     else failed++;
     if (retired_dirty == 0 || retired_clean == 0 || retired_invalid == 0 || demoted_room == 0 ||

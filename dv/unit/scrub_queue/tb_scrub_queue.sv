@@ -15,8 +15,7 @@ module tb_scrub_queue;
   // stimulus
   ecc_report_t [Sources-1:0] report;
   state_update_t install;
-  logic release_pulse;
-  bit   last_release;
+  logic retire_room;
   logic take;
   scrub_done_t done;
   ecc_report_t [TagSources-1:0] tag_report;
@@ -37,7 +36,7 @@ module tb_scrub_queue;
       .rst_ni(rst_n),
       .report_i(report),
       .install_i(install),
-      .release_i(release_pulse),
+      .retire_room_i(retire_room),
       .op_o(op),
       .op_lost_o(op_lost),
       .op_entry_o(op_entry),
@@ -61,12 +60,11 @@ module tb_scrub_queue;
     end
   endtask
 
-  // Reference: queued rows by key {set, way, chunk}. A row is waiting when it is neither
-  // handed out nor held.
+  // Reference: queued rows by key {set, way, chunk}. A row is waiting when it is not handed
+  // out, and a retire only while the write-back buffer has room.
   typedef struct {
     bit         lost;
     bit         busy;
-    bit         held;
     bit         stale;
     bit         retire;
     line_addr_t line;
@@ -78,12 +76,15 @@ module tb_scrub_queue;
   int last_key;
   bit last_presented;
   int busy_key;
+  bit busy_kept;
   int busy_entry;
   int busy_left;
   bit in_flight;
 
-  // Completed scrubs by row key, newest first. A completion in cycle w is compared with the
-  // reports of cycle w+2 on.
+  // Completed scrubs by row key, or by TagKey plus the way key for a tag scrub, newest first.
+  // A completion in cycle w is compared with the reports of cycle w+2 on.
+  localparam int TagKey = 1 << 20;
+  localparam int unsigned KeptEntry = ScrubEntries - 1;
   localparam int unsigned HistorySize = ScrubHistory;
   int history[$];
   int unarmed_key[$];
@@ -95,17 +96,36 @@ module tb_scrub_queue;
     return 0;
   endfunction
 
-  // the kept tag entry
+  function automatic bit tag_recurs(ecc_report_t report);
+    return recurs(TagKey + way_key(report.set, report.way));
+  endfunction
+
+  // set and way of a tag key, which is a row key of chunk 0
+  function automatic set_t tag_key_set(int key);
+    return set_t'(key >> 5);
+  endfunction
+
+  function automatic way_t tag_key_way(int key);
+    return way_t'((key >> 2) & 7);
+  endfunction
+
+  // the kept tag entry: a tag scrub, or the retire of a way whose tag scrub completed
   bit tag_valid;
   bit tag_busy;
+  bit tag_retire;
+  bit tag_stale;
   int tag_key;
   line_addr_t tag_line;
+
+  function automatic bit kept_waiting();
+    return tag_valid && tag_retire && !tag_busy && retire_room;
+  endfunction
 
   // phase settings, in percent
   int unsigned report_chance;
   int unsigned take_chance;
   int unsigned install_chance;
-  int unsigned release_chance;
+  int unsigned room_chance;
   int unsigned lost_chance;
 
   // coverage
@@ -115,7 +135,6 @@ module tb_scrub_queue;
   int unsigned merged;
   int unsigned merged_lost;
   int unsigned again;
-  int unsigned holds;
   int unsigned stale_done;
   int unsigned install_drops;
   int unsigned most_waiting;
@@ -130,6 +149,17 @@ module tb_scrub_queue;
   int unsigned retire_presented;
   int unsigned demoted;
   int unsigned retire_again;
+  int unsigned retire_no_room;
+  int unsigned kept_retire_new;
+  int unsigned kept_retire_merged;
+  int unsigned kept_retire_taken;
+  int unsigned kept_ahead;
+  int unsigned kept_behind;
+  int unsigned kept_demoted;
+  int unsigned kept_again;
+  int unsigned kept_freed;
+  int unsigned kept_stale;
+  int unsigned kept_install_drops;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -148,7 +178,7 @@ module tb_scrub_queue;
   endfunction
 
   function automatic bit waiting(int key);
-    return rows.exists(key) && !rows[key].busy && !rows[key].held;
+    return rows.exists(key) && !rows[key].busy && (!rows[key].retire || retire_room);
   endfunction
 
   // a small pool of sets and ways, so reports, installs and merges meet
@@ -178,9 +208,28 @@ module tb_scrub_queue;
     foreach (rows[key]) if (waiting(key)) waiting_count++;
     if (waiting_count > most_waiting) most_waiting = waiting_count;
     if (rows.num() > Capacity) fail($sformatf("reference holds %0d rows", rows.num()));
+    foreach (rows[key])
+    if (rows[key].retire && !rows[key].busy && !retire_room && op.valid &&
+        op_entry != ScrubEntryWidth'(KeptEntry)) begin
+      retire_no_room++;
+      break;
+    end
 
-    if (op.valid !== (waiting_count > 0)) begin
-      fail($sformatf("op valid %b with %0d rows waiting", op.valid, waiting_count));
+    // the kept retire goes first unless a data row keeps its turn
+    if (op.valid !== (waiting_count > 0 || kept_waiting())) begin
+      fail($sformatf("op valid %b with %0d rows waiting, kept retire waiting %b", op.valid,
+                     waiting_count, kept_waiting()));
+    end else if (op.valid && kept_waiting() && !(last_presented && waiting(last_key)) &&
+                 op_entry != ScrubEntryWidth'(KeptEntry)) begin
+      fail($sformatf("entry %0d presented ahead of the kept retire", op_entry));
+    end else if (op.valid && op_entry == ScrubEntryWidth'(KeptEntry)) begin
+      if (!kept_waiting()) fail("kept entry presented while no retire of it waits");
+      else if (last_presented && waiting(last_key))
+        fail($sformatf("kept retire presented before the grant of row %0h", last_key));
+      else if (op.kind != ScrubRetire || key_of(op.set, op.way, '0) != tag_key ||
+               op.chunk != '0 || !op.line_known || op.line != tag_line || op_lost !== 1'b0)
+        fail($sformatf("kept retire presented as kind %0d set %0d way %0d line %h lost %b",
+                       op.kind, op.set, op.way, op.line, op_lost));
     end else if (op.valid) begin
       int key;
       key = key_of(op.set, op.way, op.chunk);
@@ -202,8 +251,9 @@ module tb_scrub_queue;
 
     if (op_busy !== in_flight) fail($sformatf("busy %b, expected %b", op_busy, in_flight));
 
-    if (tag_out.valid !== (tag_valid && !tag_busy))
-      fail($sformatf("tag op valid %b, expected %b", tag_out.valid, tag_valid && !tag_busy));
+    if (tag_out.valid !== (tag_valid && !tag_retire && !tag_busy))
+      fail($sformatf("tag op valid %b, expected %b", tag_out.valid,
+                     tag_valid && !tag_retire && !tag_busy));
     else if (tag_out.valid && (key_of(tag_out.set, tag_out.way, '0) != tag_key ||
                                tag_out.kind != ScrubTag || !tag_out.line_known ||
                                tag_out.line != tag_line))
@@ -222,7 +272,6 @@ module tb_scrub_queue;
 
     report = '0;
     install = '0;
-    release_pulse = 1'b0;
     take = 1'b0;
     done = '0;
     tag_report = '0;
@@ -236,9 +285,9 @@ module tb_scrub_queue;
         outcome = $urandom_range(9);
         done.valid = 1'b1;
         done.entry = ScrubEntryWidth'(busy_entry);
-        if (rows.exists(busy_key) && rows[busy_key].retire)
+        if (busy_kept || (rows.exists(busy_key) && rows[busy_key].retire))
           done.outcome = outcome < 3 ? ScrubAgain : (outcome < 6 ? ScrubDemote : ScrubFree);
-        else done.outcome = outcome < 2 ? ScrubAgain : (outcome < 4 ? ScrubHold : ScrubFree);
+        else done.outcome = outcome < 2 ? ScrubAgain : ScrubFree;
         in_flight = 1'b0;
       end
     end else if (op.valid && chance(take_chance)) begin
@@ -255,7 +304,6 @@ module tb_scrub_queue;
       install.way = way_t'($urandom_range(1));
       install.state_write = 1'b1;
     end
-    release_pulse = chance(release_chance);
 
     // tag side: reports of the three lookup ports, and the tag scrub's take and done
     for (int source = 0; source < TagSources; source++) begin
@@ -265,9 +313,9 @@ module tb_scrub_queue;
         tag_report[source].word = '0;
       end
     end
-    if (tag_valid && !tag_busy && chance(20)) begin
+    if (tag_valid && !tag_retire && !tag_busy && chance(20)) begin
       tag_take = 1'b1;
-    end else if (tag_valid && tag_busy && chance(20)) begin
+    end else if (tag_valid && !tag_retire && tag_busy && chance(20)) begin
       tag_done = 1'b1;
     end
 
@@ -280,20 +328,53 @@ module tb_scrub_queue;
       while (history.size() > HistorySize) void'(history.pop_back());
     end
 
-    if (take) begin
+    if (take && op_entry == ScrubEntryWidth'(KeptEntry)) begin
+      tag_busy = 1'b1;
+      busy_kept = 1'b1;
+      busy_key = -1;
+      busy_entry = op_entry;
+      busy_left = $urandom_range(6, 1);
+      in_flight = 1'b1;
+      kept_retire_taken++;
+      if (waiting_rows() > 0) kept_ahead++;
+    end else if (take) begin
       int key;
       key = key_of(op.set, op.way, op.chunk);
       foreach (rows[other]) if (waiting(other) && other != key) rows[other].passed_over++;
+      if (kept_waiting()) kept_behind++;
       rows[key].busy = 1'b1;
+      busy_kept = 1'b0;
       busy_key = key;
       busy_entry = op_entry;
       busy_left = $urandom_range(6, 1);
       in_flight = 1'b1;
     end
     last_presented = op.valid && !take;
-    last_key = op.valid ? key_of(op.set, op.way, op.chunk) : -1;
+    last_key = (op.valid && op_entry != ScrubEntryWidth'(KeptEntry)) ?
+        key_of(op.set, op.way, op.chunk) : -1;
 
-    if (done.valid) begin
+    if (done.valid && busy_kept) begin
+      tag_busy = 1'b0;
+      if (tag_stale) begin
+        tag_valid = 0;
+        tag_retire = 0;
+        kept_stale++;
+      end else begin
+        case (done.outcome)
+          ScrubAgain: kept_again++;
+          ScrubDemote: begin
+            tag_retire = 0;
+            kept_demoted++;
+          end
+          default: begin
+            tag_valid = 0;
+            tag_retire = 0;
+            kept_freed++;
+          end
+        endcase
+      end
+      tag_stale = 0;
+    end else if (done.valid) begin
       if (!rows.exists(busy_key) || !rows[busy_key].busy) begin
         fail("the reference has no row handed out");
       end else if (rows[busy_key].stale) begin
@@ -315,16 +396,6 @@ module tb_scrub_queue;
             rows[busy_key].retire = 1'b0;
             demoted++;
           end
-          ScrubHold: begin
-            // a release in the cycle of the hold decision leaves the row queued as lost
-            if (last_release) begin
-              rows[busy_key].lost = 1'b1;
-              again++;
-            end else begin
-              rows[busy_key].held = 1'b1;
-              holds++;
-            end
-          end
           default: begin
             if (!rows[busy_key].retire) begin
               unarmed_key.push_front(busy_key);
@@ -335,14 +406,6 @@ module tb_scrub_queue;
         endcase
       end
     end
-
-    if (release_pulse) begin
-      foreach (rows[key]) begin
-        if (rows[key].held) rows[key].passed_over = 0;
-        rows[key].held = 1'b0;
-      end
-    end
-    last_release = release_pulse;
 
     install_now = install.valid && install.tag_write;
     install_way = way_key(install.set, install.way);
@@ -395,7 +458,6 @@ module tb_scrub_queue;
         row_t row;
         row.lost = report[new_source].uncorrectable;
         row.busy = 0;
-        row.held = 0;
         row.stale = 0;
         row.retire = recurs(new_key);
         if (row.retire) retire_new++;
@@ -408,16 +470,22 @@ module tb_scrub_queue;
       end
     end
 
-    // a waiting row is handed out before the others are handed out twice each
+    // A waiting row is handed out before the others are handed out twice each. A retire that
+    // lost its room in between starts its count again, because it left the choice.
+    foreach (rows[key]) if (!rows[key].busy && rows[key].retire && !retire_room)
+      rows[key].passed_over = 0;
     foreach (rows[key])
     if (waiting(key) && rows[key].passed_over > int'(Capacity) - 1)
       fail($sformatf("row %0h passed over %0d times", key, rows[key].passed_over));
 
     // The tag entry: the first tag report of the cycle that no install of the last three
     // cycles met, a merge or a drop while the entry is held, and a drop by an install of its
-    // way unless the scrub takes it in that cycle.
+    // way unless it is handed out. A report of a way whose tag scrub completed makes a retire,
+    // and an install of the way of a retire in flight ends that retire with its pass.
     begin
       int tag_source;
+      bit kept_ended;
+      kept_ended = done.valid && busy_kept;
       tag_source = -1;
       for (int source = TagSources - 1; source >= 0; source--) begin
         bit behind_install;
@@ -430,40 +498,70 @@ module tb_scrub_queue;
         else tag_source = source;
       end
       if (tag_done) begin
+        // a data completion of the same cycle joins the history as the newer of the two
+        if (unarmed_cycle.size() > 0 && unarmed_cycle[0] == now + 2) begin
+          unarmed_key.insert(1, TagKey + way_key(tag_key_set(tag_key), tag_key_way(tag_key)));
+          unarmed_cycle.insert(1, now + 2);
+        end else begin
+          unarmed_key.push_front(TagKey + way_key(tag_key_set(tag_key), tag_key_way(tag_key)));
+          unarmed_cycle.push_front(now + 2);
+        end
         tag_valid = 0;
         tag_busy = 0;
         tag_served++;
-      end else if (tag_valid && !tag_busy && !tag_take && install_now &&
-                   key_of(install.set, install.way, '0) == tag_key) begin
-        tag_valid = 0;
-        tag_install_drops++;
+      end else if (kept_ended) begin
+        // the pass's outcome is applied above
       end else if (tag_valid) begin
         tag_busy = tag_busy || tag_take;
         if (tag_source >= 0) begin
-          if (key_of(tag_report[tag_source].set, tag_report[tag_source].way, '0) == tag_key)
+          if (key_of(tag_report[tag_source].set, tag_report[tag_source].way, '0) == tag_key) begin
             tag_merged++;
-          else tag_dropped_full++;
+            if (tag_recurs(tag_report[tag_source]) && !tag_retire) kept_retire_merged++;
+          end else tag_dropped_full++;
         end
       end else if (tag_source >= 0) begin
         tag_valid = 1;
+        tag_retire = tag_recurs(tag_report[tag_source]);
+        tag_stale = 0;
         tag_key = key_of(tag_report[tag_source].set, tag_report[tag_source].way, '0);
         tag_line = tag_report[tag_source].line;
         tag_taken++;
+        if (tag_retire) kept_retire_new++;
+      end
+      if (tag_valid && install_now && key_of(install.set, install.way, '0) == tag_key) begin
+        if (!tag_busy) begin
+          if (tag_retire) kept_install_drops++;
+          tag_valid = 0;
+          tag_retire = 0;
+          tag_install_drops++;
+        end else if (tag_retire) begin
+          tag_stale = 1;
+        end
       end
     end
   endtask
 
+  function automatic int waiting_rows();
+    int count;
+    count = 0;
+    foreach (rows[key]) if (waiting(key)) count++;
+    return count;
+  endfunction
+
   task automatic run_phase(string name, int unsigned reports, int unsigned takes,
-                           int unsigned installs, int unsigned releases, int unsigned lost);
+                           int unsigned installs, int unsigned room, int unsigned lost);
     int unsigned errors_before;
     errors_before = errors;
     report_chance = reports;
     take_chance = takes;
     install_chance = installs;
-    release_chance = releases;
+    room_chance = room;
     lost_chance = lost;
     repeat (PhaseCycles) begin
       @(negedge clk);
+      // the room flag is an input of the cycle, set before the outputs are checked
+      retire_room = chance(room_chance);
+      #1;
       check_outputs();
       drive_and_update();
       now++;
@@ -483,13 +581,16 @@ module tb_scrub_queue;
     failed = 0;
     report = '0;
     install = '0;
-    release_pulse = 1'b0;
+    retire_room = 1'b1;
     take = 1'b0;
     done = '0;
     tag_report = '0;
     tag_take = 1'b0;
     tag_done = 1'b0;
     in_flight = 1'b0;
+    busy_kept = 1'b0;
+    tag_retire = 0;
+    tag_stale = 0;
     last_presented = 1'b0;
     last_key = -1;
     now = 0;
@@ -506,21 +607,34 @@ module tb_scrub_queue;
     end
     rst_n = 1'b1;
 
-    run_phase("sparse reports, prompt scrub", 10, 80, 3, 10, 30);
-    run_phase("dense reports, slow scrub", 60, 15, 5, 5, 30);
-    run_phase("dense reports and installs", 50, 50, 40, 20, 50);
-    run_phase("held rows, rare release", 30, 60, 2, 1, 80);
+    run_phase("sparse reports, prompt scrub", 10, 80, 3, 100, 30);
+    run_phase("dense reports, slow scrub", 60, 15, 5, 90, 30);
+    run_phase("dense reports and installs", 50, 50, 40, 70, 50);
+    run_phase("write-back buffer mostly full", 30, 60, 2, 20, 80);
+    run_phase("tag recurrences", 40, 70, 3, 80, 10);
 
     $display(
-        "covered: new %0d, full %0d, behind install %0d, merged %0d, merged lost %0d, again %0d, held %0d, stale %0d, install drops %0d, most waiting %0d, tag %0d",
-        taken_new, dropped_full, dropped_install, merged, merged_lost, again, holds, stale_done,
+        "covered: new %0d, full %0d, behind install %0d, merged %0d, merged lost %0d, again %0d, stale %0d, install drops %0d, most waiting %0d, tag %0d",
+        taken_new, dropped_full, dropped_install, merged, merged_lost, again, stale_done,
         install_drops, most_waiting, tag_served);
     $display("covered tag: taken %0d, merged %0d, full %0d, behind install %0d, install drops %0d",
              tag_taken, tag_merged, tag_dropped_full, tag_dropped_install, tag_install_drops);
-    $display("covered: retire new %0d, retire merged %0d, retire presented %0d, demoted %0d, retire again %0d",
-             retire_new, retire_merged, retire_presented, demoted, retire_again);
+    $display("covered: kept retire dropped by an install %0d", kept_install_drops);
+    $display("covered: retire new %0d, retire merged %0d, retire presented %0d, demoted %0d, retire again %0d, data passed a retire without room %0d",
+             retire_new, retire_merged, retire_presented, demoted, retire_again, retire_no_room);
+    $display("covered kept retire: new %0d, merged into a tag scrub %0d, taken %0d, ahead of rows %0d, behind a row %0d, demoted %0d, again %0d, freed %0d, stale %0d",
+             kept_retire_new, kept_retire_merged, kept_retire_taken, kept_ahead, kept_behind,
+             kept_demoted, kept_again, kept_freed, kept_stale);
+    if (kept_retire_new == 0 || kept_retire_taken == 0 || kept_ahead == 0 || kept_behind == 0 ||
+        kept_demoted == 0 || kept_again == 0 || kept_freed == 0 || kept_stale == 0 ||
+        retire_no_room == 0) begin
+      $display("FAIL coverage: a tag retire case was not reached");
+      failed++;
+    end else begin
+      passed++;
+    end
     if (taken_new == 0 || dropped_full == 0 || dropped_install == 0 || merged == 0 ||
-        merged_lost == 0 || again == 0 || holds == 0 || stale_done == 0 || install_drops == 0 ||
+        merged_lost == 0 || again == 0 || stale_done == 0 || install_drops == 0 ||
         most_waiting < Capacity || tag_served == 0 || tag_taken == 0 || tag_merged == 0 ||
         tag_dropped_full == 0 || tag_dropped_install == 0 || tag_install_drops == 0 ||
         retire_new == 0 || retire_merged == 0 || retire_presented == 0 || demoted == 0 ||
