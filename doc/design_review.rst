@@ -436,10 +436,13 @@ issues.
        never install and loads replay without end.
      - A way or row whose error recurs after its scrub is flushed,
        invalidated and entered in an 8-entry retired-way table that victim
-       selection excludes. Built for data rows; a recurring tag error is
-       scrubbed again (not built).
-     - unit testbenches retire_table, retire, scrub_queue, tag_array and
-       regs
+       selection excludes. A recurring tag error is retired through the
+       queue entry kept for tag scrubs, so a queue full of data scrubs does
+       not keep it out, and the retire takes the tag from the control copy.
+     - unit testbenches retire_table, retire (passes of the kept entry),
+       scrub_queue (tag recurrences), tag_array and regs;
+       retire_tag_stuck_clean, retire_tag_stuck_dirty,
+       retire_tag_stuck_read_set
    * - DR-37
      - critical
      - Four data scrubs of one set fill the scrub queue, each looks its line

@@ -2127,7 +2127,9 @@ selection picks it. A read whose access phase is in the next cycle sees the
 new entry.
 
 A completed scrub is one whose queue entry is freed after its pass, whatever
-the pass found. An error report is compared with the completed scrubs from
+the pass found, except a tag scrub that finds all three copies uncorrectable,
+whose way is invalidated without a table entry (section Uncorrectable
+errors). An error report is compared with the completed scrubs from
 the second cycle after the scrub's write, so a report of a read made before
 that write never counts as a recurrence. The history is not cleared by
 installs, because a stuck bit stays with the way when its line changes.

@@ -406,7 +406,9 @@ matching reports as well.
 
 The queue keeps the set, way and chunk of the last 4 entries freed by a pass
 that was not a retire (``ScrubHistory``), data entries and the kept entry
-alike, with a flag that tells a way whose tag was scrubbed from a row. The
+alike, with a flag that tells a way whose tag was scrubbed from a row. A tag
+scrub that ends with ``lost_o`` is left out, because the retire operation
+invalidates that way without a table entry. The
 freed entry is registered for one cycle before it joins the history, so it
 is compared with the reports of the second cycle after the scrub's write,
 the first that cannot come from a read before that write. A new report, or a

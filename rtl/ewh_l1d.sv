@@ -827,7 +827,8 @@ module ewh_l1d
       .tag_report_i(ecc_reports[ReportTagControl:ReportTag0]),
       .tag_o(scrub_tag),
       .tag_take_i(scrub_tag_take),
-      .tag_done_i(scrub_tag_done)
+      .tag_done_i(scrub_tag_done),
+      .tag_lost_i(scrub_tag_lost.valid)
   );
 
   // The data scrub and the retire operation share the scrub agent, and each is offered the

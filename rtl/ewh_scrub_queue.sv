@@ -35,7 +35,8 @@ module ewh_scrub_queue
     // verilator lint_on UNUSEDSIGNAL
     output scrub_op_t                    tag_o,
     input  logic                         tag_take_i,
-    input  logic                         tag_done_i
+    input  logic                         tag_done_i,
+    input  logic                         tag_lost_i
 );
 
   typedef logic [DataEntries-1:0] entries_t;
@@ -127,8 +128,10 @@ module ewh_scrub_queue
       completed.chunk = entries_q[done_i.entry].chunk;
     end
 
+    // a way whose three tag copies are lost goes to the retire operation, which invalidates it
+    // without a table entry, so the reports until then are no recurrence
     tag_completed = '0;
-    if (tag_done_i) begin
+    if (tag_done_i && !tag_lost_i) begin
       tag_completed.valid = 1'b1;
       tag_completed.tag = 1'b1;
       tag_completed.set = tag_q.set;
@@ -509,6 +512,9 @@ module ewh_scrub_queue
   // a retire is presented only with room in the write-back buffer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    op_o.valid && op_o.kind == ScrubRetire |-> retire_room_i);
+
+  // a lost tag ends the tag scrub's pass
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_lost_i |-> tag_done_i);
 
   // the kept entry is taken only while presented and ends only while busy
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_take_i |-> tag_o.valid);

@@ -21,6 +21,7 @@ module tb_scrub_queue;
   ecc_report_t [TagSources-1:0] tag_report;
   logic tag_take;
   logic tag_done;
+  logic tag_lost;
 
   // design outputs
   scrub_op_t op;
@@ -46,7 +47,8 @@ module tb_scrub_queue;
       .tag_report_i(tag_report),
       .tag_o(tag_out),
       .tag_take_i(tag_take),
-      .tag_done_i(tag_done)
+      .tag_done_i(tag_done),
+      .tag_lost_i(tag_lost)
   );
 
   int unsigned errors;
@@ -160,6 +162,7 @@ module tb_scrub_queue;
   int unsigned kept_freed;
   int unsigned kept_stale;
   int unsigned kept_install_drops;
+  int unsigned tag_lost_seen;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -277,6 +280,7 @@ module tb_scrub_queue;
     tag_report = '0;
     tag_take = 1'b0;
     tag_done = 1'b0;
+    tag_lost = 1'b0;
 
     // the scrub: one pass at a time, its outcome some cycles after the grant
     if (in_flight) begin
@@ -317,6 +321,7 @@ module tb_scrub_queue;
       tag_take = 1'b1;
     end else if (tag_valid && !tag_retire && tag_busy && chance(20)) begin
       tag_done = 1'b1;
+      tag_lost = chance(10);
     end
 
     // reference: rows as they stand before the edge, and the completions armed by now
@@ -497,7 +502,12 @@ module tb_scrub_queue;
         if (behind_install) tag_dropped_install++;
         else tag_source = source;
       end
-      if (tag_done) begin
+      if (tag_done && tag_lost) begin
+        // the retire operation invalidates a lost way, which is no completed scrub
+        tag_valid = 0;
+        tag_busy = 0;
+        tag_lost_seen++;
+      end else if (tag_done) begin
         // a data completion of the same cycle joins the history as the newer of the two
         if (unarmed_cycle.size() > 0 && unarmed_cycle[0] == now + 2) begin
           unarmed_key.insert(1, TagKey + way_key(tag_key_set(tag_key), tag_key_way(tag_key)));
@@ -587,6 +597,7 @@ module tb_scrub_queue;
     tag_report = '0;
     tag_take = 1'b0;
     tag_done = 1'b0;
+    tag_lost = 1'b0;
     in_flight = 1'b0;
     busy_kept = 1'b0;
     tag_retire = 0;
@@ -619,7 +630,8 @@ module tb_scrub_queue;
         install_drops, most_waiting, tag_served);
     $display("covered tag: taken %0d, merged %0d, full %0d, behind install %0d, install drops %0d",
              tag_taken, tag_merged, tag_dropped_full, tag_dropped_install, tag_install_drops);
-    $display("covered: kept retire dropped by an install %0d", kept_install_drops);
+    $display("covered: kept retire dropped by an install %0d, lost tags %0d", kept_install_drops,
+             tag_lost_seen);
     $display("covered: retire new %0d, retire merged %0d, retire presented %0d, demoted %0d, retire again %0d, data passed a retire without room %0d",
              retire_new, retire_merged, retire_presented, demoted, retire_again, retire_no_room);
     $display("covered kept retire: new %0d, merged into a tag scrub %0d, taken %0d, ahead of rows %0d, behind a row %0d, demoted %0d, again %0d, freed %0d, stale %0d",
@@ -627,7 +639,7 @@ module tb_scrub_queue;
              kept_demoted, kept_again, kept_freed, kept_stale);
     if (kept_retire_new == 0 || kept_retire_taken == 0 || kept_ahead == 0 || kept_behind == 0 ||
         kept_demoted == 0 || kept_again == 0 || kept_freed == 0 || kept_stale == 0 ||
-        retire_no_room == 0) begin
+        retire_no_room == 0 || tag_lost_seen == 0) begin
       $display("FAIL coverage: a tag retire case was not reached");
       failed++;
     end else begin
