@@ -260,8 +260,9 @@ Mutants
 Of the seven rows of ``dv/mutants/mutants.tsv`` drawn on the lines of the
 data scrub and the lost-word aborts (M63 to M69), six are killed and M68
 is proved equivalent by eqy. M70 left the table with the hold path of the
-scrub queue that it was drawn on. M68 is equivalent because the default of ``new_source`` in
-``ewh_scrub_queue`` is read only when a report has replaced it. M65 and M69
+scrub queue that it was drawn on. M68 is equivalent because the default
+of ``new_source`` in ``ewh_scrub_queue`` is read only when a report has
+replaced it. M65 and M69
 in ``ewh_scrub`` are killed by ecc_scrub_load_stream within seconds, but
 each needs a top-level build of its own, because no unit bench holds the
 scrub.
