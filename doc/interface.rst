@@ -2084,9 +2084,11 @@ A stuck bit brings the error back after the rewrite, and the way is then
 retired (section Way retirement), so a retry on a tag error is bounded by
 one scrub and one retire. Let l' be the first lookup after the rewrite that
 finds the error again, in the copy that holds the stuck bit. The way is
-invalidated no later than cycle l'+6+``ReserveWait``, and every lookup of
-the set from the next cycle on (a load accepted in that cycle or later)
-leaves the way out and completes. This holds when all of the following
+invalidated no later than cycle l'+6+``ReserveWait``, or l'+5 when the
+retire is granted at once. Every lookup of the set that reads the tags in
+the cycle of the invalidation or later leaves the way out, so a load
+accepted in the cycle before it or later, and a snoop whose lookup comes in
+it or later, complete. This holds when all of the following
 hold from cycle l'+2 until the invalidation:
 
 - the write-back buffer has at least 4 free entries,
@@ -2103,9 +2105,12 @@ Way retirement
 ~~~~~~~~~~~~~~
 
 The queue remembers the set, way and row of the last 4 scrubs it has
-completed, tag scrubs and data scrubs alike. An error found again in a way
-whose tag was scrubbed, or in a row that was scrubbed, is taken as a stuck
-bit, and the way is retired instead of being scrubbed again. The retire
+completed, tag scrubs and data scrubs alike, and for a tag scrub the tag
+copies whose lookups reported the way. A tag error found again in a way
+whose tag was scrubbed, by a lookup of one of those copies, or an error found
+again in a row that was scrubbed, is taken as a stuck bit, and the way is
+retired instead of being scrubbed again. A stuck bit stays in its copy, so a
+tag error that another copy reports after the scrub is scrubbed again. The retire
 operation reads the way's tag from the control copy (corrected) and the
 line's 8 words (corrected). A line in M is
 written back with a WriteBack under its corrected tag, each lost word

@@ -406,7 +406,10 @@ matching reports as well.
 
 The queue keeps the set, way and chunk of the last 4 entries freed by a pass
 that was not a retire (``ScrubHistory``), data entries and the kept entry
-alike, with a flag that tells a way whose tag was scrubbed from a row. A tag
+alike, with a flag that tells a way whose tag was scrubbed from a row, and
+for a way the mask of the lookup ports (``ReportTag0``, ``ReportTag1``,
+``ReportTagControl``) whose reports the kept entry took or merged. A tag
+report recurs only when its port is in that mask. A tag
 scrub that ends with ``lost_o`` is left out, because the retire operation
 invalidates that way without a table entry. The
 freed entry is registered for one cycle before it joins the history, so it

@@ -74,13 +74,14 @@ module ewh_scrub_queue
     return index_t'((sum >= DataEntries) ? sum - DataEntries : sum);
   endfunction
 
-  // a row or way whose scrub completed
+  // a row or way whose scrub completed, and for a way the tag copies that reported it
   typedef struct packed {
-    logic       valid;
-    logic       tag;
-    set_t       set;
-    way_t       way;
-    logic [1:0] chunk;
+    logic                  valid;
+    logic                  tag;
+    set_t                  set;
+    way_t                  way;
+    logic [1:0]            chunk;
+    logic [TagSources-1:0] copies;
   } history_t;
 
   function automatic logic same_way(install_t install, set_t set, way_t way);
@@ -109,6 +110,7 @@ module ewh_scrub_queue
   // second cycle after the scrub's write, when no report of a read before that write is due.
   // A tag scrub and a data pass can end in one cycle, so the history takes two a cycle.
   scrub_op_t tag_q;
+  logic [TagSources-1:0] tag_copies_q;
   logic data_done;
   history_t [History-1:0] history_q;
   history_t completed_q;
@@ -136,6 +138,7 @@ module ewh_scrub_queue
       tag_completed.tag = 1'b1;
       tag_completed.set = tag_q.set;
       tag_completed.way = tag_q.way;
+      tag_completed.copies = tag_copies_q;
     end
   end
 
@@ -375,9 +378,10 @@ module ewh_scrub_queue
           tag_live[source] = 1'b0;
         end
       end
+      // a stuck bit stays in its copy, so only a report of a copy that reported before recurs
       tag_recur[source] = 1'b0;
       for (int entry = 0; entry < History; entry++) begin
-        if (history_q[entry].valid && history_q[entry].tag &&
+        if (history_q[entry].valid && history_q[entry].tag && history_q[entry].copies[source] &&
             history_q[entry].set == tag_report_i[source].set &&
             history_q[entry].way == tag_report_i[source].way) begin
           tag_recur[source] = 1'b1;
@@ -404,6 +408,7 @@ module ewh_scrub_queue
   // read the old codeword in the write cycle is still merged. A retire that is not made leaves
   // a tag scrub of the way.
   logic kept_take;
+  logic [TagSources-1:0] tag_copies_d;
 
   assign kept_take = tag_take_i || (take_i && present_valid && present == index_t'(Kept));
 
@@ -441,6 +446,16 @@ module ewh_scrub_queue
         tag_stale_d = 1'b1;
       end
     end
+
+    // copies that reported the way
+    tag_copies_d = tag_d.valid ? tag_copies_q : '0;
+    if (tag_d.valid && !tag_q.valid) tag_copies_d = '0;
+    for (int source = 0; source < TagSources; source++) begin
+      if (tag_d.valid && tag_live[source] && tag_report_i[source].set == tag_d.set &&
+          tag_report_i[source].way == tag_d.way) begin
+        tag_copies_d[source] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -448,8 +463,10 @@ module ewh_scrub_queue
       tag_q <= '0;
       tag_busy_q <= 1'b0;
       tag_stale_q <= 1'b0;
+      tag_copies_q <= '0;
     end else begin
       tag_q <= tag_d;
+      tag_copies_q <= tag_copies_d;
       tag_busy_q <= tag_busy_d;
       tag_stale_q <= tag_stale_d;
     end
@@ -525,6 +542,7 @@ module ewh_scrub_queue
                    tag_q.valid |-> tag_q.kind inside {ScrubTag, ScrubRetire});
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tag_stale_q |-> kept_retire && tag_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_q.valid == (tag_copies_q != '0));
 
   // the kept entry becomes a retire only on a report of a way whose tag scrub completed
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -83,7 +83,8 @@ module tb_scrub_queue;
   int busy_left;
   bit in_flight;
 
-  // Completed scrubs by row key, or by TagKey plus the way key for a tag scrub, newest first.
+  // Completed scrubs by row key, or for a tag scrub by TagKey plus the way key times 8 plus the
+  // mask of the copies that reported the way, newest first.
   // A completion in cycle w is compared with the reports of cycle w+2 on.
   localparam int TagKey = 1 << 20;
   localparam int unsigned KeptEntry = ScrubEntries - 1;
@@ -98,8 +99,13 @@ module tb_scrub_queue;
     return 0;
   endfunction
 
-  function automatic bit tag_recurs(ecc_report_t report);
-    return recurs(TagKey + way_key(report.set, report.way));
+  // a tag report recurs only from a copy that reported the way before its scrub
+  function automatic bit tag_recurs(ecc_report_t report, int source);
+    foreach (history[i])
+    if (history[i] >= TagKey && ((history[i] - TagKey) >> 3) == way_key(report.set, report.way) &&
+        ((history[i] - TagKey) & (1 << source)) != 0)
+      return 1;
+    return 0;
   endfunction
 
   // set and way of a tag key, which is a row key of chunk 0
@@ -116,6 +122,7 @@ module tb_scrub_queue;
   bit tag_busy;
   bit tag_retire;
   bit tag_stale;
+  int tag_copies;
   int tag_key;
   line_addr_t tag_line;
 
@@ -163,6 +170,8 @@ module tb_scrub_queue;
   int unsigned kept_stale;
   int unsigned kept_install_drops;
   int unsigned tag_lost_seen;
+  int unsigned copies_added;
+  int unsigned other_copy;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -510,10 +519,10 @@ module tb_scrub_queue;
       end else if (tag_done) begin
         // a data completion of the same cycle joins the history as the newer of the two
         if (unarmed_cycle.size() > 0 && unarmed_cycle[0] == now + 2) begin
-          unarmed_key.insert(1, TagKey + way_key(tag_key_set(tag_key), tag_key_way(tag_key)));
+          unarmed_key.insert(1, TagKey + (way_key(tag_key_set(tag_key), tag_key_way(tag_key)) << 3) + tag_copies);
           unarmed_cycle.insert(1, now + 2);
         end else begin
-          unarmed_key.push_front(TagKey + way_key(tag_key_set(tag_key), tag_key_way(tag_key)));
+          unarmed_key.push_front(TagKey + (way_key(tag_key_set(tag_key), tag_key_way(tag_key)) << 3) + tag_copies);
           unarmed_cycle.push_front(now + 2);
         end
         tag_valid = 0;
@@ -526,12 +535,18 @@ module tb_scrub_queue;
         if (tag_source >= 0) begin
           if (key_of(tag_report[tag_source].set, tag_report[tag_source].way, '0) == tag_key) begin
             tag_merged++;
-            if (tag_recurs(tag_report[tag_source]) && !tag_retire) kept_retire_merged++;
+            if (tag_recurs(tag_report[tag_source], tag_source) && !tag_retire)
+              kept_retire_merged++;
           end else tag_dropped_full++;
         end
       end else if (tag_source >= 0) begin
         tag_valid = 1;
-        tag_retire = tag_recurs(tag_report[tag_source]);
+        tag_retire = tag_recurs(tag_report[tag_source], tag_source);
+        tag_copies = 0;
+        foreach (history[i])
+        if (!tag_retire && history[i] >= TagKey && ((history[i] - TagKey) >> 3) ==
+            way_key(tag_report[tag_source].set, tag_report[tag_source].way))
+          other_copy++;
         tag_stale = 0;
         tag_key = key_of(tag_report[tag_source].set, tag_report[tag_source].way, '0);
         tag_line = tag_report[tag_source].line;
@@ -548,6 +563,23 @@ module tb_scrub_queue;
           tag_stale = 1;
         end
       end
+
+      // every copy that reports the way of the entry in this cycle is recorded
+      if (!tag_valid) tag_copies = 0;
+      else
+        for (int source = 0; source < TagSources; source++) begin
+          bit behind_install;
+          if (!tag_report[source].valid || !tag_report[source].tag) continue;
+          behind_install = 0;
+          foreach (installs_seen[i])
+          if (installs_seen[i] == way_key(tag_report[source].set, tag_report[source].way))
+            behind_install = 1;
+          if (!behind_install &&
+              key_of(tag_report[source].set, tag_report[source].way, '0) == tag_key) begin
+            if ((tag_copies & (1 << source)) == 0 && tag_copies != 0) copies_added++;
+            tag_copies |= 1 << source;
+          end
+        end
     end
   endtask
 
@@ -602,6 +634,7 @@ module tb_scrub_queue;
     busy_kept = 1'b0;
     tag_retire = 0;
     tag_stale = 0;
+    tag_copies = 0;
     last_presented = 1'b0;
     last_key = -1;
     now = 0;
@@ -632,6 +665,8 @@ module tb_scrub_queue;
              tag_taken, tag_merged, tag_dropped_full, tag_dropped_install, tag_install_drops);
     $display("covered: kept retire dropped by an install %0d, lost tags %0d", kept_install_drops,
              tag_lost_seen);
+    $display("covered: copies added to the kept entry %0d, scrubbed way reported by another copy %0d",
+             copies_added, other_copy);
     $display("covered: retire new %0d, retire merged %0d, retire presented %0d, demoted %0d, retire again %0d, data passed a retire without room %0d",
              retire_new, retire_merged, retire_presented, demoted, retire_again, retire_no_room);
     $display("covered kept retire: new %0d, merged into a tag scrub %0d, taken %0d, ahead of rows %0d, behind a row %0d, demoted %0d, again %0d, freed %0d, stale %0d",
@@ -639,7 +674,7 @@ module tb_scrub_queue;
              kept_demoted, kept_again, kept_freed, kept_stale);
     if (kept_retire_new == 0 || kept_retire_taken == 0 || kept_ahead == 0 || kept_behind == 0 ||
         kept_demoted == 0 || kept_again == 0 || kept_freed == 0 || kept_stale == 0 ||
-        retire_no_room == 0 || tag_lost_seen == 0) begin
+        retire_no_room == 0 || tag_lost_seen == 0 || copies_added == 0 || other_copy == 0) begin
       $display("FAIL coverage: a tag retire case was not reached");
       failed++;
     end else begin
