@@ -92,7 +92,7 @@ module tb_tag_scrub_array;
       .rst_ni(rst_n),
       .report_i('0),
       .install_i(bench_update),
-      .release_i(1'b0),
+      .retire_room_i(1'b0),
       .op_o(),
       .op_lost_o(),
       .op_entry_o(),
@@ -102,7 +102,8 @@ module tb_tag_scrub_array;
       .tag_report_i(report),
       .tag_o(tag_op),
       .tag_take_i(take),
-      .tag_done_i(done)
+      .tag_done_i(done),
+      .tag_lost_i(lost_op.valid)
   );
 
   // the scrub is the only agent that asks, so it is granted at once
