@@ -377,6 +377,18 @@ module ewh_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> !busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> wb_push_ready_i);
 
+  // a queued retire asks only with room in the write-back buffer, which the queue saw a cycle
+  // before as the room flag
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_req_o.valid && !lost_request |-> wb_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 room_o == $past(wb_room));
+
+  // a pass ends with the entry it took, the kept entry included
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_gnt_i && !lost_request |-> ##3 done_o.valid && done_o.entry == $past(
+                       op_entry_i, 3
+                   ));
+
   // only a retired way is invalidated, and it enters the table in the same cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ctrl_update_o.valid |-> (table_enter_o || lost_way) &&
