@@ -25,6 +25,7 @@ module ewh_retire
     // verilator lint_on UNUSEDSIGNAL
     input  logic                         others_busy_i,
     output logic                         busy_o,
+    output logic                         room_o,
     output logic                         fatal_o,
 
     output ctrl_req_t               ctrl_req_o,
@@ -109,6 +110,20 @@ module ewh_retire
   // request, one operation in flight
   assign busy = c1_q.valid || c2_q.valid || c3_q.valid;
   assign wb_room = wb_free >= WbCountWidth'(WbNeed);
+
+  // The queue presents a retire only while the room of the last cycle is there, so that a
+  // retire waiting for the buffer holds no data scrub back.
+  logic wb_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_room_q <= 1'b0;
+    end else begin
+      wb_room_q <= wb_room;
+    end
+  end
+
+  assign room_o = wb_room_q;
 
   // A way whose three tag copies the tag scrub found lost is kept until the agent is free, and
   // goes ahead of the queue. It needs neither the tags nor the macros.
@@ -361,6 +376,18 @@ module ewh_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> ctrl_req_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> !busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> wb_push_ready_i);
+
+  // a queued retire asks only with room in the write-back buffer, which the queue saw a cycle
+  // before as the room flag
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_req_o.valid && !lost_request |-> wb_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 room_o == $past(wb_room));
+
+  // a pass ends with the entry it took, the kept entry included
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_gnt_i && !lost_request |-> ##3 done_o.valid && done_o.entry == $past(
+                       op_entry_i, 3
+                   ));
 
   // only a retired way is invalidated, and it enters the table in the same cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
