@@ -238,7 +238,8 @@ class ewh_tag_flips;
   endfunction
 
   // hooks of the core driver
-  function void load_accepted(int core, int port, ewh_op op, bit transactional, longint now);
+  virtual function void load_accepted(int core, int port, ewh_op op, bit transactional,
+                                     longint now);
     ewh_tag_lookup lookup;
     if (op.kind != OpLoad) return;
     lookup = new();
@@ -250,8 +251,8 @@ class ewh_tag_flips;
     lookups.push_back(lookup);
   endfunction
 
-  function void load_answered(int core, int port, longint accepted, load_status_e status,
-                              int latency);
+  virtual function void load_answered(int core, int port, longint accepted,
+                                     load_status_e status, int latency);
     string key = load_key(core, port, accepted);
     if (status == LoadReplay) last_replay[core][port] = accepted;
     answers[key] = status;
@@ -305,7 +306,8 @@ class ewh_tag_flips;
   endfunction
 
   // the refusal monitor takes a SnpRetry of a set with a control-copy flip as no refusal
-  function bit excuses_retry(int core, line_addr_t line, longint accepted, longint answered);
+  virtual function bit excuses_retry(int core, line_addr_t line, longint accepted,
+                                    longint answered);
     string near = set_key(core, set_of(line));
     if (!by_set.exists(near)) return 0;
     foreach (by_set[near][i]) begin

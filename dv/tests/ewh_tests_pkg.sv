@@ -21,10 +21,15 @@ package ewh_tests_pkg;
   `include "test_tag_scrub.svh"
   `include "ewh_way_backdoor.svh"
   `include "test_retire.svh"
+  `include "ewh_tag_stuck.svh"
+  `include "test_tag_fatal.svh"
+  `include "test_tag_stuck.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     ewh_test retire_test = make_retire_test(name, env);
+    ewh_test lost_test = make_tag_lost_test(name, env);
     if (retire_test != null) return retire_test;
+    if (lost_test != null) return lost_test;
     case (name)
       "smoke": begin
         test_smoke test = new(env);
