@@ -12,6 +12,7 @@ class ewh_stuck_tag;
   longint      span_last     [$];
   longint      first_excused = Never;
   longint      last_excused  = Never;
+  longint      span_excused  = Never;
   int unsigned excused;
   bit          reported;
 
@@ -90,16 +91,17 @@ class ewh_tag_stuck extends ewh_tag_flips;
     if (error && !place.open()) begin
       place.span_first.push_back(now);
       place.span_last.push_back(Never);
+      place.span_excused = Never;
     end else if (!error && place.open()) place.span_last[$] = now - 1;
-    if (place.open() && place.first_excused != Never && !place.reported &&
-        now - place.first_excused > retry_limit()) begin
+    if (place.open() && place.span_excused != Never && !place.reported &&
+        now - place.span_excused > retry_limit()) begin
       place.reported = 1;
       env.error($sformatf("core %0d stuck tag", place.core), $sformatf(
                 "control copy of set %0d way %0d still holds a tag error %0d cycles after the first SnpRetry it caused in cycle %0d, so the way was neither scrubbed nor retired",
                 place.set,
                 place.way,
-                now - place.first_excused,
-                place.first_excused
+                now - place.span_excused,
+                place.span_excused
                 ));
     end
   endfunction
@@ -116,6 +118,8 @@ class ewh_tag_stuck extends ewh_tag_flips;
       if (place.span_first[s] <= answered &&
           (place.span_last[s] == Never || place.span_last[s] + 2 >= accepted)) begin
         if (place.first_excused == Never) place.first_excused = answered;
+        if (place.span_excused == Never && s == place.span_first.size() - 1)
+          place.span_excused = answered;
         place.last_excused = answered;
         place.excused++;
         stuck_excused++;

@@ -297,16 +297,18 @@ class test_tag_fatal extends ewh_tag_lost_test;
                     )));
         else $display("figure: err_irq_o rose %0d cycles after the first lookup (no target)",
                       rise - first_lookup);
-        // write 1 to clear, and the level falls two cycles after the access phase
+        // Write 1 to clear, and the level falls two cycles after the access phase. The driver's
+        // write returns in the cycle after its access phase, and the watcher sees in cycle n the
+        // level of cycle n-1, so the change shows at fall+2.
         apb_write(0, ewh_apb_driver::ErrStatusOffset, Fatal);
         fall = env.apb[0].last_access;
-        env.wait_cycles(3);
-        if (irq_seen[fall] !== 1'b1 || irq_seen[fall+1] !== 1'b0 || irq_seen[fall+2] !== 1'b0)
+        env.wait_cycles(4);
+        if (irq_seen[fall+1] !== 1'b1 || irq_seen[fall+2] !== 1'b0 || irq_seen[fall+3] !== 1'b0)
           env.error("core 0 interrupt", $sformatf(
                     "err_irq_o %b %b %b in the three cycles from the end of the write that cleared FATAL, expected 1 0 0",
-                    irq_seen[fall],
                     irq_seen[fall+1],
-                    irq_seen[fall+2]
+                    irq_seen[fall+2],
+                    irq_seen[fall+3]
                     ));
         expect_status_bit(0, Fatal, 0, "FATAL", "after it was cleared");
         expect_status_bit(0, Uncorrected, 1, "UNCORRECTED", "after FATAL was cleared");
@@ -317,22 +319,22 @@ class test_tag_fatal extends ewh_tag_lost_test;
                     "err_irq_o rose in cycle %0d with every enable clear", rise));
         apb_write(0, ewh_apb_driver::ErrIrqEnableOffset, Fatal);
         fall = env.apb[0].last_access;
-        env.wait_cycles(3);
-        if (irq_seen[fall] !== 1'b0 || irq_seen[fall+1] !== 1'b1 || irq_seen[fall+2] !== 1'b1)
+        env.wait_cycles(4);
+        if (irq_seen[fall+1] !== 1'b0 || irq_seen[fall+2] !== 1'b1 || irq_seen[fall+3] !== 1'b1)
           env.error("core 0 interrupt", $sformatf(
                     "err_irq_o %b %b %b in the three cycles from the end of the write that enabled FATAL, expected 0 1 1",
-                    irq_seen[fall],
                     irq_seen[fall+1],
-                    irq_seen[fall+2]
+                    irq_seen[fall+2],
+                    irq_seen[fall+3]
                     ));
         apb_write(0, ewh_apb_driver::ErrIrqEnableOffset, 32'h0);
         fall = env.apb[0].last_access;
-        env.wait_cycles(3);
-        if (irq_seen[fall] !== 1'b1 || irq_seen[fall+1] !== 1'b0)
+        env.wait_cycles(4);
+        if (irq_seen[fall+1] !== 1'b1 || irq_seen[fall+2] !== 1'b0)
           env.error("core 0 interrupt", $sformatf(
                     "err_irq_o %b %b in the two cycles from the end of the write that cleared the enable, expected 1 0",
-                    irq_seen[fall],
-                    irq_seen[fall+1]
+                    irq_seen[fall+1],
+                    irq_seen[fall+2]
                     ));
         expect_status_bit(0, Fatal, 1, "FATAL", "after the enable was cleared");
       end
@@ -343,12 +345,12 @@ class test_tag_fatal extends ewh_tag_lost_test;
         // UNCORRECTED is set, so enabling it raises the level
         apb_write(0, ewh_apb_driver::ErrIrqEnableOffset, Fatal | Uncorrected);
         fall = env.apb[0].last_access;
-        env.wait_cycles(3);
-        if (irq_seen[fall] !== 1'b0 || irq_seen[fall+1] !== 1'b1)
+        env.wait_cycles(4);
+        if (irq_seen[fall+1] !== 1'b0 || irq_seen[fall+2] !== 1'b1)
           env.error("core 0 interrupt", $sformatf(
                     "err_irq_o %b %b in the two cycles from the end of the write that enabled UNCORRECTED, expected 0 1",
-                    irq_seen[fall],
-                    irq_seen[fall+1]
+                    irq_seen[fall+1],
+                    irq_seen[fall+2]
                     ));
       end
     endcase
@@ -372,8 +374,10 @@ endclass
 // last line's tag is lost, so the drain of that line comes after the loss. The drain's lookup
 // and a load of another line of the set find the error. The way is invalidated and FATAL set,
 // the thread has committed and takes no abort, the other three lines hold the committed values,
-// and the drain ends. What becomes of the committed stores to the lost line is not stated, so
-// its final value is printed and left out of the comparison.
+// and the drain ends. The committed stores of the lost line are dropped without a write and
+// without a request, so the home node keeps the line's value from before the transaction, which
+// its WriteClean copy gave it. The model holds the committed values, so the line is compared
+// here and then left out of the model's final comparison (forget_line).
 class test_tag_lost_drain extends ewh_tag_lost_test;
   function new(ewh_env env);
     super.new(env);
@@ -499,6 +503,14 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
       end
     run_script(steps);
 
+    if (requests_for(0, line, lost_at) != 0)
+      env.error("test", $sformatf(
+                "core 0 sent %0d requests for line %h after its tag was lost, expected its committed stores dropped",
+                requests_for(
+                    0, line, lost_at
+                ),
+                line
+                ));
     flush_home();
     home_after = env.home.line_data(line);
     begin
@@ -510,6 +522,12 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
       $display(
           "figure: lost line %h ends with %0d chunks from before the transaction and %0d committed chunks of 4 (no target)",
           line, old_chunks, new_chunks);
+      if (old_chunks != ChunksPerLine)
+        env.error("test", $sformatf(
+                  "home node holds %0d of 4 chunks of lost line %h from before the transaction, expected all, the committed stores dropped",
+                  old_chunks,
+                  line
+                  ));
     end
     forget_line(line);
     finish();

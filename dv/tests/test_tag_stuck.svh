@@ -195,16 +195,23 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
 
   // Each acceptance on the port to the set was one lookup a cycle later. The bound of the
   // Interface, section Scrubbing: the way is rewritten by l+8+2 x ReserveWait, l' is the first
-  // lookup after that, and every load accepted from l'+6+ReserveWait on completes.
+  // lookup after that, and every load accepted from l'+6+ReserveWait on completes. A lookup in
+  // the cycle of the scrub's write may take the rewritten codeword and complete before the
+  // retirement, so the lookup after the last replay is the one from which every lookup
+  // completes, and both are given.
   task check_loads(int port, set_t set, longint invalid_at);
     longint cycles[$] = stuck.load_cycles[0][port];
-    longint first = -1, done = -1, again = -1, bound, last_replay = -1;
+    longint first = -1, done = -1, settled = -1, again = -1, bound, last_replay = -1;
     int replays = 0, gaps = 0;
     load_status_e status;
+    bit answered[$];
+    load_status_e statuses[$];
     string what = $sformatf("load on port %0d", port);
 
     foreach (cycles[i]) begin
-      if (!stuck.answer_of(0, port, cycles[i], status)) begin
+      answered.push_back(stuck.answer_of(0, port, cycles[i], status));
+      statuses.push_back(status);
+      if (!answered[i]) begin
         env.error("test", $sformatf("%s accepted in cycle %0d has no answer", what, cycles[i]));
         continue;
       end
@@ -213,28 +220,30 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
         last_replay = cycles[i];
         if (first < 0) first = cycles[i];
       end else if (done < 0 && first >= 0) done = cycles[i];
-      if (first >= 0 && done < 0 && i > 0 && cycles[i] != cycles[i-1] + 1) gaps++;
     end
     if (first < 0) begin
       env.error("test", $sformatf("no %s to the set met the stuck bit", what));
       return;
     end
-    if (done < 0) begin
+    foreach (cycles[i]) begin
+      if (cycles[i] > first && cycles[i] <= last_replay && cycles[i] != cycles[i-1] + 1) gaps++;
+      if (settled < 0 && cycles[i] > last_replay && answered[i]) settled = cycles[i];
+      if (again < 0 && cycles[i] + 1 >= first + 1 + rewrite_bound() + 1) again = cycles[i] + 1;
+    end
+    if (settled < 0) begin
       env.error("test", $sformatf(
-                "no %s to the set completed after the first met the stuck bit in cycle %0d; %0d replays up to cycle %0d",
+                "no %s to the set completed after the last replay in cycle %0d; %0d replays from cycle %0d",
                 what,
-                first,
+                last_replay,
                 replays,
-                last_replay
+                first
                 ));
       return;
     end
-    foreach (cycles[i])
-    if (again < 0 && cycles[i] + 1 >= first + 1 + rewrite_bound() + 1) again = cycles[i] + 1;
     bound = again < 0 ? first + 1 : again + retire_bound();
     $display(
-        "figure: %s, first lookup meeting the stuck bit to the first completing lookup = %0d cycles (bound %0d with a lookup every cycle, %0d cycles without a lookup between), way invalid in cycle %0d",
-        what, done - first, every_cycle_bound() + 1, gaps, invalid_at);
+        "figure: %s, first lookup meeting the stuck bit to the first lookup that completed = %0d cycles, to the first lookup from which every lookup completed = %0d cycles (bound %0d with a lookup every cycle, %0d cycles without a lookup between), %0d replays, way invalid in cycle %0d",
+        what, done - first, settled - first, every_cycle_bound() + 1, gaps, replays, invalid_at);
     if (again >= 0 && last_replay >= bound)
       env.error("test", $sformatf(
                 "%s accepted in cycle %0d replayed; first lookup with the stuck bit in cycle %0d, the first after the rewrite bound in cycle %0d, so every load accepted from cycle %0d on completes",
@@ -244,14 +253,17 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
                 again,
                 bound
                 ));
-    if (gaps == 0 && done - first > every_cycle_bound() + 1)
+    if (gaps == 0 && last_replay >= first + 1 + every_cycle_bound())
       env.error("test", $sformatf(
-                "%s: with a lookup every cycle from cycle %0d, the first load completed was accepted in cycle %0d, after the bound l+%0d",
+                "%s: with a lookup every cycle from cycle %0d, a load accepted in cycle %0d replayed, at or after the bound l+%0d",
                 what,
                 first + 1,
-                done,
+                last_replay,
                 every_cycle_bound()
                 ));
+    if (invalid_at < 0 || invalid_at > bound + 1)
+      env.error("test", $sformatf(
+                "way invalid from cycle %0d, expected by cycle %0d", invalid_at, bound + 1));
     expect_counters(0, replays, 0, 0, 0);
     env.apb[0].read_expect(ewh_apb_driver::ErrStatusOffset, replays > 1 ? 32'h9 : 32'h1);
   endtask
