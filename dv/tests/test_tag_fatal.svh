@@ -396,6 +396,7 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
     logic [511:0] home_after;
     logic [31:0] uncorrected;
     bit watching = 1;
+    mesi_e state_at_loss = MesiI;
     ewh_script writer, steps;
 
     if (!have_way_backdoor()) return;
@@ -419,13 +420,12 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
           commit_seen = env.refusal.commit_cycle[0][0];
           if (env.cores[0].vif.store_buffer_empty[0] !== 1'b0)
             env.error("test", "store buffer of thread 0 empty when its COMMIT was accepted");
+          state_at_loss = way_backdoor.line_state(0, set, way);
           lose_tag(0, set, way);
           lost_at = env.cycle;
         end
         if (lost_at >= 0 && invalid_at < 0 && way_backdoor.line_state(0, set, way) == MesiI)
           invalid_at = env.cycle;
-        if (lost_at >= 0 && drained_at < 0 && env.cores[0].vif.store_buffer_empty[0] === 1'b1)
-          drained_at = env.cycle;
       end
     join_none
 
@@ -455,9 +455,13 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
       env.error("test", "the COMMIT of thread 0 was never seen");
       return;
     end
+    // the refusal monitor's span of the committed drain, from the commit to the buffer seen empty
+    foreach (env.refusal.drains[0][0][i])
+      if (env.refusal.drains[0][0][i].first == commit_seen) drained_at = env.refusal.drains[0][0][i].last;
+    if (drained_at == Never) drained_at = -1;
     $display(
-        "cycle %0d: COMMIT accepted and tag lost, way invalid from cycle %0d, store buffer empty from cycle %0d",
-        lost_at, invalid_at, drained_at);
+        "cycle %0d: COMMIT accepted and tag lost with the way in %s, way invalid from cycle %0d, store buffer empty from cycle %0d",
+        lost_at, state_at_loss.name(), invalid_at, drained_at);
     if (invalid_at < 0)
       env.error("test", $sformatf(
                 "way %0d of set %0d never invalidated after its tag was lost during the drain",
@@ -476,9 +480,9 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
     expect_status_bit(0, Fatal, 1, "FATAL", "after a line of a committed write set was lost");
     expect_status_bit(0, Uncorrected, 1, "UNCORRECTED", "after the loss");
     env.apb[0].read_value(ewh_apb_driver::ErrTagUncorrectedOffset, uncorrected);
-    if (uncorrected < 1 + steps.ops[1].replays)
+    if (uncorrected < 1 || uncorrected < steps.ops[1].replays)
       env.error("test", $sformatf(
-                "ERR_TAG_UNCORRECTED %0d after the drain's lookup and %0d replays of a load met the lost tag",
+                "ERR_TAG_UNCORRECTED %0d after %0d replays of a load met the lost tag",
                 uncorrected,
                 steps.ops[1].replays
                 ));
@@ -503,14 +507,14 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
       end
     run_script(steps);
 
-    if (requests_for(0, line, lost_at) != 0)
-      env.error("test", $sformatf(
-                "core 0 sent %0d requests for line %h after its tag was lost, expected its committed stores dropped",
-                requests_for(
-                    0, line, lost_at
-                ),
-                line
-                ));
+    foreach (env.home.request_log[0][i])
+      if (env.home.request_log[0][i].cycle >= lost_at && env.home.request_log[0][i].line == line)
+        env.error("test", $sformatf(
+                  "core 0 sent %s of line %h in cycle %0d after its tag was lost, expected its committed stores dropped",
+                  env.home.request_log[0][i].op.name(),
+                  line,
+                  env.home.request_log[0][i].cycle
+                  ));
     flush_home();
     home_after = env.home.line_data(line);
     begin

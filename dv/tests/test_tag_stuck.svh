@@ -348,7 +348,7 @@ class test_retire_random_control extends test_retire_random;
   ewh_tag_stuck stuck;
 
   function new(ewh_env env);
-    super.new(env, 3);
+    super.new(env, 6);
   endfunction
 
   virtual task body();
@@ -371,7 +371,7 @@ class test_retire_random_control extends test_retire_random;
         add_place(core, set, way_t'(way));
         stuck_sets[set] = 1;
       end
-    // a tag bit of the hot line stuck at its opposite in way 0: two in the control copy, one in
+    // a tag bit of the hot line stuck at its opposite in way 0: five in the control copy, one in
     // load port 1's copy
     for (int i = 0; i < tag_places; i++) begin
       int core = (i + 1) % Cores;
