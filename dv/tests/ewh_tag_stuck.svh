@@ -8,11 +8,11 @@ class ewh_stuck_tag;
   int          code_bit;
   bit          value;
   longint      made;
-  longint      span_first    [$];
-  longint      span_last     [$];
-  longint      first_excused = Never;
-  longint      last_excused  = Never;
-  longint      span_excused  = Never;
+  longint      span_first   [$];
+  longint      span_last    [$];
+  longint      first_excused     = Never;
+  longint      last_excused      = Never;
+  longint      span_excused      = Never;
   int unsigned excused;
   bit          reported;
 
@@ -130,9 +130,9 @@ class ewh_tag_stuck extends ewh_tag_flips;
   endfunction
 
   // every load acceptance of a set being watched, with its answer
-  set_t        watched_set        [int];
-  longint      load_cycles        [Cores][LoadPorts][$];
-  load_status_e load_status       [string];
+  set_t         watched_set[int];
+  longint       load_cycles         [Cores][LoadPorts][$];
+  load_status_e load_status[string];
 
   function void watch_loads(int core, set_t set);
     watched_set[core] = set;
@@ -141,12 +141,16 @@ class ewh_tag_stuck extends ewh_tag_flips;
   virtual function void load_accepted(int core, int port, ewh_op op, bit transactional,
                                       longint now);
     super.load_accepted(core, port, op, transactional, now);
-    if (op.kind == OpLoad && watched_set.exists(core) && set_of(line_of(op.addr)) == watched_set[core])
+    if (op.kind == OpLoad && watched_set.exists(
+            core
+        ) && set_of(
+            line_of(op.addr)
+        ) == watched_set[core])
       load_cycles[core][port].push_back(now);
   endfunction
 
-  virtual function void load_answered(int core, int port, longint accepted,
-                                      load_status_e status, int latency);
+  virtual function void load_answered(int core, int port, longint accepted, load_status_e status,
+                                      int latency);
     super.load_answered(core, port, accepted, status, latency);
     load_status[load_key(core, port, accepted)] = status;
   endfunction
@@ -164,9 +168,15 @@ class ewh_tag_stuck extends ewh_tag_flips;
     foreach (stuck[i])
     $display(
         "figure: stuck tag bit %0d of core %0d copy %0d set %0d way %0d: %0d error spans, %0d SnpRetry excused from cycle %0d to %0d (no target)",
-        stuck[i].code_bit, stuck[i].core, stuck[i].copy, stuck[i].set, stuck[i].way,
-        stuck[i].span_first.size(), stuck[i].excused,
+        stuck[i].code_bit,
+        stuck[i].core,
+        stuck[i].copy,
+        stuck[i].set,
+        stuck[i].way,
+        stuck[i].span_first.size(),
+        stuck[i].excused,
         stuck[i].first_excused == Never ? -1 : stuck[i].first_excused,
-        stuck[i].last_excused == Never ? -1 : stuck[i].last_excused);
+        stuck[i].last_excused == Never ? -1 : stuck[i].last_excused
+    );
   endfunction
 endclass

@@ -62,7 +62,8 @@ virtual class ewh_tag_lost_test extends ewh_retire_test;
     if (line_of(env.model.loads[i].addr) == line) env.model.loads.delete(i);
     foreach (env.model.committed[i])
     for (int j = env.model.committed[i].reads.size() - 1; j >= 0; j--)
-    if (line_of(env.model.committed[i].reads[j].addr) == line) env.model.committed[i].reads.delete(j);
+    if (line_of(env.model.committed[i].reads[j].addr) == line)
+      env.model.committed[i].reads.delete(j);
   endfunction
 
   // every copy of the way loses its tag
@@ -219,9 +220,9 @@ class test_tag_fatal extends ewh_tag_lost_test;
     home_before = env.home.line_data(line);
     if (dirty) begin
       for (int w = 0; w < WordsPerLine; w++)
-        if (home_before[64*w+:64] == word_value(line, w))
-          env.error("test", $sformatf(
-                    "home node word %0d of line %h already holds the cache's value", w, line));
+      if (home_before[64*w+:64] == word_value(line, w))
+        env.error("test", $sformatf(
+                  "home node word %0d of line %h already holds the cache's value", w, line));
       forget_line(line);
     end
     since = env.cycle;
@@ -243,9 +244,13 @@ class test_tag_fatal extends ewh_tag_lost_test;
     env.wait_quiet(20000);
 
     // the way, the line and its neighbours
-    if (way_backdoor.line_state(0, set, way) != MesiI && (!way_of(0, line, now_way) || now_way == way))
-      env.error("test", $sformatf("way %0d of set %0d still holds line %h after its tag was lost",
-                                  way, set, line));
+    if (way_backdoor.line_state(
+            0, set, way
+        ) != MesiI && (!way_of(
+            0, line, now_way
+        ) || now_way == way))
+      env.error("test", $sformatf(
+                "way %0d of set %0d still holds line %h after its tag was lost", way, set, line));
     if (write_backs_of(0, line, since) != 0)
       env.error("test", $sformatf(
                 "line %h written back after all three copies of its tag were lost", line));
@@ -255,19 +260,16 @@ class test_tag_fatal extends ewh_tag_lost_test;
       env.error("test", $sformatf("home node copy of line %h changed after the loss", line));
     for (int i = 0; i < 3; i++)
       if (!way_of(0, neighbours[i], now_way) || now_way != neighbour_ways[i])
-        env.error("test", $sformatf(
-                  "line %h left way %0d of the set with the lost tag",
-                  neighbours[i],
-                  neighbour_ways[i]
-                  ));
+        env.error(
+            "test", $sformatf(
+            "line %h left way %0d of the set with the lost tag", neighbours[i], neighbour_ways[i]));
     expect_no_aborts(0, 1);
     expect_aborts_error(0, 0, 0);
     expect_abort_counters(0, 0, 0);
 
     // Each attempt of the load met the error on load port 0's copy. The scrub's reads of the two
     // load port copies, and the retire operation's own lookup, may each report once more.
-    expect_lost_registers(0, load.replays, load.replays + 3, dirty, "after the loss",
-                          uncorrected);
+    expect_lost_registers(0, load.replays, load.replays + 3, dirty, "after the loss", uncorrected);
     expect_lost_log(0, CopyLoad0, set, way, line);
     begin
       int count;
@@ -283,7 +285,8 @@ class test_tag_fatal extends ewh_tag_lost_test;
                 "err_irq_o high in cycle %0d, before the loss could have set FATAL",
                 irq_first(
                     1, since - 100, first_lookup + 5
-                )));
+                )
+                ));
     rise = irq_first(1, first_lookup, env.cycle);
     case (kind)
       FatalDirtyIrq: begin
@@ -294,9 +297,13 @@ class test_tag_fatal extends ewh_tag_lost_test;
                     rise,
                     irq_first(
                         0, rise, env.cycle
-                    )));
-        else $display("figure: err_irq_o rose %0d cycles after the first lookup (no target)",
-                      rise - first_lookup);
+                    )
+                    ));
+        else
+          $display(
+              "figure: err_irq_o rose %0d cycles after the first lookup (no target)",
+              rise - first_lookup
+          );
         // Write 1 to clear, and the level falls two cycles after the access phase. The driver's
         // write returns in the cycle after its access phase, and the watcher sees in cycle n the
         // level of cycle n-1, so the change shows at fall+2.
@@ -457,17 +464,17 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
     end
     // the refusal monitor's span of the committed drain, from the commit to the buffer seen empty
     foreach (env.refusal.drains[0][0][i])
-      if (env.refusal.drains[0][0][i].first == commit_seen) drained_at = env.refusal.drains[0][0][i].last;
+      if (env.refusal.drains[0][0][i].first == commit_seen)
+        drained_at = env.refusal.drains[0][0][i].last;
     if (drained_at == Never) drained_at = -1;
     $display(
         "cycle %0d: COMMIT accepted and tag lost with the way in %s, way invalid from cycle %0d, store buffer empty from cycle %0d",
         lost_at, state_at_loss.name(), invalid_at, drained_at);
     if (invalid_at < 0)
-      env.error("test", $sformatf(
-                "way %0d of set %0d never invalidated after its tag was lost during the drain",
-                way,
-                set
-                ));
+      env.error(
+          "test", $sformatf(
+          "way %0d of set %0d never invalidated after its tag was lost during the drain", way, set
+          ));
     if (drained_at < 0) env.error("test", "the drain of the committed stores never ended");
     expect_commits(0, 0, 1);
     expect_no_aborts(0, 0);
@@ -475,8 +482,8 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
     $display("cycle %0d: load of line %h beside the lost way accepted after %0d replays",
              steps.ops[1].accepted_at, beside, steps.ops[1].replays);
     if (!way_of(0, beside, now_way) || now_way != beside_way)
-      env.error("test", $sformatf("line %h left way %0d of the set with the lost tag", beside,
-                                  beside_way));
+      env.error("test", $sformatf(
+                "line %h left way %0d of the set with the lost tag", beside, beside_way));
     expect_status_bit(0, Fatal, 1, "FATAL", "after a line of a committed write set was lost");
     expect_status_bit(0, Uncorrected, 1, "UNCORRECTED", "after the loss");
     env.apb[0].read_value(ewh_apb_driver::ErrTagUncorrectedOffset, uncorrected);

@@ -60,11 +60,11 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
   localparam int StreamLoads = 48;
   tag_copy_e copy;
 
-  longint snoop_accepted[int];
-  longint snoop_accepts[$];
-  longint snoop_answers[$];
-  bit     snoop_retried[$];
-  bit     snoop_watch;
+  longint    snoop_accepted[int];
+  longint    snoop_accepts       [$];
+  longint    snoop_answers       [$];
+  bit        snoop_retried       [$];
+  bit        snoop_watch;
 
   function new(ewh_env env, tag_copy_e copy);
     super.new(env);
@@ -73,7 +73,7 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
 
   virtual function void configure();
     super.configure();
-    cfg.load_idle_percent = 0;
+    cfg.load_idle_percent  = 0;
     cfg.store_idle_percent = 0;
     if (copy == CopyControl) cfg.fabric_random = 0;
   endfunction
@@ -279,7 +279,7 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
     env.apb[0].read_value(ewh_apb_driver::ErrLogLineOffset, low);
     env.apb[0].read_value(ewh_apb_driver::ErrLogLineHighOffset, high);
     foreach (lines[i])
-    if (low == lines[i][31:0] && high == 32'(lines[i][LineAddrWidth-1:32])) known = 1;
+      if (low == lines[i][31:0] && high == 32'(lines[i][LineAddrWidth-1:32])) known = 1;
     if (!known)
       env.error("core 0 log", $sformatf(
                 "ERR_LOG_LINE %h_%h is no line of the lookups that met the stuck bit", high, low));
@@ -303,10 +303,11 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
       return;
     end
     foreach (snoop_accepts[i])
-    if (again < 0 && snoop_accepts[i] >= first_retry + rewrite_bound() + 1)
-      again = snoop_answers[i];
+      if (again < 0 && snoop_accepts[i] >= first_retry + rewrite_bound() + 1)
+        again = snoop_answers[i];
     bound = again < 0 ? first_retry : again + retire_bound() + 1;
-    foreach (snoop_accepts[i]) if (snoop_retried[i] && snoop_accepts[i] >= bound) late = snoop_accepts[i];
+    foreach (snoop_accepts[i])
+      if (snoop_retried[i] && snoop_accepts[i] >= bound) late = snoop_accepts[i];
     $display(
         "figure: snoop, first snoop accepted to the first snoop completed = %0d cycles, first SnpRetry in cycle %0d, %0d retries, way invalid in cycle %0d (no target)",
         done < 0 ? -1 : done - first_accept, first_retry, retries, invalid_at);
@@ -438,7 +439,8 @@ class test_retire_random_control extends test_retire_random;
              stuck.stuck_excused);
     if (total == 0) env.error("test", "no way was retired, so the run checked no retirement");
     if (stuck.stuck_excused == 0)
-      env.error("test", "no snoop met a stuck control-copy tag bit, so the excuse was not exercised");
+      env.error("test",
+                "no snoop met a stuck control-copy tag bit, so the excuse was not exercised");
   endtask
 endclass
 
