@@ -382,8 +382,9 @@ endclass
 // and a load of another line of the set find the error. The way is invalidated and FATAL set,
 // the thread has committed and takes no abort, the other three lines hold the committed values,
 // and the drain ends. The committed stores of the lost line are dropped without a write and
-// without a request, so the home node keeps the line's value from before the transaction, which
-// its WriteClean copy gave it. The model holds the committed values, so the line is compared
+// without a fetch or write-back, so the home node keeps the line's value from before the
+// transaction, which its WriteClean copy gave it. The WriteClean itself may still leave after
+// the loss, because it was queued before the COMMIT. The model holds the committed values, so the line is compared
 // here and then left out of the model's final comparison (forget_line).
 class test_tag_lost_drain extends ewh_tag_lost_test;
   function new(ewh_env env);
@@ -515,7 +516,8 @@ class test_tag_lost_drain extends ewh_tag_lost_test;
     run_script(steps);
 
     foreach (env.home.request_log[0][i])
-      if (env.home.request_log[0][i].cycle >= lost_at && env.home.request_log[0][i].line == line)
+      if (env.home.request_log[0][i].cycle >= lost_at && env.home.request_log[0][i].line == line &&
+          env.home.request_log[0][i].op inside {ReqReadShared, ReqReadUnique, ReqWriteBack})
         env.error("test", $sformatf(
                   "core 0 sent %s of line %h in cycle %0d after its tag was lost, expected its committed stores dropped",
                   env.home.request_log[0][i].op.name(),
