@@ -2226,9 +2226,10 @@ The tag scrub then invalidates the way and aborts every active transaction
 with R or W on it with ``CauseError`` and the address of the access that
 found the error. A clean way loses nothing, because the home node keeps the
 cache on its sharer list as after a silent eviction. A way in M without W of
-an active transaction (or with W of a committed transaction) also sets
-ERR_STATUS.FATAL, because the home node still records the cache as the
-owner of a line whose data is lost.
+an active transaction also sets ERR_STATUS.FATAL, because the home node
+still records the cache as the owner of a line whose data is lost. So does
+a way with W of a committed transaction, in E or M, because the stores that
+the transaction has still to drain to it are dropped (below).
 
 The invalidation is made by the retire operation, which takes the way from
 the tag scrub ahead of its queued work and without entering it in the table.

@@ -245,11 +245,12 @@ module ewh_retire
   assign refused_o = c2_q.valid && !c2_q.lost && !known_q && !room_q;
 
   // A lost tag invalidates its way whatever its state, because every lookup of the set fails
-  // until then. The home node still records a dirty line here as its owner, so that is fatal.
+  // until then. The home node still records a dirty line here as its owner, and the committed
+  // stores still to drain to a W line are dropped, so both are fatal.
   logic lost_way;
 
   assign lost_way = c2_q.valid && c2_q.lost;
-  assign fatal_o  = lost_way && dirty;
+  assign fatal_o  = lost_way && (dirty || kept_write);
 
   always_comb begin
     ctrl_update_o = '0;

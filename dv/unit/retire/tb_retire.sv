@@ -317,7 +317,7 @@ module tb_retire;
       if (c2.lost) begin
         next.abort_line = c2.line;
         lost_ways++;
-        if (dirty) fatal_seen++;
+        if (dirty || kept) fatal_seen++;
       end else if (known) begin
         next.outcome = ScrubFree;
         already++;
@@ -346,7 +346,7 @@ module tb_retire;
       end
       if (enter !== retire) fail($sformatf("table entry %b, expected %b", enter, retire));
       if (refused !== (!c2.lost && !known && !room)) fail($sformatf("refused %b", refused));
-      if (fatal !== (c2.lost && dirty)) fail($sformatf("fatal %b", fatal));
+      if (fatal !== (c2.lost && (dirty || kept))) fail($sformatf("fatal %b", fatal));
       if ((retire || c2.lost) && !invalid) begin
         if (!update.valid || update.set != c2.set || update.way != c2.way || update.tag_write ||
             !update.state_write || update.state != MesiI || update.read_clear != '1 ||
