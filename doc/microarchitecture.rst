@@ -651,7 +651,8 @@ and is kept in a register of ewh_retire until the agent is free, ahead of
 the queue. Its pass asks for neither the tag port nor a macro. In C2 it
 invalidates the way when it is valid, sends the holders' aborts with the
 line of the operation, and raises ``fatal_o`` for a way in M without the W
-bit of a thread that is active and not at its commit point. It enters
+bit of a thread that is active and not at its commit point, and for a way
+with the W bit of a draining or committing thread. It enters
 nothing in the table and returns nothing to the queue. The data scrub is
 held off while the way waits, and a second lost way that arrives in that
 time is dropped, because the next tag scrub of the way finds it again.
