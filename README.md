@@ -57,7 +57,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 | error registers: ERR_STATUS with interrupt enables and err_irq_o, first-error log with line address, saturating tag and data error counters, ERR_INJECT, per-thread abort counter of cause error | built, unit tests (dv/unit/regs), top-level tests (ecc_inject_register, ecc_log_overflow, apb_registers) |
 | data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched with every active R holder aborted with cause error, a dirty one kept with the word poisoned, install interlock | built, unit tests (scrub, scrub_queue), top-level tests (ecc_scrub_*, ecc_clean_line_*, ecc_dr40_*, lost_scrub_holder_*, and the ecc_* tests that read a scrubbed word), pipeline model run pipe-scrub |
 | tag scrub: the kept entry of the scrub queue, read from the control copy or, when it is uncorrectable, from a load port's copy, corrected codeword written to all three copies, install interlock, a stated bound on the retries of a load or snoop | built, unit tests (tag_scrub, tag_scrub_array, scrub_queue, tag_array), top-level tests (tag_control_uncorrectable, tag_two_copies_uncorrectable, tag_scrub_install, tag_inject, tag_retry_bound_load, tag_retry_bound_snoop), pipeline model runs pipe-tagscrub, pipe-tagscrub-remote and pipe-tagscrub-fault |
-| retired-way table of 8 entries: a data row whose error recurs after its scrub retires its way (dirty line written back with lost words poisoned, active R and W holders aborted with cause error, way invalidated and excluded from victim selection and the way masks), RETIRE_FULL, RETIRED_COUNT and RETIRED_WAY; a way whose three tag copies are uncorrectable is invalidated, its holders abort, and FATAL is set for a dirty way | built, unit tests (retire_table, retire, scrub_queue, tag_array, regs), top-level tests (retire_data_*, retire_table_full, retire_last_way, retire_way_masks, retire_isolation, retire_registers, retire_random, retire_random_data, tag_lost_*), pipeline model run pipe-retire. A tag error that recurs after its scrub does not retire its way (known issues) |
+| retired-way table of 8 entries: a data row whose error recurs after its scrub, or a way whose tag error recurs after its tag scrub (through the queue's kept entry), retires its way (dirty line written back with lost words poisoned, active R and W holders aborted with cause error, way invalidated and excluded from victim selection and the way masks), RETIRE_FULL, RETIRED_COUNT and RETIRED_WAY; a way whose three tag copies are uncorrectable is invalidated, its holders abort, the committed stores still to drain to it are dropped, and FATAL is set for a dirty way or one with W of a committed transaction | built, unit tests (retire_table, retire, scrub_queue, store_buffer, tag_array, regs), top-level tests (retire_data_*, retire_table_full, retire_last_way, retire_way_masks, retire_isolation, retire_registers, retire_random, retire_random_data, retire_random_control, retire_tag_stuck_*, retire_way_twice, retire_lost_control_tag, tag_stuck_bound_*, tag_lost_*, tag_fatal_*), pipeline model run pipe-retire |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
 ## Measured results
@@ -74,6 +74,7 @@ Figures of the top-level tests come from the suite of the .ci/run of 8896978 (19
 | explicit and interrupt abort latency | 4 cycles | 3 and 2 cycles | make test (perf_tx_latency) |
 | snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
 | cycles from the first lookup that meets a single-bit tag error to the rewrite of the way, with ReserveWait 4 | the specification's bound: 16 from the control copy, 19 or 22 from a load port's copy (Interface, section Scrubbing) | 9 after a load's lookup and 5 to 6 after a snoop's, over 8 trials each | make test (tag_retry_bound_load, tag_retry_bound_snoop) |
+| cycles from the first lookup that meets a stuck single-bit tag error to the first lookup from which every lookup of the set completes (one tag scrub, then one retire), with a lookup every cycle and ReserveWait 4 | the specification's bound: the way invalidated by l+15+3 × ReserveWait (l+27), so every lookup completes from l+28 (Interface, section Scrubbing) | 18 on load port 0 and on load port 1; a snoop completes 20 cycles after the first was accepted, after 2 SnpRetry | make test (tag_stuck_bound_load_port0, tag_stuck_bound_load_port1, tag_stuck_bound_snoop) |
 | fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.921 (seed 63) | make test (fairness_single_16_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1) and make fairness (_1 to _5) |
@@ -136,7 +137,8 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 
 | issue | reason |
 | --- | --- |
-| Error protection is only partly built | A tag error that comes back after its tag scrub is scrubbed again instead of retiring its way, so a stuck tag bit in a valid way makes every lookup of that set replay or retry, and the tag scrub repeats, without the bound of one scrub and one retire. retire_tag_stuck_clean, retire_tag_stuck_dirty and retire_tag_stuck_read_set fail for this reason (dv/tests/known_failures.txt). Data rows that recur are retired. A retire that waits for free write-back entries stays at the head of the scrub queue, so the data scrubs behind it wait as well. The queue's history of the last 4 scrubbed rows is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row of a new line also retires the way. When all three tag copies of a way are lost while a committed transaction still drains to its line, the drain drops the committed stores of that line. The drain unit testbench covers this, and no top-level test does yet. FATAL is checked by the retire unit testbench only, because the top-level model does not model the lost data of a dirty way. The refusal monitor of the testbench excuses a SnpRetry caused by a tag error only for the flips it made itself, so retire_random sticks no bit of the control copy's tags. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. No mutant rows have been drawn on the lines of the tag scrub, the retire operation or the retired-way table. |
+| Limits of error protection | Two stuck bits in the control copy of a dirty way are never retired: each recurrence costs a tag scrub and a retire that is demoted, because the retire takes the tag from the control copy only (Interface, section Way retirement). With the retired-way table full, every recurrence of a way costs one scrub and one refused retire. The queue's history of the last 4 completed scrubs is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row or tag of a new line also retires the way. A tag error recurs only in a copy that reported the way before its scrub, so flips in two copies of one way are not taken for a stuck bit. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. The retire operation's gather of a line around ewh_line_check repeats the fill path's eviction gather. The tag tests hold ERR_TAG_CORRECTED and ERR_TAG_UNCORRECTED between bounds, because the specification does not say whether the scrub's and the retire's own reads report. tag_scrub_queued_install does not reach its case (no install lands while a tag scrub of its way is queued and not yet taken, over 48 offsets), so the drop of a queued tag scrub by an install has no test and its cover bin is declared not hit (dv/tests/known_failures.txt). The pipeline model leaves out the write-back buffer's room, RETIRE_FULL and the loss of all three copies in its retire run (doc/models.rst). |
+| The store-buffer unit testbench misses a case at seed 3 | tb_store_buffer fails its coverage check at seed 3 (the 127-cycle grant wait it requires never happens there); seeds 1, 2 and 4 to 16 pass, and CI runs seed 1. The drain bench (tb_drain) runs seeds 1 to 8. |
 | Random error runs count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, and tag_flip_coherence_random, tag_flip_tx_random and tag_flip_tx_random_2 flip single tag bits in all three copies, at most one per way and run, with the scoreboard unchanged. The data runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made. The tag runs hold ERR_TAG_CORRECTED between the loads that surely met a flip and an upper bound that adds the loads that may have met one and the cycles in which a control-copy flip may meet a snoop, fill or store of its set, because control-port lookups cannot be seen from outside. retire_random and retire_random_data make bits stuck in tags of the load ports' copies and in data, and check that every retired way names a stuck place. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
 | The register unit test does not run on a netlist | Its error-counter saturation case forces an internal flop and is left out only under EWH_GATE, which the gate-test rule of syn/Makefile does not define. |
