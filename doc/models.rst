@@ -1507,11 +1507,11 @@ Rules taken
    merges its report into the busy entry, and a lookup in C1 in the write
    cycle registers the new codeword, as in the block.
 2. A cancelled scrub runs its remaining stages and writes nothing.
-3. A recurring report merged into a waiting tag scrub turns it into a
-   retire, except when a retire was demoted to that scrub, which stays a
-   tag scrub until its pass. The design turns the demoted entry as well,
-   and its loop is Case PIPE-11. A waiting tag scrub of a remembered way is
-   always a demoted one in the model, so no entry is turned there.
+3. A recurring report merged into a tag scrub that was demoted from a
+   retire leaves it a tag scrub until its pass, as in the block. An
+   earlier form of the design turned it back into a retire, and its loop
+   is Case PIPE-11 (``Turn`` set to 1). A waiting tag scrub of a
+   remembered way is always a demoted one in the model.
 4. A retire that meets the W bit of a draining thread is presented again
    only after the drain has ended. The block presents it at once and finds
    the same W bit until then. The way cannot change in that time other
@@ -1692,4 +1692,6 @@ Tag scrub and Way retirement), with ``Turn`` set to 1 in a copy of
   the tag to all three copies, and the next recurrence retires the way.
   In the design the turn of a waiting tag scrub is reached only by a
   demoted entry, because a new report of a way in the history is already
-  taken as a retire.
+  taken as a retire. The specification and the block now follow this
+  rule: a recurring report that meets a waiting tag scrub of its way is
+  merged, and the scrub runs.

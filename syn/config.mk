@@ -42,6 +42,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(DESIGN_NAME),ewh_fabric)
   export CORE_UTILIZATION ?= 30
 endif
+# ewh_snoop has 4,656 ports, more than the 3,948 pin positions on the edge of a die at 40 %
+ifeq ($(DESIGN_NAME),ewh_snoop)
+  export CORE_UTILIZATION ?= 28
+endif
 # the store buffer's forwarding compares left about 10,000 router violations at 40 %
 ifeq ($(DESIGN_NAME),ewh_store_buffer)
   export CORE_UTILIZATION ?= 28

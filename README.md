@@ -98,7 +98,7 @@ Figures of the top-level tests come from the suite of the .ci/run of 8896978 (19
 | RTL line and branch coverage (Verilator points) | 90% | 98.5% and 98.5% (765 of 777, 1,007 of 1,022) | make coverage, in the .ci/run of 8896978 |
 | test plan cover points (covergroup bins) | every reachable bin | 112 of 112, 1 bin declared unreachable | make coverage, in the .ci/run of 8896978 |
 | SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 8896978 |
-| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 11 of 11 runs pass on the model of this tree, the longest (pipe-retire) 136 s at a load average of about 10, and the planted-fault runs of the data scrub's and the tag scrub's install cancel stop at their checks. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs carry the tag copies, the tag scrub and the retire operation, without interrupts in the local runs | make model |
+| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 13 runs on the model of this tree: the 11 checks pass and the planted-fault runs of the data scrub's and the tag scrub's install cancel stop at their checks. The longest are pipe-scrub (1,325,174 states, 190 s) and pipe-retire (996,916 states, 127 s), with two verifier threads at a load average of 1 to 15. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs carry the tag copies, the tag scrub and the retire operation, without interrupts in the local runs, and pipe-retire has the retire of a recurring tag error through the kept entry | make model |
 | mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 67 rows: 65 run, of which 61 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). The 8 rows M63 to M70 are drawn on the lines of the data scrub and the aborts of every holder of a lost line | make mutants (dv/mutants/run.sh), in the .ci/run of 8896978 |
 
 ## Documents
