@@ -674,6 +674,24 @@ predate the command register of ewh_tx_mgr.
        buffering, 8896978
      - +14.3 (no failing endpoint)
      - make synth
+   * - ewh_l1d cells after synthesis, with the retire of a recurring tag
+       error and the drop of a lost line's committed stores, 3ef4600
+     - 464,329
+     - make synth
+   * - ewh_l1d cell area after synthesis, 3ef4600
+     - 87,957.4
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 3ef4600
+     - 15 min 38 s and 1.91 GB, on four cores beside test runs and a layout
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       3ef4600
+     - -22,627.1 (8,662 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 3ef4600
+     - -42.6 (34 failing endpoints)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -1054,6 +1072,20 @@ registered abort through the abort ranking of ewh_tx_mgr and the drain's
 late stage, and ends at the ownership-request flops of a store buffer. An
 earlier run on 19b26a8, with the tag scrub but before the retire operation,
 gave +55.0 with 452,273 cells.
+
+Commit 3ef4600 adds the retire of a way whose tag error recurs, through the
+scrub queue's kept entry, and the drain's drop of the committed stores of a
+line whose three tag copies are lost. Its make synth leaves 34 failing
+endpoints after pre-placement buffering, the worst at -42.6, with 464,329
+cells (ewh_retire 10,848, ewh_scrub_queue 3,254, ewh_retire_table 948,
+ewh_tag_scrub 756, ewh_drain 20,781). Every failing endpoint lies on the
+same path as on 8896978: from a load pipe's registered abort through the
+abort ranking of ewh_tx_mgr, the drain's late stage and the allocation of
+the MSHR file to the ownership-request flops of a store buffer (21 and 10
+endpoints in the two store buffers) and the transaction flops of ewh_age_fair
+(3). Neither the queue nor the retire operation is on it. The drop adds a
+term to the drain's C2 pop and not to the late stage, so the loss of 56.9 ps
+on this path was not traced to one change. The path is to be cut in the RTL.
 
 Gate-level check
 ----------------
