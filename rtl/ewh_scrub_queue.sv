@@ -448,8 +448,7 @@ module ewh_scrub_queue
     end
 
     // copies that reported the way
-    tag_copies_d = tag_d.valid ? tag_copies_q : '0;
-    if (tag_d.valid && !tag_q.valid) tag_copies_d = '0;
+    tag_copies_d = (tag_d.valid && tag_q.valid) ? tag_copies_q : '0;
     for (int source = 0; source < TagSources; source++) begin
       if (tag_d.valid && tag_live[source] && tag_report_i[source].set == tag_d.set &&
           tag_report_i[source].way == tag_d.way) begin
