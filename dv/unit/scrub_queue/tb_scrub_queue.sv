@@ -185,6 +185,12 @@ module tb_scrub_queue;
     return (int'(set) << 3) | int'(way);
   endfunction
 
+  // an install of the way in the last cycles, whose reports of the old line are dropped
+  function automatic bit after_install(set_t set, way_t way);
+    foreach (installs_seen[i]) if (installs_seen[i] == way_key(set, way)) return 1;
+    return 0;
+  endfunction
+
   function automatic int row_way_key(int key);
     return key >> 2;
   endfunction
@@ -444,13 +450,9 @@ module tb_scrub_queue;
     new_source = -1;
     for (int source = 0; source < Sources; source++) begin
       int key;
-      bit behind_install;
       if (!report[source].valid || report[source].tag) continue;
       key = key_of(report[source].set, report[source].way, report[source].word[2:1]);
-      behind_install = 0;
-      foreach (installs_seen[i])
-      if (installs_seen[i] == way_key(report[source].set, report[source].way)) behind_install = 1;
-      if (behind_install) begin
+      if (after_install(report[source].set, report[source].way)) begin
         dropped_install++;
       end else if (prior.exists(key)) begin
         merged++;
@@ -502,13 +504,8 @@ module tb_scrub_queue;
       kept_ended = done.valid && busy_kept;
       tag_source = -1;
       for (int source = TagSources - 1; source >= 0; source--) begin
-        bit behind_install;
         if (!tag_report[source].valid || !tag_report[source].tag) continue;
-        behind_install = 0;
-        foreach (installs_seen[i])
-        if (installs_seen[i] == way_key(tag_report[source].set, tag_report[source].way))
-          behind_install = 1;
-        if (behind_install) tag_dropped_install++;
+        if (after_install(tag_report[source].set, tag_report[source].way)) tag_dropped_install++;
         else tag_source = source;
       end
       if (tag_done && tag_lost) begin
@@ -568,13 +565,8 @@ module tb_scrub_queue;
       if (!tag_valid) tag_copies = 0;
       else
         for (int source = 0; source < TagSources; source++) begin
-          bit behind_install;
           if (!tag_report[source].valid || !tag_report[source].tag) continue;
-          behind_install = 0;
-          foreach (installs_seen[i])
-          if (installs_seen[i] == way_key(tag_report[source].set, tag_report[source].way))
-            behind_install = 1;
-          if (!behind_install &&
+          if (!after_install(tag_report[source].set, tag_report[source].way) &&
               key_of(tag_report[source].set, tag_report[source].way, '0) == tag_key) begin
             if ((tag_copies & (1 << source)) == 0 && tag_copies != 0) copies_added++;
             tag_copies |= 1 << source;
