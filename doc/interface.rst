@@ -339,7 +339,8 @@ Loads
        no meaning for a replay
    * - ``status``
      - ``load_status_e``
-     - ``LoadOk`` 0, ``LoadReplay`` 1 (the core must reissue the load),
+     - ``LoadOk`` 0, ``LoadReplay`` 1 (the core must reissue the load with
+       the same load ID),
        ``LoadError`` 2 (the data is lost, section Data errors)
 
 Load IDs are per thread. The core must not reuse a load ID of a thread while
@@ -485,9 +486,12 @@ A store of a thread in the aborted state is accepted and discarded.
 ``store_buffer_empty_o[t]`` is high when thread t's store buffer holds no
 entry. It falls in the cycle after a store of t is accepted (unless the store
 is discarded) and rises in the cycle after the last entry has been written
-into the cache or, for a device store, acknowledged. When it is high, every
-store of t accepted before that cycle is visible to every other thread and
-core. It serves as the fence.
+into the cache or, for a device store, two cycles after its DeviceAck is
+accepted. When it is high, every non-transactional or committed store of t
+accepted before that cycle is visible to every other thread and core. It
+serves as the fence. A transactional store is written into its write-set
+line once the line is owned, so the buffer can empty while the transaction
+is still active. Such a store becomes visible at the commit point.
 
 Data errors
 ~~~~~~~~~~~
@@ -741,8 +745,8 @@ Transaction commands
      - the code with cause explicit, else 0
    * - ``line``
      - ``line_addr_t``
-     - line address with causes conflict, capacity and disallowed access,
-       else 0
+     - line address with causes error, conflict, capacity and disallowed
+       access, else 0
    * - ``depth``
      - logic [2:0]
      - nesting depth after the command or event, 0 after an abort
@@ -772,18 +776,23 @@ order of the commands and events that cause them, at most one a cycle.
 A command takes effect in the cycle after its acceptance, its effect cycle,
 and is answered in the cycle after that. An outer BEGIN whose effect cycle
 would meet a mode write (section Registers) takes effect one cycle later
-instead. The thread accepts no other command until the accepted one has taken
-effect, so ``tx_cmd_ready_o`` of the thread is low in the effect cycle. A
-command is therefore answered two cycles after its acceptance, three for an
-outer BEGIN delayed by a mode write, and one for a command accepted in an
-abort cycle. An ABORT, and a BEGIN at depth 7, raise their abort cause in
-the effect cycle, or in the cycle of acceptance when that is an abort cycle.
+instead. An ABORT or an eighth BEGIN of an active thread decides its abort
+in its effect cycle and is answered from the abort cycle that follows. The
+thread accepts no other command until the accepted one has taken effect, and
+after an ABORT or an eighth BEGIN until its abort cycle has passed, so
+``tx_cmd_ready_o`` of the thread is low in the effect cycle and, for an ABORT
+or an eighth BEGIN, also in its abort cycle. A command is therefore answered
+two cycles after its acceptance, three when a mode write delays it or it
+decides an abort, and one when it is accepted in an abort cycle.
 
 A thread is in one of four states. It is idle outside a transaction, active
-in a transaction, aborted from its abort cycle until its ACK is accepted, and
-draining from its commit point until the stores of the committed transaction
-are written. A draining thread answers commands as an idle one, except that
-an outer BEGIN waits until the drain has ended.
+in a transaction from the cycle after the effect cycle of its outer BEGIN,
+aborted from its abort cycle until its ACK is accepted, and draining from its
+commit point until the stores of the committed transaction are written. A
+draining thread answers commands as an idle one, except that an outer BEGIN
+waits until the drain has ended. The drain lasts at least the cycle after the
+commit point, so an outer BEGIN is accepted two cycles after the commit point
+at the earliest.
 
 The table gives when each command is accepted and what it does. Depth is the
 nesting depth before the command.
@@ -873,9 +882,7 @@ cycle. A waiting outer COMMIT is accepted in an abort cycle for this reason.
 Such a command is answered ``TxAborted`` with the abort's cause and reports
 that abort, so no ``RspAbortEvent`` is given for it. This covers an outer
 COMMIT whose effect cycle is an abort cycle, which aborts instead of
-committing. ABORT and the eighth BEGIN decide their abort in their effect
-cycle. The abort cycle is the next cycle, no other command is accepted in
-between, and the command is answered from the abort cycle.
+committing.
 
 Aborts
 ~~~~~~
@@ -909,8 +916,8 @@ abort wins and only causes decided in one cycle rank against each other.
      - ``CauseConflict`` 1
      - a snoop or the other thread's access that the holder loses, decided
        in the C2 stage of the snoop unit, a load pipe, the store drain or
-       the fill path, or a Cancel of the thread's miss in the cycle it
-       arrives
+       the fill path, or a Cancel of the thread's miss in the cycle after
+       it arrives
      - line
    * - 3
      - ``CauseCapacity`` 2
@@ -964,7 +971,7 @@ Measured from the cause, the latencies are as follows.
        load's ``LoadReplay`` or ``LoadError``, and seven cycles after a
        snoop's acceptance at the earliest
    * - Cancel
-     - two cycles after the Cancel is accepted
+     - three cycles after the Cancel is accepted
    * - device store
      - two cycles after the store is accepted
    * - interrupt
@@ -1053,7 +1060,7 @@ cycle. A snoop keeps no line, because it is answered and not retried.
      - A load of the winning thread with the same load ID and line returns
        data or has its miss taken, the winning thread aborts or is in the
        aborted state, or, for a transactional winner, its transaction
-       commits. The core must send a replayed load again, so a
+       commits. Because a replayed load is reissued with its load ID, a
        non-transactional winner always releases the line. A load replayed
        while its thread is in the aborted state need not be sent again,
        because the loads of that state are discarded, so the abort releases
@@ -1411,8 +1418,9 @@ L1 gathers fills in ``FillBuffers`` buffers and holds off the first beat
 of a new fill while they are full. Clean lines leave the cache silently.
 
 A snoop is answered by exactly one response with the snoop's ID. SnpAckData
-is followed, on the outgoing data channel, by two beats with ``snoop`` set.
-Snoops of different lines may be answered in any order.
+comes with two beats with ``snoop`` set on the outgoing data channel, before,
+with or after the response, and the home node matches them by source and
+snoop ID. Snoops of different lines may be answered in any order.
 
 Obligations of the home node
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1529,12 +1537,12 @@ SnpUnique   M          SnpAckData, becomes I
 ==========  =========  =============================================
 
 For a line that is invalid, the youngest write-back buffer entry of the
-line that is not stale, sent or still waiting, supplies the data, and older
-entries of the line are marked stale. A snoop answered from a valid line
-marks every write-back entry of the line stale, because the cache copy is
-newer than any of them. A stale entry never supplies snoop data, so an
-invalid line whose entries are all stale is answered without data, as is
-one without an entry. Every entry, stale or not, is still sent and freed by
+line that is not stale, whether its data has been sent or not, supplies the
+data, and older entries of the line are marked stale. A snoop answered from
+a valid line marks every write-back entry of the line stale, because the
+cache copy is newer than any of them. A stale entry never supplies snoop
+data, so an invalid line whose entries are all stale is answered without
+data, as is one without an entry. Every entry, stale or not, is still sent and freed by
 its WbAck. The home node drops the data of an entry whose line the cache no
 longer owns (obligation 5).
 
@@ -2434,7 +2442,8 @@ ignore writes.
        WAY, [31] VALID
 
 The commit, abort and held counters are 32 bits and wrap. A commit counts at
-its commit point and an abort at its abort cycle. The held counters count in
+its commit point and an abort at its abort cycle, so a read whose access
+phase is the next cycle or later sees it. The held counters count in
 the held cycle (section Retry predictor). They sit at 0x024 to 0x030, outside
 the per-thread blocks at 0x040, which are full. The STATUS fields of a thread
 follow its state (section Transaction commands), with active and aborted never
@@ -2485,6 +2494,9 @@ Index  Reporter
 6      fill path
 7      snoop unit
 =====  ============================================
+
+Data reports of the load ports and the store drain carry the line address
+(LINE_KNOWN 1), as those of the fill path and the snoop unit do.
 
 A report raised in cycle n is taken into the counters, ERR_STATUS and ERR_LOG
 at the end of cycle n+1, so a read whose access phase is cycle n+2 or later
