@@ -1542,9 +1542,9 @@ data, and older entries of the line are marked stale. A snoop answered from
 a valid line marks every write-back entry of the line stale, because the
 cache copy is newer than any of them. A stale entry never supplies snoop
 data, so an invalid line whose entries are all stale is answered without
-data, as is one without an entry. Every entry, stale or not, is still sent and freed by
-its WbAck. The home node drops the data of an entry whose line the cache no
-longer owns (obligation 5).
+data, as is one without an entry. Every entry, stale or not, is still sent
+and freed by its WbAck. The home node drops the data of an entry whose line
+the cache no longer owns (obligation 5).
 
 When the snoop is refused the state does not change, no thread aborts and
 the answer is SnpRetry, or SnpRefuse when the requester's budget is spent
