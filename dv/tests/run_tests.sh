@@ -2,6 +2,8 @@
 # usage: run_tests.sh SIM TEST_LIST KNOWN_FAILURES LOG_DIR
 # JOBS tests run at once (default nproc); the summary follows the list order.
 # With COVERAGE_DATA set, a coverage-instrumented SIM writes COVERAGE_DATA/NAME.dat.
+# A test of KNOWN_FAILURES is KNOWN only when it ends with its own verdict and every ERROR
+# line that it prints matches the line's expected error in full. Any other failure is FAIL.
 sim=$1
 list=$2
 known=$3
@@ -26,9 +28,51 @@ while read -r name seed args; do
   arguments+=("$args")
 done < "$list"
 
+# known failures, one a line: name, expected error (extended regex) and reason, tab-separated
+declare -A expected
+declare -A malformed
+if [[ -f $known ]]; then
+  while IFS=$'\t' read -r name pattern reason; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    grep -q -E -e "$pattern" <<< "" 2> /dev/null
+    valid=$?
+    if [[ -z $pattern || -z $reason || $valid -eq 2 ]]; then
+      malformed[$name]=1
+    else
+      expected[$name]=$pattern
+    fi
+  done < "$known"
+fi
+
+# The first ERROR line that the expected error does not match, or a note on why the run ended
+# some other way. Nothing is printed when the failure is the expected one.
+unexpected_failure() {
+  local name=$1 status=$2 log=$3 pattern=${expected[$1]} line
+  if [[ -n ${malformed[$name]:-} ]]; then
+    echo "its line in $(basename "$known") lacks a valid expected error or the reason"
+  elif [[ $status -eq 124 ]]; then
+    echo "timeout after ${seconds_limit}s"
+  elif [[ $status -ne 0 ]]; then
+    echo "exit status $status"
+  elif ! grep -q "^TEST FAILED $name " "$log"; then
+    echo "no verdict in the log"
+  elif grep -q "%Error" "$log"; then
+    grep -m1 "%Error" "$log"
+  elif ! grep -q "^ERROR" "$log"; then
+    echo "no ERROR line"
+  else
+    while IFS= read -r line; do
+      if ! printf '%s\n' "$line" | grep -q -x -E -e "$pattern"; then
+        echo "$line"
+        return
+      fi
+    done < <(grep "^ERROR" "$log")
+  fi
+}
+
 # one test: its log, then its result line in LOG_DIR/NAME.result
 run_one() {
-  local name=$1 seed=$2 args=$3 log start status seconds first
+  local name=$1 seed=$2 args=$3 log start status seconds first listed
   log="$logs/$name.log"
   [[ -n $coverage_data ]] && args="$args +verilator+coverage+file+$coverage_data/$name.dat"
   start=$(date +%s)
@@ -39,17 +83,30 @@ run_one() {
   status=$?
   rm -f "$logs/$name.pid"
   seconds=$(($(date +%s) - start))
+  listed=
+  [[ -n ${expected[$name]:-}${malformed[$name]:-} ]] && listed=1
   if [[ $status -eq 0 ]] && grep -q "^TEST PASSED $name\$" "$log" && ! grep -q "%Error" "$log"; then
-    echo "PASS  $name (seed $seed, ${seconds}s)" > "$logs/$name.result"
+    if [[ -n $listed ]]; then
+      echo "PASS  $name (seed $seed, ${seconds}s), listed in $(basename "$known") and can leave it" > "$logs/$name.result"
+    else
+      echo "PASS  $name (seed $seed, ${seconds}s)" > "$logs/$name.result"
+    fi
     return
   fi
-  first=$(grep -m1 -E "^ERROR" "$log" || grep -m1 -E "%Error|TEST FAILED" "$log")
-  first=$(echo "$first" | cut -c1-240)
-  if grep -q "^$name " "$known" 2>/dev/null; then
-    echo "KNOWN $name (seed $seed, ${seconds}s): $first" > "$logs/$name.result"
+  if [[ -n $listed ]]; then
+    first=$(unexpected_failure "$name" "$status" "$log" | cut -c1-240)
+    if [[ -z $first ]]; then
+      first=$(grep -m1 "^ERROR" "$log" | cut -c1-240)
+      echo "KNOWN $name (seed $seed, ${seconds}s): $first" > "$logs/$name.result"
+      return
+    fi
   else
-    echo "FAIL  $name (seed $seed, ${seconds}s): $first" > "$logs/$name.result"
+    first=$(grep -m1 -E "^ERROR" "$log" || grep -m1 -E "%Error|TEST FAILED" "$log")
+    [[ -z $first && $status -eq 124 ]] && first="timeout after ${seconds_limit}s"
+    [[ -z $first ]] && first="exit status $status, no verdict in the log"
+    first=$(echo "$first" | cut -c1-240)
   fi
+  echo "FAIL  $name (seed $seed, ${seconds}s): $first" > "$logs/$name.result"
 }
 
 for name in "${names[@]}"; do
