@@ -220,8 +220,11 @@ deferred by the W line of a thread at its commit point, which is active in
 ``tx_state`` like any other. The bins of a deferred retire, a way already
 retired and a retire demoted for its tag are reached by retire_data_draining,
 retire_way_twice and retire_lost_control_tag. The bin of a queued tag scrub
-dropped by an install is meant for tag_scrub_queued_install, which has not
-reached it yet, so ``dv/coverage/known.txt`` names it.
+dropped by an install is meant for tag_scrub_queued_install. That test checks
+the outcome of each of its 48 offsets and prints how many of them put an
+install on a queued tag scrub of its way, but it does not fail when none
+does. Whether the case was reached is left to the bin, which
+``dv/coverage/known.txt`` names because it has not been hit.
 
 Unreachable bins
 ----------------
@@ -292,8 +295,7 @@ Results
 -------
 
 The figures below come from the .ci/run of c46a7cd, which ran the 208 tests
-of the test list once, on the coverage model. The known failure among them
-(tag_scrub_queued_install) is run as well and is not counted as a failure.
+of the test list once, on the coverage model.
 
 ================  =======  =====  =======  ==================
 Measure           Covered  Total  Percent  Verdict
@@ -306,9 +308,9 @@ Cover-point bins  146      147    99.3     pass, 1 unreachable
 ``full.drain_push_held`` is excluded as unreachable and was not hit
 (section Unreachable bins). ``tag_scrub_cover.scrub_end.dropped_by_install``
 is not hit and is listed as known, because tag_scrub_queued_install, the
-test written for it, never puts an install in a cycle in which a queued tag
-scrub of its way waits (over its 48 offsets the scrub waited at most one
-cycle). Every other group is hit in full, among them the six groups of the
+test written for it, puts no install in a cycle in which a queued tag scrub
+of its way waits (over its 48 offsets the scrub waited at most one cycle).
+Every other group is hit in full, among them the six groups of the
 tag checks, the tag scrub and way retirement, with ``tag_error_recurs``
 reached by the retire_tag_stuck tests.
 
