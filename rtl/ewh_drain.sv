@@ -18,6 +18,7 @@ module ewh_drain
     input  sb_entry_t  [NumThreads-1:0]                sb_head_i,
     output logic       [NumThreads-1:0]                sb_pop_o,
     input  sb_entry_t  [NumThreads-1:0]                sb_lookup_i,
+    input  logic       [NumThreads-1:0][SbEntries-1:0] sb_tx_waiting_i,
     output sb_mark_t   [NumThreads-1:0]                sb_mark_o,
     output logic       [NumThreads-1:0][HoldLines-1:0] sb_hold_valid_o,
     output line_addr_t [ HoldLines-1:0]                sb_hold_line_o,
@@ -186,6 +187,7 @@ module ewh_drain
   slot_mask_t slot_allocate;
   slot_mask_t slot_done;
   slot_mask_t slot_retry;
+  logic slot_live2;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -202,6 +204,7 @@ module ewh_drain
       .rst_ni(rst_ni),
       .epoch_i(thread_epoch),
       .tx_abort_i(tx_abort_i),
+      .entry_waiting_i(sb_tx_waiting_i),
       .allow_i(wb_push_room_i && !copy_in_c1 && !read_merge_in_c1),
       .ctrl_gnt_i(ctrl_gnt_i),
       .request_o(copy_request),
@@ -214,6 +217,8 @@ module ewh_drain
       .c2_index_i(c2_q.index),
       .c2_chunk_i(c2_q.chunk),
       .c2_epoch_i(c2_q.epoch),
+      .c2_slot_i(c2_q.slot),
+      .c2_slot_live_o(slot_live2),
       .slot_match_o(slot_match),
       .slot_free_o(slot_free),
       .slot_allocate_i(slot_allocate),
@@ -374,8 +379,10 @@ module ewh_drain
   // a lookup with a tag error is not used, and the operation is retried untouched
   assign tag_error2 = c2_q.valid && ctrl_result_i.tag_error;
 
-  // a transactional write needs no check, its W bit already keeps the other thread out
-  assign checked = c2_q.valid && !(c2_q.kind == OpWrite && c2_q.tx);
+  // A transactional write needs no check, its W bit already keeps the other thread out. A copy
+  // whose slot ended after its grant decides nothing and leaves the line as it is.
+  assign checked = c2_q.valid && !(c2_q.kind == OpWrite && c2_q.tx) &&
+      !(c2_q.kind == OpCopy && !slot_live2);
   assign conflict = checked && epoch_ok2 && other_holds && !reserved && !tag_error2;
   assign live = c2_q.valid && epoch_ok2 && !conflict && !reserved && !tag_error2;
   assign writable = owned_state && (!c2_q.tx || own_write || ctrl_result_i.state == MesiE);
@@ -559,7 +566,7 @@ module ewh_drain
         end
 
         OpCopy: begin
-          if (live && write_ok2) begin
+          if (slot_live2 && live && write_ok2) begin
             slot_done[c2_q.slot] = 1'b1;
             performed = 1'b1;
             late_next.mark = 1'b1;
@@ -588,7 +595,7 @@ module ewh_drain
               update.write_set[thread2] = 1'b1;
               late_next.owned = 1'b1;
             end
-          end else if (epoch_ok2) begin
+          end else if (slot_live2 && epoch_ok2) begin
             slot_retry[c2_q.slot] = 1'b1;
           end
         end
@@ -814,6 +821,12 @@ module ewh_drain
                      abort_o[thread].line == $past(line3));
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) !lost3 |=> abort_o == $past(abort_d));
+
+  // a copy whose slot ended after its grant changes nothing and decides nothing
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c2_q.valid && c2_q.kind == OpCopy && !slot_live2 |->
+                   !update.valid && !early_access.valid && !late_next.op.valid &&
+                   abort_d == '0 && !refuse_take_o && slot_done == '0 && slot_retry == '0);
 
   // a decided abort leaves the conflicting operation for a retry
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,8 +14,9 @@ module ewh_drain_copy
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input epoch_t [NumThreads-1:0] epoch_i,
-    input logic   [NumThreads-1:0] tx_abort_i,
+    input epoch_t [NumThreads-1:0]                epoch_i,
+    input logic   [NumThreads-1:0]                tx_abort_i,
+    input logic   [NumThreads-1:0][SbEntries-1:0] entry_waiting_i,
 
     input  logic                         allow_i,
     input  logic                         ctrl_gnt_i,
@@ -26,10 +27,12 @@ module ewh_drain_copy
     output epoch_t                       request_epoch_o,
     output logic    [     SlotWidth-1:0] request_slot_o,
 
-    input thread_t                      c2_thread_i,
-    input logic    [  SbIndexWidth-1:0] c2_index_i,
-    input logic    [ChunkAddrWidth-1:0] c2_chunk_i,
-    input epoch_t                       c2_epoch_i,
+    input  thread_t                      c2_thread_i,
+    input  logic    [  SbIndexWidth-1:0] c2_index_i,
+    input  logic    [ChunkAddrWidth-1:0] c2_chunk_i,
+    input  epoch_t                       c2_epoch_i,
+    input  logic    [     SlotWidth-1:0] c2_slot_i,
+    output logic                         c2_slot_live_o,
 
     output logic [CopySlots-1:0] slot_match_o,
     output logic [CopySlots-1:0] slot_free_o,
@@ -58,18 +61,27 @@ module ewh_drain_copy
   chunk_addr_t [CopySlots-1:0] copy_chunk_q;
   epoch_t [CopySlots-1:0] copy_epoch_q;
 
+  // A slot ends once its entry has ownership, has left the buffer or is committed, or once its
+  // thread has a new epoch. These come from registers only, to keep the slot off the abort path.
+  slot_mask_t slot_end;
+  slot_mask_t slot_live;
+
+  always_comb begin
+    for (int slot = 0; slot < CopySlots; slot++) begin
+      slot_end[slot] = !entry_waiting_i[copy_thread_q[slot]][copy_index_q[slot]] ||
+          copy_epoch_q[slot] != epoch_i[copy_thread_q[slot]];
+    end
+  end
+
+  assign slot_live = copy_valid_q & ~slot_end;
+
   // Copy requests go ahead of everything else and round-robin over the slots, so that
   // neither thread's copies wait behind a stream of the other's in lower slots.
   slot_mask_t copy_waiting;
   slot_mask_t copy_pick;
   slot_t copy_slot;
 
-  always_comb begin
-    for (int slot = 0; slot < CopySlots; slot++) begin
-      copy_waiting[slot] = copy_valid_q[slot] && !copy_busy_q[slot] &&
-          copy_epoch_q[slot] == epoch_i[copy_thread_q[slot]];
-    end
-  end
+  assign copy_waiting = slot_live & ~copy_busy_q;
 
   assign request_o = (copy_waiting != '0) && allow_i;
 
@@ -91,13 +103,18 @@ module ewh_drain_copy
   assign request_epoch_o  = copy_epoch_q[copy_slot];
   assign request_slot_o   = copy_slot;
 
-  // slot of the line in C2
+  // A lookup in C2 relies only on a live slot of its thread and line. Its entry then waits in the
+  // open transaction, which is the lookup's own.
   always_comb begin
     for (int slot = 0; slot < CopySlots; slot++) begin
-      slot_match_o[slot] = copy_valid_q[slot] && copy_thread_q[slot] == c2_thread_i &&
+      slot_match_o[slot] = slot_live[slot] && copy_thread_q[slot] == c2_thread_i &&
           chunk_line(copy_chunk_q[slot]) == chunk_line(c2_chunk_i);
     end
   end
+
+  // A granted copy acts in C2 only while its slot is still held and live. A busy slot that
+  // ended was freed at once, and a new copy in it is not busy before this C2.
+  assign c2_slot_live_o = slot_live[c2_slot_i] && copy_busy_q[c2_slot_i];
 
   ewh_find_first #(
       .Cfg  (Cfg),
@@ -117,8 +134,7 @@ module ewh_drain_copy
 
   always_comb begin
     for (int slot = 0; slot < CopySlots; slot++) begin
-      slot_drop[slot] = tx_abort_i[copy_thread_q[slot]] ||
-          copy_epoch_q[slot] != epoch_i[copy_thread_q[slot]];
+      slot_drop[slot] = slot_end[slot] || tx_abort_i[copy_thread_q[slot]];
     end
   end
 
@@ -130,7 +146,8 @@ module ewh_drain_copy
       copy_busy_q  <= '0;
     end else begin
       copy_valid_q <= (copy_valid_q & ~slot_done_i & ~slot_drop) | slot_allocate_i;
-      copy_busy_q  <= (copy_busy_q & ~slot_retry_i & ~slot_done_i & ~slot_allocate_i) | slot_grant;
+      copy_busy_q  <= (copy_busy_q & ~slot_retry_i & ~slot_done_i & ~slot_drop & ~slot_allocate_i) |
+          slot_grant;
     end
   end
 

@@ -214,6 +214,7 @@ module ewh_l1d
   sb_entry_t [NumThreads-1:0] sb_head;
   logic [NumThreads-1:0] sb_pop;
   sb_entry_t [NumThreads-1:0] sb_lookup;
+  logic [NumThreads-1:0][SbEntries-1:0] sb_tx_waiting;
   sb_mark_t [NumThreads-1:0] sb_mark;
   logic [NumThreads-1:0][2:0] sb_hold_valid;
   line_addr_t [2:0] sb_hold_line;
@@ -634,6 +635,7 @@ module ewh_l1d
         .own_grant_line_i(own_grant_line),
         .forward_addr_i(forward_addr),
         .forward_o(forward[thread]),
+        .tx_waiting_o(sb_tx_waiting[thread]),
         .empty_o(sb_empty[thread]),
         .tx_owned_o(sb_tx_owned[thread]),
         .committed_o(sb_committed[thread]),
@@ -705,6 +707,7 @@ module ewh_l1d
       .sb_head_i(sb_head),
       .sb_pop_o(sb_pop),
       .sb_lookup_i(sb_lookup),
+      .sb_tx_waiting_i(sb_tx_waiting),
       .sb_mark_o(sb_mark),
       .sb_hold_valid_o(sb_hold_valid),
       .sb_hold_line_o(sb_hold_line),

@@ -35,6 +35,8 @@ module ewh_store_buffer
     input  paddr_t   [LoadPorts-1:0] forward_addr_i,
     output forward_t [LoadPorts-1:0] forward_o,
 
+    output logic [Entries-1:0] tx_waiting_o,
+
     output logic       empty_o,
     output logic       tx_owned_o,
     output logic       committed_o,
@@ -381,6 +383,9 @@ module ewh_store_buffer
   assign lookup_o.committed = 1'b0;
   assign lookup_o.owned = 1'b0;
   assign lookup_o.device = 1'b0;
+
+  // open transactional entries still without ownership, for the drain's copy slots
+  assign tx_waiting_o = valid_q & tx_q & ~committed_q & ~owned_q;
 
   // status
   assign empty_o = !valid_q[head_q];
