@@ -24,6 +24,7 @@ module tb_drain;
   sb_entry_t [T-1:0] sb_head;
   logic [T-1:0] sb_pop;
   sb_entry_t [T-1:0] sb_lookup;
+  logic [T-1:0][SbEntries-1:0] sb_tx_waiting;
   sb_mark_t [T-1:0] sb_mark;
   logic [T-1:0][2:0] sb_hold_valid;
   line_addr_t [2:0] sb_hold_line;
@@ -110,6 +111,7 @@ module tb_drain;
         .own_grant_line_i(own_grant_line),
         .forward_addr_i('0),
         .forward_o(forward[t]),
+        .tx_waiting_o(sb_tx_waiting[t]),
         .empty_o(sb_empty[t]),
         .tx_owned_o(sb_tx_owned[t]),
         .committed_o(sb_committed[t]),
@@ -125,6 +127,7 @@ module tb_drain;
       .sb_head_i(sb_head),
       .sb_pop_o(sb_pop),
       .sb_lookup_i(sb_lookup),
+      .sb_tx_waiting_i(sb_tx_waiting),
       .sb_mark_o(sb_mark),
       .sb_hold_valid_o(sb_hold_valid),
       .sb_hold_line_o(sb_hold_line),
@@ -681,6 +684,11 @@ module tb_drain;
           fail("state update of an absent line");
         end else begin
           if (ctrl_update.state_write) state_of[i] = ctrl_update.state;
+          for (int t = 0; t < T; t++) begin
+            if (ctrl_update.write_set[t] && phase[t] != PhaseActive) begin
+              fail($sformatf("W bit of thread %0d set outside its transaction", t));
+            end
+          end
           for (int t = 0; t < T; t++) if (ctrl_update.write_set[t]) write_bit[i][t] = 1;
           if (ctrl_update.state_write && ctrl_update.state == MesiE) seen_copy++;
         end
@@ -1043,6 +1051,14 @@ module tb_drain;
   int unsigned p_abort;
   int unsigned p_grant;
   int unsigned p_allowed;
+  int unsigned p_room = 80;
+  int unsigned p_commit = 6;
+
+  // a store and an event of the directed case, taken at the next free slot
+  bit planned_store_valid = 0;
+  store_req_t planned_store;
+  event_e planned_event = EventNone;
+  int planned_line;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -1050,7 +1066,7 @@ module tb_drain;
       int t;
       ctrl_gnt = $urandom_range(0, 99) < p_grant;
       ack_roll = $urandom_range(0, 99) < 70;
-      wb_push_room = $urandom_range(0, 99) < 80;
+      wb_push_room = $urandom_range(0, 99) < p_room;
       wb_push_ready = 1;
       refuse_allowed = $urandom_range(0, 99) < p_allowed;
       device_req_ready = $urandom_range(0, 99) < 60;
@@ -1077,7 +1093,7 @@ module tb_drain;
             begin_plan[k] = !stop_stores && want_begin[k] && sb_empty[k];
           end
           PhaseActive: begin
-            if (!want_commit[k] && $urandom_range(0, 99) < 6) want_commit[k] = 1;
+            if (!want_commit[k] && $urandom_range(0, 99) < p_commit) want_commit[k] = 1;
             if (stop_stores) want_commit[k] = 1;
             cause[k] = $urandom_range(0, 999) < p_abort;
             commit_plan[k] = want_commit[k] && sb_tx_owned[k];
@@ -1113,6 +1129,11 @@ module tb_drain;
           default: store.mask = 16'($urandom) | 16'h1;
         endcase
       end
+      if (planned_store_valid && store_valid == '0 && store_ready[planned_store.thread]) begin
+        store_valid[planned_store.thread] = 1;
+        store = planned_store;
+        planned_store_valid = 0;
+      end
 
       // at most one other agent on the control port
       event_kind = EventNone;
@@ -1138,6 +1159,10 @@ module tb_drain;
           grant_late = $urandom_range(0, 1);
         end else if (p_tag_lost != 0 && tag_lost_draw()) begin
           event_kind = EventTagLost;
+        end else if (planned_event != EventNone) begin
+          event_kind = planned_event;
+          event_line = planned_line;
+          planned_event = EventNone;
         end else if ($urandom_range(0, 99) < p_event) begin
           event_line = $urandom_range(0, Lines - 1);
           event_thread = thread_t'($urandom_range(0, 1));
@@ -1349,6 +1374,8 @@ module tb_drain;
     // plain operations outlive an abort of their thread
     checked = u_drain.c2_q.valid && !(u_drain.c2_q.kind == 2'd1 && u_drain.c2_q.tx) &&
         (!u_drain.c2_q.tx || u_drain.c2_q.epoch == epoch[t]);
+    // a copy whose entry no longer waits for ownership decides nothing
+    if (u_drain.c2_q.kind == 2'd2 && !sb_tx_waiting[t][u_drain.c2_q.index]) checked = 0;
     begin
       bit reserved;
       bit same;
@@ -1527,12 +1554,86 @@ module tb_drain;
     end
   endtask
 
-  task automatic run(string name, int unsigned cycles);
+  // Waits up to a limit for a condition of the directed case, and fails if it never holds.
+  `define AWAIT(condition, limit, step) \
+    wait_cycles = 0; \
+    while (!(condition) && wait_cycles < (limit)) begin \
+      @(posedge clk); \
+      wait_cycles++; \
+    end \
+    if (!(condition)) fail({"directed case: no ", step});
+
+  // A transactional store finds its line dirty before BEGIN while the write-back buffer has no
+  // room, so its WriteClean copy waits. A snoop takes the line to S, the repeated lookup misses,
+  // and the ReadUnique fill brings the W bit, so the entry is marked owned another way. The
+  // thread commits and drains before room comes back, and the copy must then do nothing.
+  task automatic copy_after_commit();
+    int wait_cycles;
+    int i;
+    i = 0;
+    p_room = 0;
+    p_commit = 0;
+
+    // line dirty before BEGIN, in a fresh way
+    @(negedge clk);
+    if (present[i] && state_of[i] == MesiM) write_back(i);
+    present[i] = 0;
+    install(i, MesiE);
+    state_of[i] = MesiM;
+    want_begin[0] = 1;
+    `AWAIT(phase[0] == PhaseActive, 100, "BEGIN")
+
+    // transactional store, whose lookup finds M without W and waits for its copy
+    @(negedge clk);
+    planned_store = '0;
+    planned_store.thread = '0;
+    planned_store.addr = {line_addr[i], 2'b00, 4'h0};
+    planned_store.data = {$urandom, $urandom, $urandom, $urandom};
+    planned_store.mask = '1;
+    planned_store_valid = 1;
+    `AWAIT(sb_mark[0].valid && sb_mark[0].requested && !sb_mark[0].owned && !miss_req.valid, 100,
+           "requested mark of the copy lookup")
+    if (state_of[i] != MesiM || write_bit[i][0]) fail("directed case: copy lookup not on M");
+    want_commit[0] = 1;
+
+    // plain remote read, the line goes to S
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    planned_line  = i;
+    planned_event = EventSnoopShared;
+    `AWAIT(state_of[i] == MesiS, 50, "SnpShared")
+
+    // repeated lookup, ReadUnique, fill with W, ownership, commit
+    `AWAIT(present[i] && write_bit[i][0], 1000, "ReadUnique fill with W")
+    `AWAIT(phase[0] == PhaseDraining, 200, "commit")
+    `AWAIT(phase[0] == PhaseIdle && sb_empty[0], 200, "drain of the committed store")
+    if (wb_push_valid) fail("directed case: WriteClean without room");
+
+    // room again; the copy has nothing left to do
+    p_room = 100;
+    repeat (40) begin
+      @(posedge clk);
+      if (wb_push_valid) fail("directed case: WriteClean after the commit");
+      if (sb_mark[0].valid) fail("directed case: mark after the entry left");
+      if (ctrl_update.valid) fail("directed case: state update after the commit");
+    end
+    if (!present[i] || state_of[i] != MesiM || write_bit[i][0]) begin
+      fail($sformatf("directed case: line in %s with W %0d, expected M without W",
+                     state_of[i].name(), write_bit[i][0]));
+    end
+    p_room = 80;
+    p_commit = 6;
+  endtask
+
+  `undef AWAIT
+
+  task automatic run(string name, int unsigned cycles, bit directed);
     int unsigned errors_before;
     int unsigned wait_cycles;
     errors_before = errors;
     stop_stores   = 0;
-    repeat (cycles) @(posedge clk);
+    if (directed) copy_after_commit();
+    else repeat (cycles) @(posedge clk);
     stop_stores = 1;
     wait_cycles = 0;
     while (!(sb_empty == '1 && mshr.size() == 0 && phase[0] == PhaseIdle &&
@@ -1567,6 +1668,7 @@ module tb_drain;
     int unsigned p_tag_error;
     int unsigned p_tag_lost;
     mode_cfg_t   mode;
+    bit          directed;
   } run_knobs_t;
 
   run_knobs_t runs[$];
@@ -1586,6 +1688,7 @@ module tb_drain;
     knobs.p_tag_error = p_tag_error;
     knobs.p_tag_lost = p_tag_lost;
     knobs.mode = mode;
+    knobs.directed = 0;
     runs.push_back(knobs);
   endtask
 
@@ -1729,6 +1832,16 @@ module tb_drain;
     p_allowed = 90;
     note_run("older wins with full buffers", RandomCycles / 4);
 
+    mode = '0;
+    p_store = 0;
+    p_event = 0;
+    p_begin = 0;
+    p_abort = 0;
+    p_grant = 90;
+    p_allowed = 0;
+    note_run("WriteClean copy of an entry owned through a ReadUnique fill, after the commit", 0);
+    runs[$].directed = 1;
+
     // One call of run, because Verilator copies a task with all it calls into every call site.
     foreach (runs[index]) begin
       p_store = runs[index].p_store;
@@ -1742,7 +1855,7 @@ module tb_drain;
       p_tag_error = runs[index].p_tag_error;
       p_tag_lost = runs[index].p_tag_lost;
       mode = runs[index].mode;
-      run(runs[index].name, runs[index].cycles);
+      run(runs[index].name, runs[index].cycles, runs[index].directed);
     end
 
     $display(

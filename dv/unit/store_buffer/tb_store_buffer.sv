@@ -33,6 +33,7 @@ module tb_store_buffer;
   sb_entry_t lookup;
   forward_t [LoadPorts-1:0] forward;
   logic empty;
+  logic [Depth-1:0] tx_waiting;
   logic tx_owned;
   logic committed;
   abort_req_t store_abort;
@@ -63,6 +64,7 @@ module tb_store_buffer;
       .own_grant_line_i(own_grant_line),
       .forward_addr_i(forward_addr),
       .forward_o(forward),
+      .tx_waiting_o(tx_waiting),
       .empty_o(empty),
       .tx_owned_o(tx_owned),
       .committed_o(committed),
@@ -221,14 +223,20 @@ module tb_store_buffer;
       begin
         bit owned_all;
         bit any_committed;
+        logic [Depth-1:0] waiting;
         owned_all = 1;
         any_committed = 0;
+        waiting = '0;
         foreach (model[i]) begin
-          if (model[i].tx && !model[i].committed && !model[i].owned) owned_all = 0;
+          if (model[i].tx && !model[i].committed && !model[i].owned) begin
+            owned_all = 0;
+            waiting[SbIndexWidth'(head.index + SbIndexWidth'(i))] = 1;
+          end
           if (model[i].committed) any_committed = 1;
         end
         if (tx_owned != owned_all) fail("tx_owned");
         if (committed != any_committed) fail("committed");
+        if (tx_waiting != waiting) fail("entries waiting for ownership");
       end
 
       // forwarding, youngest entry first per byte
