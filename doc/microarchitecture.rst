@@ -782,11 +782,13 @@ WriteClean copies
 
 There are 7 copy slots, one for each write-back entry that the drain may
 fill. A slot holds the thread, the store-buffer index, the chunk and the
-epoch of the lookup that found the dirty line. Because its entries are
-marked requested, the thread's next lookup goes on to the next entry while
-the copy waits, so the copies of one transaction overlap with each other and
-with its lookups and misses. A second lookup of the same line, after a
-requested entry has been asked again, finds the slot and takes no other.
+epoch of the lookup that found the dirty line, and it serves that one entry
+of that one transaction. Because its entries are marked requested, the
+thread's next lookup goes on to the next entry while the copy waits, so the
+copies of one transaction overlap with each other and with its lookups and
+misses. A second lookup of the same line by the same thread, after a
+requested entry has been asked again, finds a live slot and takes no other.
+A slot that has ended is not found, and the lookup takes a new one.
 
 Waiting slots are requested round-robin when the write-back buffer reports
 room and no copy is in C1, which allows one copy every other cycle. A thread's
@@ -794,10 +796,28 @@ copy therefore never waits behind a stream of the other thread's copies in
 lower slots. A copy in C2 that finds no room leaves its slot waiting. A copy
 that finds the line in E or already with the thread's W bit marks the
 entries owned without a push, and one that finds the line in S or absent
-sends them back to a lookup. A slot is freed when its copy is decided, and dropped in the abort cycle of
-its thread or once its epoch is no longer current. A thread with a waiting
-copy has transactional entries that are not owned, so its outer COMMIT
-waits for the copy.
+sends them back to a lookup. A slot is freed when its copy is decided.
+
+A slot ends without any effect once its entry no longer needs the copy. The
+store buffer reports every entry that is valid, transactional, uncommitted
+and not owned (``tx_waiting_o``), and a slot ends when its entry leaves that
+set. This covers an entry that is marked owned through another path, such as
+a lookup that finds the W bit brought by a ReadUnique fill after a snoop took
+the line to S, an entry that leaves the buffer and an entry whose
+transaction commits. A slot also ends in the abort cycle of its thread and
+once its epoch is no longer current. An ended slot is neither requested nor
+found by a lookup, and it is freed at the end of the cycle. A copy that was
+granted before its slot ended does nothing in C2: it changes no state, sets
+no W bit, pushes nothing, marks no entry and decides no conflict. Every end
+condition but the abort comes from registers, so the slots add no logic to
+the path through the abort ranking.
+
+The committed flag is set at the end of the commit cycle, so a slot sees the
+commit one cycle late. This is never visible, because an outer COMMIT needs
+every transactional entry owned, and the slots of the committing
+transaction have all ended by the commit point. For the same reason an outer
+COMMIT waits for each live copy of its transaction, but not for a copy whose
+entry was given ownership another way.
 
 The data is read in the same C2 that makes the line E with W, so no store
 can reach the line between the read and the state change. The push follows
