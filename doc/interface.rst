@@ -1399,7 +1399,9 @@ Messages
        home node answers WbAck.
    * - WriteClean
      - A copy of a dirty line taken when a transaction first writes it, while
-       the line stays in the cache as E. Two data beats, then WbAck.
+       the line stays in the cache as E. Two data beats, then WbAck. It is
+       sent only while the store that needs it is uncommitted and without
+       ownership, so none is sent after its transaction commits.
    * - ReadDevice
      - The home node answers with one data beat numbered ``addr[5]`` that
        holds the loaded bytes at their byte positions in the beat. No
