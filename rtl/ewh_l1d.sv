@@ -200,6 +200,7 @@ module ewh_l1d
   logic drain_miss_ack;
   logic [LoadPorts-1:0] fill_rsp_valid;
   load_rsp_t [LoadPorts-1:0] fill_rsp;
+  logic [LoadPorts-1:0] fill_rsp_tx;
   logic [LoadPorts-1:0] fill_rsp_ready;
   logic [NumThreads-1:0] own_grant;
   line_addr_t own_grant_line;
@@ -376,6 +377,7 @@ module ewh_l1d
       .miss_ack_i(load_miss_ack),
       .fill_rsp_valid_i(fill_rsp_valid),
       .fill_rsp_i(fill_rsp),
+      .fill_rsp_tx_i(fill_rsp_tx),
       .fill_rsp_ready_o(fill_rsp_ready),
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
@@ -508,6 +510,7 @@ module ewh_l1d
       .wb_line_i(wb_line),
       .fill_rsp_valid_o(fill_rsp_valid),
       .fill_rsp_o(fill_rsp),
+      .fill_rsp_tx_o(fill_rsp_tx),
       .fill_rsp_ready_i(fill_rsp_ready),
       .own_grant_o(own_grant),
       .own_grant_line_o(own_grant_line),

@@ -65,6 +65,7 @@ module ewh_load_pipe
 
     input  logic      fill_rsp_valid_i,
     input  load_rsp_t fill_rsp_i,
+    input  logic      fill_rsp_tx_i,
     output logic      fill_rsp_ready_o,
     output logic      hold_o,
 
@@ -397,6 +398,7 @@ module ewh_load_pipe
   logic c3_error_abort;
   logic [NumThreads-1:0] c3_lost_abort;
   logic fill_take;
+  logic fill_drop;
   load_rsp_t rsp_d;
   abort_req_t [NumThreads-1:0] abort_d;
   ecc_report_t report_d;
@@ -538,6 +540,10 @@ module ewh_load_pipe
   assign fill_rsp_ready_o = running_q && !c3_due;
   assign fill_take = fill_rsp_valid_i && fill_rsp_ready_o;
 
+  // A transactional miss response taken in its thread's abort cycle would leave after that
+  // cycle, so it is taken and dropped.
+  assign fill_drop = fill_rsp_tx_i && tx_abort_i[fill_rsp_i.thread];
+
   // A plain load of an uncorrectable word of a clean line replays, because the scrub it queues
   // drops the line and the load then refetches it.
   logic c3_refetch;
@@ -603,7 +609,7 @@ module ewh_load_pipe
       c3_dead_q <= c2_dead_q || c2_killed;
       c3_tx_q <= c2_tx_q;
       c3_action_q <= c2_action;
-      rsp_valid_q <= c3_respond || fill_take;
+      rsp_valid_q <= c3_respond || (fill_take && !fill_drop);
       c4_busy_q <= '0;
       if (c3_valid_q && c3_tx_q) c4_busy_q[c3_req_q.thread] <= 1'b1;
       abort_q <= abort_d;
@@ -703,6 +709,8 @@ module ewh_load_pipe
         |-> abort_d[thread] == c2_abort[thread]);
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c3_respond && fill_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_take && fill_drop |=> !rsp_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tag_read_set_o |-> c2_epoch_q == tx_state_i[tag_thread_o].epoch
                          && !tx_abort_i[tag_thread_o]);

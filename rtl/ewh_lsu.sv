@@ -59,6 +59,7 @@ module ewh_lsu
 
     input  logic      [LoadPorts-1:0] fill_rsp_valid_i,
     input  load_rsp_t [LoadPorts-1:0] fill_rsp_i,
+    input  logic      [LoadPorts-1:0] fill_rsp_tx_i,
     output logic      [LoadPorts-1:0] fill_rsp_ready_o,
 
     input tx_state_t [NumThreads-1:0] tx_state_i,
@@ -204,6 +205,7 @@ module ewh_lsu
         .miss_ack_i(miss_ack_i[port]),
         .fill_rsp_valid_i(fill_rsp_valid_i[port]),
         .fill_rsp_i(fill_rsp_i[port]),
+        .fill_rsp_tx_i(fill_rsp_tx_i[port]),
         .fill_rsp_ready_o(fill_rsp_ready_o[port]),
         .hold_o(load_hold[port]),
         .abort_o(port_abort[port]),

@@ -57,6 +57,7 @@ module ewh_mshr
 
     output logic      [LoadPorts-1:0] fill_rsp_valid_o,
     output load_rsp_t [LoadPorts-1:0] fill_rsp_o,
+    output logic      [LoadPorts-1:0] fill_rsp_tx_o,
     input  logic      [LoadPorts-1:0] fill_rsp_ready_i,
 
     output logic       [NumThreads-1:0] own_grant_o,
@@ -334,6 +335,7 @@ module ewh_mshr
       .tx_state_i(tx_state_i),
       .fill_rsp_valid_o(fill_rsp_valid_o),
       .fill_rsp_o(fill_rsp_o),
+      .fill_rsp_tx_o(fill_rsp_tx_o),
       .fill_rsp_ready_i(fill_rsp_ready_i),
       .tx_pending_o(respond_pending),
       .abort_o(respond_abort)

@@ -38,6 +38,7 @@ module ewh_mshr_respond
 
     output logic       [ LoadPorts-1:0] fill_rsp_valid_o,
     output load_rsp_t  [ LoadPorts-1:0] fill_rsp_o,
+    output logic       [ LoadPorts-1:0] fill_rsp_tx_o,
     input  logic       [ LoadPorts-1:0] fill_rsp_ready_i,
     output logic       [NumThreads-1:0] tx_pending_o,
     output abort_req_t [NumThreads-1:0] abort_o
@@ -146,8 +147,9 @@ module ewh_mshr_respond
   assign list_offset = target_offset_i[entry];
   assign list_size = target_size_i[entry];
 
-  // A held response is dropped from the cycle after its transaction aborts. The abort
-  // itself is left out because it depends on the load ports through the commit.
+  // A held response is dropped from the cycle after its transaction aborts. The abort pulse
+  // stays out of the port choice, so no target flop depends on it, and a load port drops a
+  // transactional response that it takes in the abort cycle (fill_rsp_tx_o).
   always_comb begin
     for (int port = 0; port < LoadPorts; port++) begin
       rsp_live[port] = !rsp_tx_q[port] ||
@@ -252,6 +254,7 @@ module ewh_mshr_respond
   end
 
   assign fill_rsp_o = rsp_q;
+  assign fill_rsp_tx_o = rsp_tx_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) (clear & ~pending) == '0);

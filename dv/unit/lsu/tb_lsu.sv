@@ -62,6 +62,7 @@ module tb_lsu;
   logic [LoadPorts-1:0] miss_ack;
   logic [LoadPorts-1:0] fill_rsp_valid;
   load_rsp_t [LoadPorts-1:0] fill_rsp;
+  logic [LoadPorts-1:0] fill_rsp_tx;
   logic [LoadPorts-1:0] fill_rsp_ready;
   tx_state_t [NumThreads-1:0] tx_state;
   logic [NumThreads-1:0] tx_abort;
@@ -139,6 +140,7 @@ module tb_lsu;
       .miss_ack_i(miss_ack),
       .fill_rsp_valid_i(fill_rsp_valid),
       .fill_rsp_i(fill_rsp),
+      .fill_rsp_tx_i(fill_rsp_tx),
       .fill_rsp_ready_o(fill_rsp_ready),
       .tx_state_i(tx_state),
       .tx_abort_i(tx_abort),
@@ -300,6 +302,7 @@ module tb_lsu;
   int fill_wait[LoadPorts];
   int fill_wait_max;
   bit fill_taken_prev[LoadPorts];
+  bit fill_dropped_prev[LoadPorts];
   load_rsp_t fill_payload_prev[LoadPorts];
 
   // load model, one record per pipe stage
@@ -404,6 +407,7 @@ module tb_lsu;
   logic [Macros-1:0][ChunkWidth-1:0] obs_macro_wdata;
   abort_req_t [NumThreads-1:0] obs_abort;
   logic [LoadPorts-1:0] obs_fill_take;
+  logic [LoadPorts-1:0] obs_fill_drop;
   state_update_t obs_update;
   int precedence_phase;
   int accepted_loads;
@@ -446,6 +450,7 @@ module tb_lsu;
     CovErrorHolder,
     CovErrorPoisonHolder,
     CovErrorRefetch,
+    CovFillDropped,
     CovCount
   } cov_e;
 
@@ -1166,6 +1171,7 @@ module tb_lsu;
     // MSHR stand-in
     for (int port = 0; port < LoadPorts; port++) begin
       fill_taken_prev[port]   = obs_fill_take[port];
+      fill_dropped_prev[port] = obs_fill_take[port] && obs_fill_drop[port];
       fill_payload_prev[port] = fill_rsp[port];
       if (obs_fill_take[port]) begin
         void'(mshr_q[port].pop_front());
@@ -1262,11 +1268,11 @@ module tb_lsu;
       txm[thread] = tx;
     end
 
-    // MSHR stand-in drops the targets of aborted transactions
+    // The MSHR stand-in drops the targets of aborted transactions from the cycle after the
+    // abort, so a response can still be taken in the abort cycle.
     for (int port = 0; port < LoadPorts; port++) begin
       while (mshr_q[port].size() > 0 && mshr_q[port][0].tx
-             && (mshr_q[port][0].epoch != txm[mshr_q[port][0].thread].epoch
-                 || txm[mshr_q[port][0].thread].pulse)) begin
+             && mshr_q[port][0].epoch != txm[mshr_q[port][0].thread].epoch) begin
         void'(mshr_q[port].pop_front());
       end
       ack_draw[port] = chance(pc.ack_pct) && mshr_q[port].size() < 6;
@@ -1395,6 +1401,7 @@ module tb_lsu;
     for (int port = 0; port < LoadPorts; port++) begin
       fill_rsp_valid[port] = mshr_q[port].size() > 0 && mshr_q[port][0].ready_at <= cycle;
       fill_rsp[port] = mshr_q[port].size() > 0 ? mshr_q[port][0].rsp : '0;
+      fill_rsp_tx[port] = mshr_q[port].size() > 0 && mshr_q[port][0].tx;
     end
     for (int macro = 0; macro < Macros; macro++) begin
       draw_injection(macro);
@@ -1850,6 +1857,10 @@ module tb_lsu;
                   rec.data
                   ));
           end
+        end else if (fill_dropped_prev[port]) begin
+          check(!load_rsp_valid[port], $sformatf(
+                "port %0d passed on a transactional miss response taken in its abort cycle", port));
+          cov[CovFillDropped]++;
         end else if (fill_taken_prev[port]) begin
           check(load_rsp_valid[port] && load_rsp[port] == fill_payload_prev[port], $sformatf(
                 "port %0d miss response not passed on", port));
@@ -2055,6 +2066,9 @@ module tb_lsu;
     obs_macro_wdata = macro_wdata;
     obs_abort = abort;
     obs_fill_take = fill_rsp_valid & fill_rsp_ready;
+    for (int port = 0; port < LoadPorts; port++) begin
+      obs_fill_drop[port] = fill_rsp_tx[port] && tx_abort[fill_rsp[port].thread];
+    end
     obs_update = ctrl_update;
     if (load_req_valid == '1) offered_cycles++;
   endtask
@@ -2077,6 +2091,7 @@ module tb_lsu;
     miss_ack = '0;
     fill_rsp_valid = '0;
     fill_rsp = '0;
+    fill_rsp_tx = '0;
     tx_state = '0;
     tx_abort = '0;
     tx_age = '0;
@@ -2562,18 +2577,57 @@ module tb_lsu;
     end
   endtask
 
+  // A miss response of thread 1 taken in its abort cycle is dropped when it is transactional and
+  // passed on when it is plain. A transactional replay taken in the cycle before the abort cycle
+  // leaves in the abort cycle.
+  task automatic dir_fill_abort(int part);
+    load_rsp_t rsp;
+    string what;
+    what = (part == 0) ? "transactional response in the abort cycle" :
+        (part == 1) ? "plain response in the abort cycle" : "replay before the abort cycle";
+    rsp = '0;
+    rsp.thread = 1'b1;
+    rsp.id = load_id_t'(13 + part);
+    rsp.status = (part == 2) ? LoadReplay : LoadOk;
+    rsp.data = (part == 2) ? '0 : 64'h0123_4567_89ab_cdef;
+    tx_state[1].active = 1'b1;
+    tx_state[1].depth = 3'd1;
+
+    fill_rsp_valid[0] = 1'b1;
+    fill_rsp[0] = rsp;
+    fill_rsp_tx[0] = part != 1;
+    tx_abort[1] = part != 2;
+    dir_settle();
+    check(fill_rsp_ready[0], {what, ": miss response not taken"});
+    dir_clock();
+
+    fill_rsp_valid[0] = 1'b0;
+    fill_rsp_tx[0] = 1'b0;
+    if (part == 2) tx_abort[1] = 1'b1;
+    dir_settle();
+    if (part == 0) begin
+      check(!load_rsp_valid[0], {what, ": response after the abort cycle"});
+    end else begin
+      check(load_rsp_valid[0] && load_rsp[0] == rsp, $sformatf(
+            "%s: response %0d status %0d", what, load_rsp_valid[0], load_rsp[0].status));
+    end
+    dir_clock();
+  endtask
+
   task automatic run_directed(string name, int kind);
     int errors_before;
     errors_before = errors;
     errors = 0;
     checks = 0;
     // a reset before every case
-    for (int index = 0; index < ((kind == 0) ? 6 : (kind == 1) ? 4 : 5); index++) begin
+    for (int index = 0; index < ((kind == 0) ? 6 : (kind == 1) ? 4 : (kind == 2) ? 5 : 3); index++)
+    begin
       dir_start();
       // offsets -1, 0 and 1, each without and then with the state write
       if (kind == 0) dir_meet(index / 2 - 1, index % 2);
       else if (kind == 1) dir_reserve(index);
-      else dir_tag_error(index);
+      else if (kind == 2) dir_tag_error(index);
+      else dir_fill_abort(index);
     end
     $display("%s %s: %0d checks, %0d errors", errors == 0 ? "PASS" : "FAIL", name, checks, errors);
     if (errors == 0) passed++;
@@ -2603,6 +2657,7 @@ module tb_lsu;
     directed.push_back("control_port_meet");
     directed.push_back("kept_lines");
     directed.push_back("tag_error");
+    directed.push_back("miss_response_abort");
 
     row.name = "mixed";
     row.cfg = '{

@@ -61,6 +61,7 @@ module tb_mshr;
   line_addr_t [WbCount-1:0] wb_line;
   logic [LoadPorts-1:0] fill_rsp_valid;
   load_rsp_t [LoadPorts-1:0] fill_rsp;
+  logic [LoadPorts-1:0] fill_rsp_tx;
   logic [LoadPorts-1:0] fill_rsp_ready;
   logic [NumThreads-1:0] own_grant;
   line_addr_t own_grant_line;
@@ -141,6 +142,7 @@ module tb_mshr;
       .wb_line_i(wb_line),
       .fill_rsp_valid_o(fill_rsp_valid),
       .fill_rsp_o(fill_rsp),
+      .fill_rsp_tx_o(fill_rsp_tx),
       .fill_rsp_ready_i(fill_rsp_ready),
       .own_grant_o(own_grant),
       .own_grant_line_o(own_grant_line),
@@ -208,6 +210,7 @@ module tb_mshr;
   int cancels;
   int drops;
   int deferred;
+  int port_drops;
   int aborts_seen[NumThreads][8];
   int held_misses;
   int repeated_write_backs;
@@ -1425,6 +1428,7 @@ module tb_mshr;
     for (int port = 0; port < LoadPorts; port++) begin
       if (fill_rsp_valid[port] && fill_rsp_ready[port]) begin
         int key;
+        bit dropped;
         target_c target;
         key = load_key(int'(fill_rsp[port].thread), int'(fill_rsp[port].id));
         responses++;
@@ -1439,6 +1443,13 @@ module tb_mshr;
         target = loads[key];
         if (target.dead)
           fail($sformatf("response to a load of an aborted transaction (ID %0d)", target.id));
+
+        // the port drops a transactional response that it takes in the abort cycle
+        if (fill_rsp_tx[port] != target.entry.tx)
+          fail($sformatf("response to thread %0d ID %0d flagged tx %0d, expected %0d",
+                         target.thread, target.id, fill_rsp_tx[port], target.entry.tx));
+        dropped = fill_rsp_tx[port] && tx_abort[target.thread];
+        if (dropped) port_drops++;
         if (!target.entry.installed && !((target.entry.op == 2) && target.entry.filled)) begin
           fail("response before the install");
         end
@@ -2147,6 +2158,21 @@ module tb_mshr;
         if (find_way(line) < 0) fail("the line was not installed after the abort");
       end
       default: fail("unknown scenario");
+      // a held transactional response is taken in its thread's abort cycle, and the port drops it
+      "abort_take": begin
+        thread_active[0] = 1;
+        thread_stamp[0]  = 20;
+        knobs.rsp_ready_percent = 0;
+        repeat (3) @(posedge clk);
+        inject[0].push_back(directed_load(0, line, 1, 6));
+        for (int count = 0; (count < 300) && (fill_rsp_valid == '0); count++) @(posedge clk);
+        if (fill_rsp_valid == '0) fail("no response was presented");
+        repeat (2) @(posedge clk);
+        knobs.rsp_ready_percent = 100;
+        abort_due[0] = 1;
+        repeat (200) @(posedge clk);
+        if (port_drops != 1) fail("the response was not taken in the abort cycle");
+      end
     endcase
   endtask
 
@@ -2165,6 +2191,7 @@ module tb_mshr;
     cancels = 0;
     drops = 0;
     deferred = 0;
+    port_drops = 0;
     aborts_seen = '{default: '{default: 0}};
     held_misses = 0;
     repeated_write_backs = 0;
@@ -2529,6 +2556,15 @@ module tb_mshr;
     test.mode.way_mask[1] = 8'hFC;
     tests.push_back(test);
     test.name = "no_way_overlap_bystander";
+    tests.push_back(test);
+
+    // directed response cases around an abort
+    test = base_knobs("abort_take");
+    test.cycles = 0;
+    test.request_percent = '{0, 0, 0};
+    test.begin_percent = 0;
+    test.end_percent = 0;
+    test.snoop_percent = 0;
     tests.push_back(test);
 
     // One call of tally, because Verilator copies a task with all it calls into every call site.

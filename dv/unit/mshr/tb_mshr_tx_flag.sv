@@ -90,6 +90,7 @@ module tb_mshr_tx_flag;
       .wb_line_i('0),
       .fill_rsp_valid_o(fill_rsp_valid),
       .fill_rsp_o(fill_rsp),
+      .fill_rsp_tx_o(),
       .fill_rsp_ready_i('1),
       .own_grant_o(),
       .own_grant_line_o(),
