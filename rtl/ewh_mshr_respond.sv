@@ -89,6 +89,7 @@ module ewh_mshr_respond
   load_rsp_t [LoadPorts-1:0] rsp_q;
   logic [LoadPorts-1:0] rsp_tx_q;
   epoch_t [LoadPorts-1:0] rsp_epoch_q;
+  line_addr_t [LoadPorts-1:0] rsp_line_q;
   logic [LoadPorts-1:0] rsp_live;
   logic [LoadPorts-1:0] rsp_free;
   logic [LoadPorts-1:0] rsp_load;
@@ -183,8 +184,7 @@ module ewh_mshr_respond
     end
     take = clear != '0;
 
-    // A load of a poisoned word gets no data. A plain load is answered with an error, and a
-    // transactional one is replayed while its thread aborts.
+    // a load of a poisoned word gets no data
     for (int port = 0; port < LoadPorts; port++) begin
       rsp_poisoned[port] = line_poison[list_offset[rsp_target[port]][OffsetWidth-1:3]];
       rsp_next[port] = '0;
@@ -200,28 +200,7 @@ module ewh_mshr_respond
     end
   end
 
-  // error aborts of transactional loads of poisoned words
-  abort_req_t [NumThreads-1:0] abort_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_q <= '0;
-    end else begin
-      abort_q <= '0;
-      for (int port = 0; port < LoadPorts; port++) begin
-        if (rsp_load[port] && rsp_poisoned[port] && entry_tx_i[entry]) begin
-          abort_q[rsp_next[port].thread].valid <= 1'b1;
-          abort_q[rsp_next[port].thread].cause <= CauseError;
-          abort_q[rsp_next[port].thread].line  <= entry_line_i[entry];
-          abort_q[rsp_next[port].thread].epoch <= entry_epoch_i[entry];
-        end
-      end
-    end
-  end
-
-  assign abort_o = abort_q;
-
-  assign clear_entry_o = entry;
+  assign clear_entry_o   = entry;
   assign clear_targets_o = clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,6 +209,7 @@ module ewh_mshr_respond
       rsp_q <= '0;
       rsp_tx_q <= '0;
       rsp_epoch_q <= '0;
+      rsp_line_q <= '0;
     end else begin
       // the payload loads whenever its port is free, so the pick enables only the valid flop
       for (int port = 0; port < LoadPorts; port++) begin
@@ -238,6 +218,7 @@ module ewh_mshr_respond
           rsp_q[port] <= rsp_next[port];
           rsp_tx_q[port] <= entry_tx_i[entry];
           rsp_epoch_q[port] <= entry_epoch_i[entry];
+          rsp_line_q[port] <= entry_line_i[entry];
         end
       end
     end
@@ -256,6 +237,29 @@ module ewh_mshr_respond
   assign fill_rsp_o = rsp_q;
   assign fill_rsp_tx_o = rsp_tx_q;
 
+  // The replay of a transactional load of a poisoned word aborts its thread when a port takes
+  // it, so the replay leaves in the abort cycle.
+  abort_req_t [NumThreads-1:0] abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= '0;
+      for (int port = 0; port < LoadPorts; port++) begin
+        if (fill_rsp_valid_o[port] && fill_rsp_ready_i[port] && rsp_tx_q[port] &&
+            (rsp_q[port].status == LoadReplay)) begin
+          abort_q[rsp_q[port].thread].valid <= 1'b1;
+          abort_q[rsp_q[port].thread].cause <= CauseError;
+          abort_q[rsp_q[port].thread].line  <= rsp_line_q[port];
+          abort_q[rsp_q[port].thread].epoch <= rsp_epoch_q[port];
+        end
+      end
+    end
+  end
+
+  assign abort_o = abort_q;
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) (clear & ~pending) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_pick != '0) |-> (pending != '0));
@@ -266,6 +270,11 @@ module ewh_mshr_respond
         rsp_valid_q[port] && $stable(
         rsp_q[port]
     ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_rsp_valid_o[port] && fill_rsp_ready_i[port] && fill_rsp_tx_o[port] &&
+        (fill_rsp_o[port].status == LoadReplay) |=> abort_o[$past(
+        fill_rsp_o[port].thread
+    )].valid);
   end
 `endif
 

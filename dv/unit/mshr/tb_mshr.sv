@@ -686,8 +686,17 @@ module tb_mshr;
   } report_expect_t;
 
   report_expect_t report_expects[$];
-  int error_abort_at[NumThreads];
-  line_addr_t error_abort_line[NumThreads];
+
+  // replays of poisoned words taken by a port, whose error abort comes in the next cycle
+  typedef struct {
+    int cycle;
+    int thread;
+    line_addr_t line;
+    bit dropped;
+  } replay_take_t;
+
+  replay_take_t replay_takes[$];
+  int replay_checks;
 
   typedef struct {
     int cycle;
@@ -1357,17 +1366,14 @@ module tb_mshr;
       if (abort_req[thread].valid && (abort_req[thread].cause == CauseError)) begin
         bit explained;
         explained = 0;
-        foreach (loads[key]) begin
-          if ((loads[key].thread == thread) && !loads[key].done && loads[key].entry.tx &&
-              (loads[key].entry.line == abort_req[thread].line) &&
-              loads[key].entry.poison[loads[key].offset/8])
+        foreach (replay_takes[index]) begin
+          if ((replay_takes[index].cycle == cycle - 1) && (replay_takes[index].thread == thread) &&
+              (replay_takes[index].line == abort_req[thread].line))
             explained = 1;
         end
         if (!explained)
-          fail($sformatf("error abort of thread %0d line %h without a poisoned load", thread,
-                         abort_req[thread].line));
-        error_abort_at[thread] = cycle;
-        error_abort_line[thread] = abort_req[thread].line;
+          fail($sformatf("error abort of thread %0d line %h without a replay taken a cycle before",
+                         thread, abort_req[thread].line));
         if (effective) begin
           abort_due[thread]  = 1;
           last_abort[thread] = cycle;
@@ -1406,6 +1412,21 @@ module tb_mshr;
         aborts_seen[thread][abort_req[thread].cause]++;
       end
     end
+
+    // A replay taken by a port leaves it in the next cycle, which must be the abort cycle. A
+    // replay dropped in an abort cycle needs no abort of its own.
+    foreach (replay_takes[index]) begin
+      if ((replay_takes[index].cycle == cycle - 1) && !replay_takes[index].dropped) begin
+        int thread;
+        thread = replay_takes[index].thread;
+        replay_checks++;
+        if (!abort_req[thread].valid || (abort_req[thread].cause != CauseError))
+          fail($sformatf("replay of thread %0d line %h leaves its port without an error abort",
+                         thread, replay_takes[index].line));
+      end
+    end
+    while ((replay_takes.size() != 0) && (replay_takes[0].cycle < cycle))
+      void'(replay_takes.pop_front());
 
     // an expected abort may be left out once its thread has aborted for another cause
     foreach (abort_expects[index]) begin
@@ -1460,10 +1481,8 @@ module tb_mshr;
           if ((fill_rsp[port].status != expected) || (fill_rsp[port].data != '0))
             fail($sformatf("load of a poisoned word answered %s with data %h, expected %s",
                            fill_rsp[port].status.name(), fill_rsp[port].data, expected.name()));
-          if (target.entry.tx && ((error_abort_at[target.thread] < target.accepted) ||
-                                  (error_abort_line[target.thread] != target.entry.line)))
-            fail($sformatf("replayed load of a poisoned word without an error abort of thread %0d",
-                           target.thread));
+          if (target.entry.tx)
+            replay_takes.push_back('{cycle, target.thread, target.entry.line, dropped});
         end else if (fill_rsp[port].status != LoadOk) begin
           fail("miss response with replay status");
         end else if (fill_rsp[port].data != load_data(target.entry.data, target.offset, target.size)) begin
@@ -1807,7 +1826,7 @@ module tb_mshr;
     report_expects.delete();
     dirty_shadow.delete();
     wb_beat_poison.delete();
-    error_abort_at = '{default: -1000};
+    replay_takes.delete();
     txn_busy = '{default: 0};
     id_busy = '{default: '{default: 0}};
     max_sent = 0;
@@ -2173,6 +2192,24 @@ module tb_mshr;
         repeat (200) @(posedge clk);
         if (port_drops != 1) fail("the response was not taken in the abort cycle");
       end
+      // a replay of a poisoned fill word waits for its port: the error abort follows the take
+      "poison_replay": begin
+        thread_active[0] = 1;
+        thread_stamp[0]  = 20;
+        knobs.rsp_ready_percent = 0;
+        knobs.poison_percent = 100;
+        repeat (3) @(posedge clk);
+        inject[0].push_back(directed_load(0, line, 1, 7));
+        for (int count = 0; (count < 300) && (fill_rsp_valid == '0); count++) @(posedge clk);
+        if (fill_rsp_valid == '0) fail("no response was presented");
+        repeat (4) @(posedge clk);
+        if (aborts_seen[0][CauseError] != 0)
+          fail("the error abort came before the replay was taken");
+        knobs.rsp_ready_percent = 100;
+        repeat (200) @(posedge clk);
+        if (aborts_seen[0][CauseError] != 1) fail("thread 0 was not aborted with cause error once");
+        if (replay_checks != 1) fail("the replay did not leave its port in the abort cycle");
+      end
     endcase
   endtask
 
@@ -2192,6 +2229,7 @@ module tb_mshr;
     drops = 0;
     deferred = 0;
     port_drops = 0;
+    replay_checks = 0;
     aborts_seen = '{default: '{default: 0}};
     held_misses = 0;
     repeated_write_backs = 0;
@@ -2273,6 +2311,8 @@ module tb_mshr;
     if (knobs.flip_percent + knobs.poison_percent != 0)
       $display("%-16s flipped words %0d (%0d double), poisoned fills %0d, error loads %0d, reports %0d",
                knobs.name, flipped_words, double_flips, poisoned_fills, error_loads, reports_seen);
+    if (knobs.poison_percent != 0)
+      $display("%-16s replays checked against their abort %0d", knobs.name, replay_checks);
     $display(
         "%-16s %s  installs %0d evictions %0d responses %0d merges %0d refusals %0d cancels %0d drops %0d deferred %0d held %0d repeated %0d max in flight %0d (%0d/%0d)",
         knobs.name, passed ? "pass" : "FAIL", installs, evictions, responses, merges, refusals,
@@ -2565,6 +2605,8 @@ module tb_mshr;
     test.begin_percent = 0;
     test.end_percent = 0;
     test.snoop_percent = 0;
+    tests.push_back(test);
+    test.name = "poison_replay";
     tests.push_back(test);
 
     // One call of tally, because Verilator copies a task with all it calls into every call site.
