@@ -293,6 +293,13 @@ MSHR acknowledge off the path to the miss-response ready. A miss response
 that has waited ``ReserveWait`` cycles holds off one load acceptance on its
 port, which frees a slot four cycles later.
 
+The MSHR file marks each miss response with the transactional flag of its
+entry (``fill_rsp_tx_o``). A transactional response that the port takes in
+its thread's abort cycle is dropped there and never driven, because it would
+leave after the abort cycle. A plain response of the same thread is driven as
+usual. The drop uses the abort pulse of ewh_tx_mgr only at the D input of the
+response valid flop, where the C3 kill of the same pulse already arrives.
+
 Local conflicts
 ~~~~~~~~~~~~~~~
 
@@ -961,10 +968,13 @@ paths of C3.
 
 A response register takes the poison bit of the word that its target reads.
 A target that reads a poisoned word gets no data. A plain target is answered
-``LoadError``, and a transactional one ``LoadReplay``. In the latter case the
-thread's abort with cause error and the entry's line leaves from a register
-beside the response, with the entry's epoch. It ranks ahead of a Cancel and
-of the fill path's aborts of the same thread in the same cycle.
+``LoadError``, and a transactional one ``LoadReplay``. The register keeps the
+entry's line and epoch beside the response. In the cycle that a load port
+takes a transactional replay, the thread's abort with cause error and that
+line is registered, so the abort cycle is the cycle in which the port drives
+the replay. The abort ranks ahead of a Cancel and of the fill path's aborts
+of the same thread in the same cycle. A replay that is never taken, because
+its thread aborts first for another cause, raises no abort.
 
 The installed line takes the granted state, R for live transactional load
 targets and W for a live transactional ownership target. Targets are then
@@ -972,8 +982,10 @@ answered, up to two a cycle on the two load response ports, and CompAck is
 sent. The targets of an entry that is no longer live are cleared without a
 response. A target taken into a response register in its transaction's abort
 cycle is dropped there in the next cycle, because the register keeps the
-entry's epoch. Both ports read the targets of the chosen entry through one
-shared read.
+entry's epoch. A response still held in the abort cycle is presented to its
+port, which drops it if it takes it then (section Load pipeline). The abort
+pulse stays out of the choice of ports, so no target flop depends on it. Both
+ports read the targets of the chosen entry through one shared read.
 
 A live transactional ReadUnique install checks the other thread for an R or
 W bit on a hit way and for a signature hit, whether the line hits or goes to
@@ -1175,7 +1187,8 @@ The decision and abort cycles of each source can be found on these signals
      - fill decision + 1 (the install's C3), or the install's C4 for cause
        error
    * - ``u_mshr.abort_o[t].valid``
-     - Cancel acceptance + 1, or the fill's request
+     - Cancel acceptance + 1, the fill's request, or for cause error the
+       take of a replay by a load port + 1
    * - ``u_scrub.abort_o[t].valid``
      - the scrub's state read + 1 (its C3)
    * - ``g_thread[t].u_store_buffer.abort_o.valid``
