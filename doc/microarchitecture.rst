@@ -297,8 +297,9 @@ The MSHR file marks each miss response with the transactional flag of its
 entry (``fill_rsp_tx_o``). A transactional response that the port takes in
 its thread's abort cycle is dropped there and never driven, because it would
 leave after the abort cycle. A plain response of the same thread is driven as
-usual. The drop uses the abort pulse of ewh_tx_mgr only at the D input of the
-response valid flop, where the C3 kill of the same pulse already arrives.
+usual. The drop is registered in a flop of its own, which gates the response
+valid output, so the abort pulse adds no logic to the input of the response
+valid flop.
 
 Local conflicts
 ~~~~~~~~~~~~~~~

@@ -167,6 +167,7 @@ module ewh_load_pipe
 
   // c4
   logic rsp_valid_q;
+  logic fill_drop_q;
   load_rsp_t rsp_q;
   logic [NumThreads-1:0] c4_busy_q;
   abort_req_t [NumThreads-1:0] abort_q;
@@ -541,7 +542,8 @@ module ewh_load_pipe
   assign fill_take = fill_rsp_valid_i && fill_rsp_ready_o;
 
   // A transactional miss response taken in its thread's abort cycle would leave after that
-  // cycle, so it is taken and dropped.
+  // cycle, so it is taken and dropped. The drop has a flop of its own and gates the output,
+  // which keeps the abort pulse out of the response valid flop.
   assign fill_drop = fill_rsp_tx_i && tx_abort_i[fill_rsp_i.thread];
 
   // A plain load of an uncorrectable word of a clean line replays, because the scrub it queues
@@ -592,6 +594,7 @@ module ewh_load_pipe
       c3_tx_q <= 1'b0;
       c3_action_q <= ActionNone;
       rsp_valid_q <= 1'b0;
+      fill_drop_q <= 1'b0;
       c4_busy_q <= '0;
       abort_q <= '0;
       win_q <= '0;
@@ -609,7 +612,8 @@ module ewh_load_pipe
       c3_dead_q <= c2_dead_q || c2_killed;
       c3_tx_q <= c2_tx_q;
       c3_action_q <= c2_action;
-      rsp_valid_q <= c3_respond || (fill_take && !fill_drop);
+      rsp_valid_q <= c3_respond || fill_take;
+      fill_drop_q <= fill_take && fill_drop;
       c4_busy_q <= '0;
       if (c3_valid_q && c3_tx_q) c4_busy_q[c3_req_q.thread] <= 1'b1;
       abort_q <= abort_d;
@@ -642,7 +646,7 @@ module ewh_load_pipe
     rsp_q <= rsp_d;
   end
 
-  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_valid_o = rsp_valid_q && !fill_drop_q;
   assign rsp_o = rsp_q;
   assign abort_o = abort_q;
   assign ecc_report_o = report_q;
