@@ -61,6 +61,7 @@ module tb_mshr;
   line_addr_t [WbCount-1:0] wb_line;
   logic [LoadPorts-1:0] fill_rsp_valid;
   load_rsp_t [LoadPorts-1:0] fill_rsp;
+  logic [LoadPorts-1:0] fill_rsp_tx;
   logic [LoadPorts-1:0] fill_rsp_ready;
   logic [NumThreads-1:0] own_grant;
   line_addr_t own_grant_line;
@@ -141,6 +142,7 @@ module tb_mshr;
       .wb_line_i(wb_line),
       .fill_rsp_valid_o(fill_rsp_valid),
       .fill_rsp_o(fill_rsp),
+      .fill_rsp_tx_o(fill_rsp_tx),
       .fill_rsp_ready_i(fill_rsp_ready),
       .own_grant_o(own_grant),
       .own_grant_line_o(own_grant_line),
@@ -208,6 +210,7 @@ module tb_mshr;
   int cancels;
   int drops;
   int deferred;
+  int port_drops;
   int aborts_seen[NumThreads][8];
   int held_misses;
   int repeated_write_backs;
@@ -683,8 +686,17 @@ module tb_mshr;
   } report_expect_t;
 
   report_expect_t report_expects[$];
-  int error_abort_at[NumThreads];
-  line_addr_t error_abort_line[NumThreads];
+
+  // replays of poisoned words taken by a port, whose error abort comes in the next cycle
+  typedef struct {
+    int cycle;
+    int thread;
+    line_addr_t line;
+    bit dropped;
+  } replay_take_t;
+
+  replay_take_t replay_takes[$];
+  int replay_checks;
 
   typedef struct {
     int cycle;
@@ -1354,17 +1366,14 @@ module tb_mshr;
       if (abort_req[thread].valid && (abort_req[thread].cause == CauseError)) begin
         bit explained;
         explained = 0;
-        foreach (loads[key]) begin
-          if ((loads[key].thread == thread) && !loads[key].done && loads[key].entry.tx &&
-              (loads[key].entry.line == abort_req[thread].line) &&
-              loads[key].entry.poison[loads[key].offset/8])
+        foreach (replay_takes[index]) begin
+          if ((replay_takes[index].cycle == cycle - 1) && (replay_takes[index].thread == thread) &&
+              (replay_takes[index].line == abort_req[thread].line))
             explained = 1;
         end
         if (!explained)
-          fail($sformatf("error abort of thread %0d line %h without a poisoned load", thread,
-                         abort_req[thread].line));
-        error_abort_at[thread] = cycle;
-        error_abort_line[thread] = abort_req[thread].line;
+          fail($sformatf("error abort of thread %0d line %h without a replay taken a cycle before",
+                         thread, abort_req[thread].line));
         if (effective) begin
           abort_due[thread]  = 1;
           last_abort[thread] = cycle;
@@ -1404,6 +1413,21 @@ module tb_mshr;
       end
     end
 
+    // A replay taken by a port leaves it in the next cycle, which must be the abort cycle. A
+    // replay dropped in an abort cycle needs no abort of its own.
+    foreach (replay_takes[index]) begin
+      if ((replay_takes[index].cycle == cycle - 1) && !replay_takes[index].dropped) begin
+        int thread;
+        thread = replay_takes[index].thread;
+        replay_checks++;
+        if (!abort_req[thread].valid || (abort_req[thread].cause != CauseError))
+          fail($sformatf("replay of thread %0d line %h leaves its port without an error abort",
+                         thread, replay_takes[index].line));
+      end
+    end
+    while ((replay_takes.size() != 0) && (replay_takes[0].cycle < cycle))
+      void'(replay_takes.pop_front());
+
     // an expected abort may be left out once its thread has aborted for another cause
     foreach (abort_expects[index]) begin
       if (!abort_expects[index].seen && (cycle - abort_expects[index].cycle > 2)) begin
@@ -1425,6 +1449,7 @@ module tb_mshr;
     for (int port = 0; port < LoadPorts; port++) begin
       if (fill_rsp_valid[port] && fill_rsp_ready[port]) begin
         int key;
+        bit dropped;
         target_c target;
         key = load_key(int'(fill_rsp[port].thread), int'(fill_rsp[port].id));
         responses++;
@@ -1439,6 +1464,13 @@ module tb_mshr;
         target = loads[key];
         if (target.dead)
           fail($sformatf("response to a load of an aborted transaction (ID %0d)", target.id));
+
+        // the port drops a transactional response that it takes in the abort cycle
+        if (fill_rsp_tx[port] != target.entry.tx)
+          fail($sformatf("response to thread %0d ID %0d flagged tx %0d, expected %0d",
+                         target.thread, target.id, fill_rsp_tx[port], target.entry.tx));
+        dropped = fill_rsp_tx[port] && tx_abort[target.thread];
+        if (dropped) port_drops++;
         if (!target.entry.installed && !((target.entry.op == 2) && target.entry.filled)) begin
           fail("response before the install");
         end
@@ -1449,10 +1481,8 @@ module tb_mshr;
           if ((fill_rsp[port].status != expected) || (fill_rsp[port].data != '0))
             fail($sformatf("load of a poisoned word answered %s with data %h, expected %s",
                            fill_rsp[port].status.name(), fill_rsp[port].data, expected.name()));
-          if (target.entry.tx && ((error_abort_at[target.thread] < target.accepted) ||
-                                  (error_abort_line[target.thread] != target.entry.line)))
-            fail($sformatf("replayed load of a poisoned word without an error abort of thread %0d",
-                           target.thread));
+          if (target.entry.tx)
+            replay_takes.push_back('{cycle, target.thread, target.entry.line, dropped});
         end else if (fill_rsp[port].status != LoadOk) begin
           fail("miss response with replay status");
         end else if (fill_rsp[port].data != load_data(target.entry.data, target.offset, target.size)) begin
@@ -1796,7 +1826,7 @@ module tb_mshr;
     report_expects.delete();
     dirty_shadow.delete();
     wb_beat_poison.delete();
-    error_abort_at = '{default: -1000};
+    replay_takes.delete();
     txn_busy = '{default: 0};
     id_busy = '{default: '{default: 0}};
     max_sent = 0;
@@ -2147,6 +2177,39 @@ module tb_mshr;
         if (find_way(line) < 0) fail("the line was not installed after the abort");
       end
       default: fail("unknown scenario");
+      // a held transactional response is taken in its thread's abort cycle, and the port drops it
+      "abort_take": begin
+        thread_active[0] = 1;
+        thread_stamp[0]  = 20;
+        knobs.rsp_ready_percent = 0;
+        repeat (3) @(posedge clk);
+        inject[0].push_back(directed_load(0, line, 1, 6));
+        for (int count = 0; (count < 300) && (fill_rsp_valid == '0); count++) @(posedge clk);
+        if (fill_rsp_valid == '0) fail("no response was presented");
+        repeat (2) @(posedge clk);
+        knobs.rsp_ready_percent = 100;
+        abort_due[0] = 1;
+        repeat (200) @(posedge clk);
+        if (port_drops != 1) fail("the response was not taken in the abort cycle");
+      end
+      // a replay of a poisoned fill word waits for its port: the error abort follows the take
+      "poison_replay": begin
+        thread_active[0] = 1;
+        thread_stamp[0]  = 20;
+        knobs.rsp_ready_percent = 0;
+        knobs.poison_percent = 100;
+        repeat (3) @(posedge clk);
+        inject[0].push_back(directed_load(0, line, 1, 7));
+        for (int count = 0; (count < 300) && (fill_rsp_valid == '0); count++) @(posedge clk);
+        if (fill_rsp_valid == '0) fail("no response was presented");
+        repeat (4) @(posedge clk);
+        if (aborts_seen[0][CauseError] != 0)
+          fail("the error abort came before the replay was taken");
+        knobs.rsp_ready_percent = 100;
+        repeat (200) @(posedge clk);
+        if (aborts_seen[0][CauseError] != 1) fail("thread 0 was not aborted with cause error once");
+        if (replay_checks != 1) fail("the replay did not leave its port in the abort cycle");
+      end
     endcase
   endtask
 
@@ -2165,6 +2228,8 @@ module tb_mshr;
     cancels = 0;
     drops = 0;
     deferred = 0;
+    port_drops = 0;
+    replay_checks = 0;
     aborts_seen = '{default: '{default: 0}};
     held_misses = 0;
     repeated_write_backs = 0;
@@ -2246,6 +2311,8 @@ module tb_mshr;
     if (knobs.flip_percent + knobs.poison_percent != 0)
       $display("%-16s flipped words %0d (%0d double), poisoned fills %0d, error loads %0d, reports %0d",
                knobs.name, flipped_words, double_flips, poisoned_fills, error_loads, reports_seen);
+    if (knobs.poison_percent != 0)
+      $display("%-16s replays checked against their abort %0d", knobs.name, replay_checks);
     $display(
         "%-16s %s  installs %0d evictions %0d responses %0d merges %0d refusals %0d cancels %0d drops %0d deferred %0d held %0d repeated %0d max in flight %0d (%0d/%0d)",
         knobs.name, passed ? "pass" : "FAIL", installs, evictions, responses, merges, refusals,
@@ -2529,6 +2596,17 @@ module tb_mshr;
     test.mode.way_mask[1] = 8'hFC;
     tests.push_back(test);
     test.name = "no_way_overlap_bystander";
+    tests.push_back(test);
+
+    // directed response cases around an abort
+    test = base_knobs("abort_take");
+    test.cycles = 0;
+    test.request_percent = '{0, 0, 0};
+    test.begin_percent = 0;
+    test.end_percent = 0;
+    test.snoop_percent = 0;
+    tests.push_back(test);
+    test.name = "poison_replay";
     tests.push_back(test);
 
     // One call of tally, because Verilator copies a task with all it calls into every call site.
