@@ -970,6 +970,8 @@ Measured from the cause, the latencies are as follows.
      - two cycles after the C3 that checks the word, so one cycle after a
        load's ``LoadReplay`` or ``LoadError``, and seven cycles after a
        snoop's acceptance at the earliest
+   * - poisoned fill word of a transactional miss
+     - one cycle after its ``LoadReplay``
    * - Cancel
      - three cycles after the Cancel is accepted
    * - device store
@@ -1481,8 +1483,9 @@ and reads a poisoned word of its fill is answered as a hit on a lost word
 (section Data errors): a plain load gets ``LoadError`` with data zero, and a
 transactional load gets ``LoadReplay``, on the response ports like a miss
 response, while its thread aborts with ``CauseError`` and the line address.
-The same holds for a ReadDevice beat
-with a poison bit set on the word of the load.
+The ``LoadReplay`` is given in the abort cycle, so the abort is answered on
+``tx_rsp_o`` one cycle after it. The same holds for a ReadDevice beat with a
+poison bit set on the word of the load.
 
 Every line that leaves the cache with data (WriteBack of a dirty victim,
 WriteClean copy, SnpAckData from the cache or from the write-back buffer) is
