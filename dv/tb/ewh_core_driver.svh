@@ -14,6 +14,16 @@ class ewh_load_flight;
   ewh_access_record access;
 endclass
 
+// a load response of the last cycles, kept until the thread's abort cycle is known
+class ewh_load_answer;
+  ewh_load_flight flight;
+  ewh_tx_record   tx;
+  int             port;
+  longint         accepted;
+  longint         cycle;
+  load_status_e   status;
+endclass
+
 class ewh_interval;
   longint first;
   longint last;
@@ -46,6 +56,8 @@ class ewh_thread_state;
   ewh_load_flight       loads[int];
   int                   free_ids           [$];
   ewh_load_flight       replays            [$];
+  ewh_load_answer       answers            [$];
+  ewh_tx_record         history            [$];
   longint               delay_until;
   longint               last_store_accepted     = -1;
   bit                   store_kept;
@@ -453,16 +465,9 @@ class ewh_core_driver;
                 ),
                 flight.accepted
                 ));
-    else if (flight.dead && flight.transactional && st.state == ThreadAborted &&
-             rsp.status != LoadReplay)
-      env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
-                "transactional load %h of %s accepted in cycle %0d answered after its abort was reported",
-                flight.op.addr,
-                where(
-                    flight.thread
-                ),
-                flight.accepted
-                ));
+    else if (flight.transactional && flight.tx != null && flight.tx.aborted)
+      late_answer(port, flight, flight.accepted, rsp.status, now, flight.tx.aborted_at);
+    keep_answer(st, flight, port, rsp.status, now);
     if (latency < HitLatency)
       env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
                 "load %h of %s answered %0d cycles after acceptance in cycle %0d",
@@ -558,6 +563,39 @@ class ewh_core_driver;
     st.loads.delete(flight.id);
     st.free_ids.push_back(flight.id);
     check_load_data(st, flight, rsp.data, now, port, rsp.status == LoadError);
+  endfunction
+
+  // The abort cycle is known only from the abort response a cycle later, so the responses of
+  // that cycle are kept and judged when it arrives.
+  function void keep_answer(ewh_thread_state st, ewh_load_flight flight, int port,
+                            load_status_e status, longint now);
+    ewh_load_answer answer;
+    while (st.answers.size() > 0 && st.answers[0].cycle < now - 1) void'(st.answers.pop_front());
+    if (!flight.transactional || flight.tx == null || flight.tx.aborted) return;
+    answer = new();
+    answer.flight = flight;
+    answer.tx = flight.tx;
+    answer.port = port;
+    answer.accepted = flight.accepted;
+    answer.cycle = now;
+    answer.status = status;
+    st.answers.push_back(answer);
+  endfunction
+
+  function void late_answer(int port, ewh_load_flight flight, longint accepted,
+                            load_status_e status, longint now, longint abort_cycle);
+    if (now <= abort_cycle) return;
+    env.error($sformatf("core %0d load port %0d", core, port), $sformatf(
+              "transactional load %h of %s accepted in cycle %0d answered %s in cycle %0d, after the abort cycle %0d",
+              flight.op.addr,
+              where(
+                  flight.thread
+              ),
+              accepted,
+              status.name(),
+              now,
+              abort_cycle
+              ));
   endfunction
 
   function void check_load_data(ewh_thread_state st, ewh_load_flight flight, logic [63:0] data,
@@ -801,6 +839,8 @@ class ewh_core_driver;
     tx.begin_accepted = st.cmd_accepted;
     tx.begin_responded = now;
     st.tx = tx;
+    st.history.push_back(tx);
+    if (st.history.size() > 16) void'(st.history.pop_front());
     if (st.accepted_index >= 0) begin
       st.block_start = st.ops[st.accepted_index].block_start;
       st.block_end   = st.ops[st.accepted_index].block_end;
@@ -990,7 +1030,13 @@ class ewh_core_driver;
     if (abort_causes.exists(rsp.cause)) abort_causes[rsp.cause]++;
     else abort_causes[rsp.cause] = 1;
     st.tx.aborted = 1;
+    st.tx.aborted_at = now - 1;
     st.tx.cause = rsp.cause;
+    foreach (st.answers[i])
+    if (st.answers[i].tx == st.tx)
+      late_answer(st.answers[i].port, st.answers[i].flight, st.answers[i].accepted,
+                  st.answers[i].status, st.answers[i].cycle, st.tx.aborted_at);
+    st.answers.delete();
     st.last_conflict = rsp.cause == CauseConflict;
     st.state = ThreadAborted;
     st.depth = 0;

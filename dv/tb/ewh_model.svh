@@ -57,6 +57,7 @@ class ewh_tx_record;
   longint           device_accepted                = Never;
   bit               committed;
   bit               aborted;
+  longint           aborted_at                     = -1;
   abort_cause_e     cause;
   // first end of the agent's transactions from begin_accepted on, over the end list so far
   int               ends_scanned;
