@@ -113,6 +113,10 @@ class ewh_home_node;
   ewh_timed #(fab_dat_in_t)          parked               [       Cores]      [          $];
   line_addr_t                        parked_lines         [       Cores]      [          $];
 
+  // WbAck of a cache whose acknowledgements are held, so that its write-back buffer stays full
+  bit                                wb_acks_held         [       Cores];
+  ewh_timed #(fab_rsp_in_t)          held_acks            [       Cores]      [          $];
+
   // protocol monitor state
   bit                                req_held             [       Cores];
   fab_req_t                          req_last             [       Cores];
@@ -841,6 +845,8 @@ class ewh_home_node;
       return;
     end
     if (part.beats != 2'b11) return;
+    if (req.op == ReqWriteClean)
+      check_write_clean(c, line_of(req.addr), part, write_received[c][txn]);
     // the write-back now joins the line's queue
     begin
       ewh_home_request request = new();
@@ -856,6 +862,54 @@ class ewh_home_node;
         if (state.active == null) start_next(state, now);
       end
     end
+  endfunction
+
+  // A WriteClean copy is taken while a transaction of the cache that writes the line is active,
+  // before any store of that transaction reaches the line. Its data must therefore be a value
+  // the line held between that transaction's BEGIN and its end, and the commit point is left
+  // out because the committed stores become visible there.
+  function void check_write_clean(int c, line_addr_t line, ewh_partial_line part, longint sent);
+    string failure = "no transaction of the core stored to the line before the request";
+    for (int t = 0; t < 2; t++) begin
+      ewh_thread_state st = env.cores[c].threads[t];
+      foreach (st.history[i]) begin
+        ewh_tx_record tx = st.history[i];
+        longint last = sent;
+        string found;
+        if (!tx.write_lines.exists(line) || tx.begin_accepted >= sent) continue;
+        if (tx.committed) last = tx.commit_accepted - 1;
+        else if (tx.aborted) last = tx.aborted_at;
+        found = model.check_line(line, part.data, tx.begin_accepted, last, part.poison);
+        if (found == "") return;
+        failure = $sformatf(
+            "against transaction %0d of thread %0d (cycles %0d to %0d): %s",
+            tx.id,
+            t,
+            tx.begin_accepted,
+            last,
+            found
+        );
+      end
+    end
+    env.error(unit(c, "request"), $sformatf(
+              "WriteClean of line %h in cycle %0d holds no value of the line from a transaction that writes it, %s",
+              line,
+              sent,
+              failure
+              ));
+  endfunction
+
+  function void hold_wb_acks(int cache);
+    wb_acks_held[cache] = 1;
+  endfunction
+
+  function void release_wb_acks(int cache, longint now);
+    wb_acks_held[cache] = 0;
+    foreach (held_acks[cache][i]) begin
+      held_acks[cache][i].due = now;
+      out_rsp[cache].push_back(held_acks[cache][i]);
+    end
+    held_acks[cache].delete();
   endfunction
 
   function bit waits_for_comp_ack(ewh_line_state state);
@@ -897,7 +951,8 @@ class ewh_home_node;
     timed.item.txn = 5'(txn);
     timed.due = delay(now) + cfg.wb_ack_delay;
     wb_ack_lines[c][txn] = request.line;
-    out_rsp[c].push_back(timed);
+    if (wb_acks_held[c]) held_acks[c].push_back(timed);
+    else out_rsp[c].push_back(timed);
     txn_busy[c].delete(txn);
     if (ends_turn) finish(state, now);
   endfunction
@@ -1074,7 +1129,7 @@ class ewh_home_node;
     for (int c = 0; c < Cores; c++) begin
       if (in_req[c].size() > 0 || in_rsp[c].size() > 0 || in_dat[c].size() > 0) return 0;
       if (out_snp[c].size() > 0 || out_rsp[c].size() > 0 || out_dat[c].size() > 0) return 0;
-      if (parked[c].size() > 0) return 0;
+      if (parked[c].size() > 0 || held_acks[c].size() > 0) return 0;
       if (snoops[c].size() > 0 || fills[c].size() > 0 || write_requests[c].size() > 0) return 0;
     end
     foreach (lines[line])
@@ -1103,6 +1158,8 @@ class ewh_home_node;
       out_dat[c].delete();
       parked[c].delete();
       parked_lines[c].delete();
+      held_acks[c].delete();
+      wb_acks_held[c] = 0;
       snoops[c].delete();
       fills[c].delete();
       write_requests[c].delete();
