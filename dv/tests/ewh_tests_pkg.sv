@@ -14,6 +14,7 @@ package ewh_tests_pkg;
   `include "test_device.svh"
   `include "test_coverage.svh"
   `include "test_abort_timing.svh"
+  `include "test_abort_late.svh"
   `include "test_dr34.svh"
   `include "test_predictor.svh"
   `include "test_ecc.svh"
@@ -631,6 +632,18 @@ package ewh_tests_pkg;
       end
       "abort_two_causes": begin
         test_abort_two_causes test = new(env);
+        return test;
+      end
+      "abort_late_copy": begin
+        test_abort_late_copy test = new(env);
+        return test;
+      end
+      "abort_late_fill": begin
+        test_abort_late_fill test = new(env);
+        return test;
+      end
+      "abort_late_poison": begin
+        test_abort_late_poison test = new(env);
         return test;
       end
       "dr34_fill_requester_wins": begin
