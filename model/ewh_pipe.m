@@ -9,6 +9,7 @@ const
   Scrub: 0;
   Tags: 0;
   Turn: 0;
+  Pending: 1;
   ScrubBound: 11;
   RetireBound: 12;
 
@@ -30,7 +31,8 @@ type
   -- the way, and the data scrub, to the local run. Tags 1 adds errors in
   -- the way's tag copies and the tag scrub, and Tags 2 also the retire
   -- operation. Turn 1 lets a recurring report turn a demoted entry back
-  -- into a retire.
+  -- into a retire. Pending 1 leaves the WriteClean copy of a dirty line
+  -- waiting in its slot for a grant, where 0 makes it in the lookup's K2.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -43,7 +45,7 @@ type
   TxState: enum {Idle, Active, Committed};
   Target: enum {TxLoad, PlainStore, TxStore};
   EventKind: enum {Nothing, Load, Snoop, Fill, Own, Write, LoadAndStore, BeginTx, CommitTx,
-                   DrainEnd};
+                   DrainEnd, CopyGrant};
 
   -- the way's row: clean, a single-bit error, or an uncorrectable word
   RowError: enum {Good, Flip, Lost};
@@ -111,6 +113,17 @@ type
     allowed: boolean;
     miss: boolean;
     tagError: boolean;
+    copy: boolean;
+  end;
+
+  -- A WriteClean copy of a line dirty before BEGIN waits in its slot for
+  -- room in the write-back buffer. entry is a ghost: the store-buffer entry
+  -- that the slot was taken for is still in the buffer.
+  CopySlot: record
+    valid: boolean;
+    thread: Thread;
+    line: Line;
+    entry: boolean;
   end;
 
   -- The scrub queue's entry of the row, and the scrub from its grant to C2
@@ -238,6 +251,8 @@ var
   -- indexed by the aborted thread
   kept: array[Thread] of Kept;
 
+  copySlot: CopySlot;
+
   -- load pipes: C1 tag-copy read and tracker query, C2 compare and decision
   c1: array[Port] of LoadOp;
   c2: array[Port] of LoadOp;
@@ -275,6 +290,7 @@ var
   flipSinceScrub: boolean;
   loadRetry: array[Thread] of boolean;
   snoopRetry: array[Line] of boolean;
+  strayMark: boolean;
 
 function Present(l: Line): boolean;
 begin
@@ -348,6 +364,18 @@ procedure ClearCtl(var op: CtlOp);
 begin
   undefine op;
   op.valid := false;
+end;
+
+procedure ClearSlot(var c: CopySlot);
+begin
+  undefine c;
+  c.valid := false;
+end;
+
+-- the slot that a copy in K2 was granted for
+function SlotHolds(op: CtlOp): boolean;
+begin
+  return copySlot.valid & copySlot.thread = op.thread & copySlot.line = op.line;
 end;
 
 procedure ClearScrubEntry(var e: ScrubEntry);
@@ -628,6 +656,7 @@ var
   writeLine: Line;
   k3Next: CtlOp;
   cleanCopy: boolean;
+  copyEnds: boolean;
   victim: boolean;
   keepR: boolean;
   conflict: boolean;
@@ -1122,6 +1151,9 @@ begin
       if op.tx & !Live(op.thread, op.current, abortNow) then
         -- stale epoch, dropped
         Unpin(op.thread + 2, op.line, op.pinned);
+      elsif op.copy & !SlotHolds(op) then
+        -- the slot ended after its grant, and the copy has no effect
+        Unpin(op.thread + 2, op.line, op.pinned);
       elsif fillNow | (writeNow & writeLine = op.line) |
             (op.tx & KeptFrom(keptNow, op.thread, op.line)) then
         -- replay, also behind a K3 write of the same line, whose data and
@@ -1181,13 +1213,39 @@ begin
 
         if retry then
           -- refused, or the holder aborts and the store is retried once
-        elsif op.own then
+        elsif op.copy then
+          -- copy performed: slot freed, entry marked
+          if !copySlot.entry then
+            strayMark := true;
+          end;
+          ClearSlot(copySlot);
+          release[op.thread + 2][op.line] := true;
           if hit & (way.state = E | way.state = M) then
+            setW[op.thread] := true;
+            owned[op.thread][op.line] := true;
+            cleanCopy := way.state = M & !way.w[op.thread];
+            LetGo(u, op.line, WonByLookup);
+          else
+            -- the line was lost meanwhile, and the entry goes back to a lookup
+          end;
+        elsif op.own then
+          if hit & (way.state = E | way.state = M) &
+             (Pending = 0 | way.state = E | way.w[op.thread]) then
             setW[op.thread] := true;
             owned[op.thread][op.line] := true;
             cleanCopy := way.state = M & !way.w[op.thread];
             release[op.thread + 2][op.line] := true;
             LetGo(u, op.line, WonByLookup);
+          elsif hit & way.state = M then
+            -- A dirty line is copied before its first W, and the entry waits
+            -- as requested. A lookup that finds the slot taken by another
+            -- line or thread is made again.
+            if !copySlot.valid then
+              copySlot.valid := true;
+              copySlot.thread := op.thread;
+              copySlot.line := op.line;
+              copySlot.entry := true;
+            end;
           else
             RegisterMiss(k3Next, op);
           end;
@@ -1545,6 +1603,9 @@ begin
       for l: Line do
         owned[ev.thread][l] := false;
       end;
+      if copySlot.valid & copySlot.thread = ev.thread then
+        copySlot.entry := false;
+      end;
     end;
 
     -- the commit lets go of the thread's refusals
@@ -1559,7 +1620,20 @@ begin
       owned[ev.thread][l] := false;
     end;
     tx[ev.thread] := Idle;
+    if copySlot.valid & copySlot.thread = ev.thread then
+      copySlot.entry := false;
+    end;
   end;
+  end;
+
+  -- A waiting copy ends without effect at its thread's abort, once its entry
+  -- is owned another way, and at the commit point. The entry leaves the store
+  -- buffer only after one of these in the model.
+  if copySlot.valid then
+    copyEnds := owned[copySlot.thread][copySlot.line] | commitPoint[copySlot.thread];
+    if abortNow[copySlot.thread] | copyEnds then
+      ClearSlot(copySlot);
+    end;
   end;
 
   -- The scrub queue: the grant, the outcome of C3, the install, then the
@@ -1880,9 +1954,21 @@ begin
     k1.tx := txAccept[u] != Idle;
     k1.partial := ev.partial;
     k1.current := true;
+    k1.copy := false;
+  case CopyGrant:
+    k1.valid := true;
+    k1.snoop := false;
+    k1.own := true;
+    k1.copy := true;
+    k1.thread := ev.thread;
+    k1.line := ev.line;
+    k1.tx := true;
+    k1.partial := false;
+    k1.current := true;
   case Snoop:
     k1.valid := true;
     k1.snoop := true;
+    k1.copy := false;
     k1.line := ev.line;
     k1.unique := ev.unique;
     k1.current := true;
@@ -1974,8 +2060,20 @@ end;
 -- the store buffer holds the line of a lookup in K2 and of a miss in K3
 function Held(t: Thread; l: Line): boolean;
 begin
-  return (k2.valid & !k2.snoop & k2.own & k2.thread = t & k2.line = l) |
+  return (k2.valid & !k2.snoop & k2.own & !k2.copy & k2.thread = t & k2.line = l) |
          (k3.valid & k3.miss & k3.thread = t & k3.line = l);
+end;
+
+-- a copy granted to the control port and not yet through K2
+function CopyBusy(): boolean;
+begin
+  return (k1.valid & !k1.snoop & k1.copy) | (k2.valid & !k2.snoop & k2.copy);
+end;
+
+-- an entry that waits for its copy keeps the COMMIT off until it is owned
+function Requested(t: Thread): boolean;
+begin
+  return copySlot.valid & copySlot.thread = t & !owned[t][copySlot.line];
 end;
 
 function LiveMiss(t: Thread): boolean;
@@ -2064,6 +2162,8 @@ begin
   for t: Thread do
     loadRetry[t] := false;
   end;
+  ClearSlot(copySlot);
+  strayMark := false;
 end;
 
 -- Each cycle takes at most one new event, or a load beside a store of the
@@ -2226,6 +2326,24 @@ ruleset a: AbortIn do
     end;
   end;
 
+  -- The write-back buffer's room is an input, so a waiting copy may be
+  -- granted in any cycle in which the control port takes a new operation.
+  ruleset hold: boolean do
+    rule "copy grant"
+      a = 2 & copySlot.valid & !CopyBusy() & !k1.valid & RowFree() & CtlGrant(hold)
+    ==>
+    var
+      ev: Event;
+    begin
+      ev := NoEvent();
+      ev.kind := CopyGrant;
+      ev.thread := copySlot.thread;
+      ev.line := copySlot.line;
+      ev.hold := hold;
+      Clock(ev, a);
+    end;
+  end;
+
   ruleset t: Thread do
     rule "begin"
       a = 2 & tx[t] = Idle & !CtlBusy(t) & ((Scrub = 1 | (Tags >= 1 & Scope = 0)) -> t = 0) &
@@ -2244,7 +2362,7 @@ ruleset a: AbortIn do
     end;
 
     rule "commit"
-      a = 2 & tx[t] = Active & !ThreadBusy(t, true) & !LiveMiss(t)
+      a = 2 & tx[t] = Active & !ThreadBusy(t, true) & !LiveMiss(t) & !Requested(t)
     ==>
     var
       ev: Event;
@@ -2328,6 +2446,14 @@ begin
 end;
 
 -- properties
+
+invariant "W bit of a running or draining transaction"
+  forall t: Thread do
+    way.w[t] -> tx[t] != Idle
+  end;
+
+invariant "marks name live entries"
+  !strayMark;
 
 invariant "speculative data only in the write set"
   (way.state != I & way.data.spec) ->
@@ -2445,6 +2571,21 @@ cover "ownership miss in K3 beside the abort of its transaction"
 
 cover "ownership miss in K3 meets an MSHR entry of its line"
   k3.valid & k3.miss & miss[k3.line].valid;
+
+cover "copy of a dirty line in K2"
+  Pending = 0 |
+  k2.valid & !k2.snoop & k2.copy & SlotHolds(k2) & Present(k2.line) & way.state = M &
+  !way.w[k2.thread];
+
+cover "copy in K2 after its slot ended"
+  Pending = 0 |
+  k2.valid & !k2.snoop & k2.copy & k2.current & !SlotHolds(k2);
+
+-- the fill that gives the entry of a waiting copy its W bit
+cover "ownership miss of a line whose copy waits"
+  Pending = 0 |
+  copySlot.valid & miss[copySlot.line].valid & miss[copySlot.line].thread = copySlot.thread &
+  miss[copySlot.line].target = TxStore & miss[copySlot.line].current;
 
 cover "load on a line kept from its thread"
   Keep = 0 |
