@@ -12,8 +12,9 @@ registered one cycle ahead of the decision. Every abort cause is decided in
 one cycle and applied in the next, and a winning load, drain operation or
 fill keeps its line from the thread it aborted until its retry has
 performed. One run adds bit errors in a row of the way and the data
-scrub, and three add errors in the way's tag copies, the tag scrub and the
-retire operation. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
+scrub, three add errors in the way's tag copies, the tag scrub and the
+retire operation, and three keep the WriteClean copy of a dirty line in
+its slot until the write-back buffer has room. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
 top-level test.
 
@@ -81,77 +82,92 @@ Target                    Model           Checks
                                           the bound, the retired way never holds a
                                           line again, and the checks of
                                           ``pipe-tagscrub``
+``pipe-copy-local``       ``ewh_pipe.m``  local conflicts under requester wins with
+                                          waiting copies: no W bit outside a
+                                          running or draining transaction, no mark
+                                          of a freed entry, and the checks of
+                                          ``pipe-local``
+``pipe-copy-remote``      ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                          writing thread
+``pipe-copy-fault``       ``ewh_pipe.m``  ``pipe-copy-remote`` with a waiting copy
+                                          ended only by an abort, which must stop
+                                          at the check of W bits
 ========================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
 verifier threads in ``THREADS`` (2 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
-model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub`` and
-``Tags`` in the pipeline model), and the Makefile sets them in a copy placed
-in the build folder. The planted faults of ``pipe-scrub-fault`` and
-``pipe-tagscrub-fault`` are each one line of such a copy changed by ``sed``,
-and the target passes only if the run stops at the named error.
+model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub``,
+``Tags`` and ``Pending`` in the pipeline model), and the Makefile sets them
+in a copy placed in the build folder. The planted faults of
+``pipe-scrub-fault``, ``pipe-tagscrub-fault`` and ``pipe-copy-fault`` are
+each one line of such a copy changed by ``sed``, and the target passes only
+if the run stops at the named error.
 
 Results
 -------
 
 The figures below are from ``make model`` (two verifier threads, limit
-300 seconds), run beside other jobs on the 6-core build machine at a
-one-minute load average of 1 to 15. The time is wall-clock time, and for
+300 seconds), run beside other jobs on the 8-core build machine at a
+one-minute load average of 4 to 22. The time is wall-clock time, and for
 the runs with kept lines it includes the liveness check.
 
 ========================  ==============================================  ==========  ===========  ======  ======
 Run                       Configuration                                   States      Rules fired  Time    Result
 ========================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      12 s    passed
-``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    62 s    passed
+``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      14 s    passed
+``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    99 s    passed
                           progress bound 6
-``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    101 s   passed
+``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    148 s   passed
                           load pipe, tracker of one entry, no snoops,
                           loads of thread 0, plain stores of thread 1,
                           registered aborts, load beside a store,
                           ownership miss from K3, no kept lines
-``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    114 s   passed
+``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    205 s   passed
                           of thread 0 and stores of thread 1, late
                           tracker take, back-to-back snoops
-``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    57 s    passed
+``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    95 s    passed
                           kept lines
-``pipe-kept-remote``      as ``pipe-remote`` under requester wins, with   104,545     764,677      17 s    passed
+``pipe-kept-remote``      as ``pipe-remote`` under requester wins, with   104,545     764,677      24 s    passed
                           kept lines
-``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    122 s   passed
+``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    153 s   passed
                           interrupts other than the capacity abort, no
                           partial chunks
-``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   190 s   passed
+``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   230 s   passed
                           with one row's bit flips and the data scrub,
                           transactions of thread 0 only
-``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         118,746     863,774      8 s     fault
+``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         106,110     763,441      10 s    fault
                           cancel                                                                           found
-``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    122 s   passed
+``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    178 s   passed
                           interrupts, with flips in the three tag
                           copies and the tag scrub
-``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    151 s   passed
+``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    254 s   passed
                           with single-bit flips in the control copy
                           and the tag scrub
-``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      179,038     888,059      9 s     fault
+``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      170,122     823,131      13 s    fault
                           cancel                                                                           found
-``pipe-retire``           as ``pipe-tagscrub`` with the retire            996,916     6,230,013    127 s   passed
+``pipe-retire``           as ``pipe-tagscrub`` with the retire            996,916     6,230,013    213 s   passed
                           operation, one copy in error at a time, the
                           table's answer and a tag pass held off one
                           cycle
+``pipe-copy-local``       as ``pipe-local`` under requester wins, with    258,509     2,588,218    39 s    passed
+                          the copy slot
+``pipe-copy-remote``      as ``pipe-remote`` under requester wins, with   125,716     930,190      15 s    passed
+                          the copy slot
+``pipe-copy-fault``       as ``pipe-copy-remote`` with a slot ended only  109,605     732,531      13 s    fault
+                          by an abort                                                                      found
 ========================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
-met, the two fault runs stop at their planted faults, and ``make model``
-exits with status 0 after 1,539 seconds, compilation included. The state
-counts of the runs other than ``pipe-retire`` are those of the earlier
-figures, taken with three threads at a load average of 5 to 37, and the
-fault runs stop at a count that depends on the timing of the verifier
-threads. ``pipe-scrub`` keeps its count after the removal of the scrub's
-hold. ``pipe-retire`` grew from 620,683 states with the retire through the
-kept entry, the table's answer and the held tag pass. With two threads
-beside another two-thread run at a load average of 12 to 16 it took
-197 seconds, and ``pipe-scrub`` took 267 seconds.
+met, and the three fault runs stop at their planted faults. The first pass
+of ``make model``, at a load average of 12 to 22, stopped when
+``pipe-scrub`` reached the time limit. The runs from ``pipe-scrub`` on were
+then made again through ``make -C model -k`` at a load average of 4 to 12,
+and the two passes took 1,445 and 1,447 seconds, compilation included. The
+earlier runs keep their state counts with the copy in the lookup's K2, and
+the fault runs stop at a count that depends on the timing of the verifier
+threads.
 
 Message model
 -------------
@@ -478,9 +494,10 @@ K1             control-port tag lookup of an ownership lookup, a drain write
 K2             snoop decision, or ownership and local conflict check, on the
                live flops with the registered age compare and tracker
                answer, then the W set of an ownership lookup (with the
-               WriteClean copy of an M line), the registered ownership miss
-               of a lookup or plain store that misses, the write of a full
-               chunk, or the read slot of a partial chunk
+               WriteClean copy of an M line, or its copy slot in the copy
+               runs), the registered ownership miss of a lookup or plain
+               store that misses, the write of a full chunk, or the read
+               slot of a partial chunk
 K3             write slot of a read-merge-write, or the ownership miss
                presented to the MSHR file
 fill install   victim chosen on the live flops, R of an evicted line into
@@ -1695,3 +1712,143 @@ Tag scrub and Way retirement), with ``Turn`` set to 1 in a copy of
   taken as a retire. The specification and the block now follow this
   rule: a recurring report that meets a waiting tag scrub of its way is
   merged, and the scrub runs.
+
+Copy runs
+---------
+
+Contents
+~~~~~~~~
+
+``pipe-copy-local`` and ``pipe-copy-remote`` follow the WriteClean copy of a
+line that is dirty before BEGIN through its copy slot (chapter
+Microarchitecture, section WriteClean copies). ``pipe-copy-local`` is the
+local run under requester wins with interrupts, and ``pipe-copy-remote`` the
+snoop run under requester wins, both without kept lines. The other runs make
+the copy in the K2 cycle of the lookup that finds the line, as if the
+write-back buffer always had room.
+
+A transactional ownership lookup that finds its line in M without its
+thread's W bit takes the slot, and the entry waits as requested. A later
+lookup of the same entry that finds the line in M again relies on that slot.
+The copy is a control-port operation of its own. It can be granted in any
+cycle in which the control port takes a new operation, because the room in
+the write-back buffer is an input of the model. In K1 it reads the tag and
+queries the tracker, and in K2 it is checked against the other thread like
+an ownership lookup and then decided on the live flops.
+
+======================  ===================================================
+Line in the copy's K2   Outcome
+======================  ===================================================
+M without the W bit     made E with W, clean copy pushed, entry owned
+E, or M with the W bit  W set, entry owned, no push
+S or absent             entry sent back to a lookup
+======================  ===================================================
+
+A copy that is refused, retried or replayed in K2 leaves its slot waiting,
+and a copy that is decided frees it. The COMMIT waits while its thread has a
+requested entry that is not owned.
+
+A waiting slot ends without effect at the end of a cycle in which one of the
+following occurs:
+
+* the abort cycle of its thread,
+* its entry is marked owned another way, by a lookup that finds the line in
+  E or with the W bit, or by the install of the entry's ReadUnique fill,
+* its thread reaches its commit point.
+
+These are taken from the state at the end of the cycle, as the block takes
+them from registers. A copy whose slot ended between its grant and K2
+makes no decision and has no effect. An entry leaves the store buffer only
+at an abort or after the commit point, so a slot never outlives its entry
+under this rule.
+
+Rules taken
+~~~~~~~~~~~
+
+1. The install of a transactional ReadUnique fill marks the entry owned,
+   where the block marks it at the next lookup that finds the W bit. The
+   slot therefore ends a few cycles earlier in the model.
+2. A copy whose slot has ended also makes no conflict decision, so it aborts
+   no other thread and takes no refusal.
+3. A slot that has ended is freed at once, so the lookup that relies on a
+   valid slot of its own thread and line always finds a live slot of the
+   same transaction and entry.
+4. The drop at the commit point is part of the rule, but because the COMMIT
+   waits for a requested entry, a slot is never still waiting there in the
+   model.
+
+Left out
+~~~~~~~~
+
+* Every slot but one. A lookup that finds the slot taken by another line or
+  thread is made again, as in the block when no slot is free.
+* The room check in the copy's K2. A copy that finds no room there goes back
+  to its slot, which the model reaches by not granting it.
+* The write-back buffer, the push and its WbAck, which the message model
+  covers, and the wait of a requested entry before its next lookup, which
+  may come in any cycle.
+* Older wins and kept lines. With the tracker and ages, the local run
+  without interrupts and the snoop run each reached the 300-second limit
+  with about 400,000 states explored and states still queued (two verifier
+  threads, load average about 20). With the slot, ``pipe-local`` passed
+  1,230,000 states in 305 seconds without finishing (load average about
+  12), against 725,402 states without it.
+
+Properties
+~~~~~~~~~~
+
+The two invariants below are checked in every pipeline run.
+
+================================  ==========  ==============================================
+Property                          Kind        Meaning
+================================  ==========  ==============================================
+W bit of a running or draining    invariant   A thread's W bit is on the way only while
+transaction                                   the thread is in a transaction or in its
+                                              committed drain.
+marks name live entries           invariant   A copy never marks a store-buffer entry that
+                                              has left the buffer.
+checks of ``pipe-local``          as above    Read set kept, owned entries pinned, write
+                                              set owned here only, committed data lost by
+                                              an abort or a snoop, and the others.
+scenarios                         cover       Each is reached: a copy in K2 on a line in M
+                                              without the W bit, a copy in K2 whose slot
+                                              ended after its grant, and an ownership miss
+                                              of the entry of a waiting copy.
+================================  ==========  ==============================================
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``pipe-copy-fault`` is ``pipe-copy-remote`` with a slot that ends only at
+its thread's abort, the rule that the block had before (the line
+``copyEnds := ...`` made ``false`` in the copy). In the trace found, the
+run stops at the check "W bit of a running or draining transaction":
+
+* Thread 1's transaction takes line A through a ReadUnique fill, stores to
+  it, commits and drains, which leaves A in M without a W bit.
+* Thread 1 begins again. Its lookup of A finds M without W, takes the slot
+  and leaves the entry requested.
+* A SnpShared of A is answered, and A goes to S.
+* The entry's next lookup misses, and its ReadUnique fill installs A in E
+  with thread 1's W bit and marks the entry owned. The slot stays.
+* Thread 1 commits. The end of its drain clears its W bit, and the entry
+  leaves the store buffer.
+* The copy is granted. In K2 it finds A in E without a W bit and sets the
+  W bit of the idle thread 1.
+
+In the block the stray W bit makes every remote snoop of the line SnpRetry
+until the thread ends another transaction, and the copy's mark names the
+freed entry. The other faults were run on copies that are not kept.
+
+=========================================  ==============================  ==========
+Fault                                      Check that fires                States
+=========================================  ==============================  ==========
+slot ended only by an abort                W bit of a running or draining  see Results
+(``pipe-copy-fault``)                      transaction
+the same, with that check removed          marks name live entries         107,010
+the same in ``pipe-copy-local``            W bit of a running or draining  155,379
+                                           transaction
+=========================================  ==============================  ==========
+
+In the local trace the line leaves the way as the victim of a fill of the
+other line, in place of the snoop.
