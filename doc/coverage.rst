@@ -205,11 +205,9 @@ control lookup of that C2 found no tag error. It was demoted for its tag when
 the probe shows the way in M and the control lookup found a tag error.
 
 A retire counts as the retire of a recurring tag error when the latest error
-report that named its set and way was a tag report. Only recurring data errors
-retire a way at present, so ``retire_cover.retire_seen.tag_error_recurs`` is
-not hit and ``dv/coverage/known.txt`` names it. The tests
+report that named its set and way was a tag report. The tests
 retire_tag_stuck_clean, retire_tag_stuck_dirty and retire_tag_stuck_read_set
-are meant to reach it once a recurring tag error retires its way.
+reach ``retire_cover.retire_seen.tag_error_recurs``.
 
 Some events of the tag scrub and way retirement show only inside a unit and
 carry no bin. These are the reservation that the tag scrub makes after waiting

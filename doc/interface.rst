@@ -2452,7 +2452,8 @@ phase is the next cycle or later sees it. The held counters count in
 the held cycle (section Retry predictor). They sit at 0x024 to 0x030, outside
 the per-thread blocks at 0x040, which are full. The STATUS fields of a thread
 follow its state (section Transaction commands), with active and aborted never
-both set.
+both set. The aborted field is set from the cycle after the abort cycle and
+the draining field from the cycle after the commit point.
 
 An access is answered with PSLVERR, and changes nothing, in these cases:
 
