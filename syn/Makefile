@@ -100,9 +100,11 @@ pnr:
 	done; \
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) layouts && [ $$failed -eq 0 ]
 
-# cells, area, slack, unrouted nets and drc violations of every layout in LAYOUT_BUILDS
+# cells, area, slack, unrouted nets and drc violations of every layout in LAYOUT_BUILDS, and
+# a check that every unit of the top has a layout there or a reason in the README
 layouts:
-	$(REPORT) layouts --strict $(LAYOUT_BUILDS) | tee $(BUILD)/layouts.txt
+	$(REPORT) layouts --strict --top $(TOP) --filelist $(ROOT)/rtl/$(TOP).f --readme $(ROOT)/README.md \
+	  $(LAYOUT_BUILDS) | tee $(BUILD)/layouts.txt
 
 # a netlist simulated from X with the platform's cell models and the macro models
 gate:

@@ -7,6 +7,7 @@ import os
 import re
 import sys
 
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KEYWORDS = {"module", "assign", "input", "output", "inout", "wire", "reg"}
 INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 LIB_CELL = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
@@ -175,7 +176,11 @@ def number(text, what, log):
 
 
 def layouts(args):
+    children = child_modules(args.filelist, args.top)
+    reasons = readme_reasons(args.readme)
     rows = []
+    laid_out = {}
+    unfinished = {}
     failed = False
     for build in args.builds:
         logs = os.path.join(build, "logs", "asap7")
@@ -185,8 +190,12 @@ def layouts(args):
         if not designs:
             fail(f"no layout under {logs}")
         for design in designs:
-            row, met = layout_row(args, build, logs, design)
+            row, met, finished = layout_row(args, build, logs, design)
             rows.append(row)
+            if finished:
+                laid_out.setdefault(design, build)
+            else:
+                unfinished.setdefault(design, build)
             failed |= not met
 
     header = ["design", "cells", "area um2"] + \
@@ -196,14 +205,98 @@ def layouts(args):
     for row in [header] + rows:
         print("  ".join(field.rjust(width) if index else field.ljust(width)
                         for index, (field, width) in enumerate(zip(row, widths))))
+
+    # every unit of the top needs a layout here or a reason in the README
+    print()
+    print(f"units of {args.top}")
+    width = max(len(unit) for unit in children + list(reasons))
+    missing = False
+    for child in children:
+        if child in laid_out:
+            status = f"laid out in {laid_out[child]}"
+            if child in reasons:
+                status += f", though the README gives a reason: {reasons[child]}"
+        elif child in reasons:
+            status = "not laid out: " + reasons[child]
+        else:
+            status = "MISSING: no layout and no reason in the README"
+            missing = True
+        if child not in laid_out and child in unfinished:
+            status += f" (unfinished layout in {unfinished[child]})"
+        print(f"{child:{width}}  {status}")
+    for unit in reasons:
+        if unit not in children:
+            print(f"{unit:{width}}  NOT A UNIT: the README gives a reason, but {args.top} has no instance of it")
+            missing = True
+    if missing:
+        print(f"reasons are read from the table under the heading '{REASONS_HEADING}' of {args.readme}")
+    failed |= missing
     if failed and args.strict:
         sys.exit(2)
+
+
+# direct children of the top, from its source as the file list gives it
+def child_modules(filelist, top):
+    base = os.path.dirname(os.path.dirname(os.path.abspath(filelist)))
+    sources = {}
+    with open(filelist) as listing:
+        for line in listing:
+            line = line.strip()
+            if line.endswith((".sv", ".v")):
+                path = os.path.join(base, line)
+                with open(path) as source:
+                    text = re.sub(r"/\*.*?\*/", " ", source.read(), flags=re.DOTALL)
+                    text = re.sub(r"//[^\n]*", "", text)
+                for name in re.findall(r"^\s*module\s+(\w+)", text, re.MULTILINE):
+                    sources[name] = text
+    if top not in sources:
+        fail(f"module {top} is in no file of {filelist}")
+    body = re.search(rf"^\s*module\s+{top}\b(.*?)^\s*endmodule", sources[top], re.DOTALL | re.MULTILINE)
+    children = []
+    for name in re.findall(r"^\s*(\w+)\b\s*(?:#\s*\(|\w+\s*\()", body.group(1), re.MULTILINE):
+        if name in sources and name != top and name not in children:
+            children.append(name)
+    if not children:
+        fail(f"no unit instance found in {top}")
+    return children
+
+
+# one table row per unit under the README heading: | unit | reason |
+REASONS_HEADING = "Units without a layout"
+
+
+def readme_reasons(readme):
+    if not os.path.isfile(readme):
+        fail(f"{readme} is missing")
+    reasons = {}
+    inside = False
+    with open(readme) as text:
+        for line in text:
+            if line.startswith("#"):
+                inside = line.lstrip("#").strip() == REASONS_HEADING
+                continue
+            if not inside or not line.startswith("|"):
+                continue
+            cells = [cell.strip() for cell in line.strip().strip("|").split("|")]
+            unit = cells[0].strip("`")
+            if unit in ("unit", "") or set(unit) <= set("-: "):
+                continue
+            if len(cells) < 2 or not cells[1]:
+                fail(f"{readme}: {unit} has no reason")
+            if unit in reasons:
+                fail(f"{readme}: {unit} has two rows")
+            reasons[unit] = cells[1]
+    return reasons
 
 
 def layout_row(args, build, logs, design):
     log = os.path.join(logs, design, "base", "7_signoff.log")
     if not os.path.isfile(log):
-        fail(f"{log} is missing")
+        steps = sorted(os.path.basename(path)[:-len(".log")].replace(".tmp", "")
+                       for path in glob.glob(os.path.join(logs, design, "base", "[1-6]_*.log")))
+        if not steps:
+            fail(f"no step log of {design} under {logs}")
+        return [design] + ["-"] * (5 + 2 * len(args.corners)) + [f"unfinished, last step {steps[-1]}"], False, False
     corners = {}
     unrouted = drc = None
     with open(log) as signoff:
@@ -258,7 +351,7 @@ def layout_row(args, build, logs, design):
     met = min(slacks) >= 0 and unrouted == 0 and drc == 0
     row = [design, counts[-1], f"{area:.0f}"] + [f"{value:.1f}" for value in slacks] + \
           [str(unrouted), str(drc), f"{seconds / 60:.0f}", "met" if met else "FAILED"]
-    return row, met
+    return row, met, True
 
 
 parser = argparse.ArgumentParser()
@@ -274,6 +367,9 @@ command = commands.add_parser("layouts")
 command.add_argument("--corners", nargs="+", default=["WC", "BC"])
 command.add_argument("--strict", action="store_true")
 command.add_argument("--designs", nargs="+")
+command.add_argument("--top", default="ewh_l1d")
+command.add_argument("--filelist", default=os.path.join(ROOT, "rtl", "ewh_l1d.f"))
+command.add_argument("--readme", default=os.path.join(ROOT, "README.md"))
 command.add_argument("builds", nargs="+")
 command.set_defaults(run=layouts)
 args = parser.parse_args()
