@@ -11,7 +11,8 @@ ifeq ($(REDUCED),1)
   PNR_UNITS ?= ewh_tag_array ewh_mshr
 endif
 PNR_UNITS ?= ewh_store_buffer ewh_wb_buffer ewh_lsu ewh_signature ewh_snoop ewh_age_fair \
-             ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr
+             ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr ewh_retire_table ewh_retry_pred \
+             ewh_tag_scrub ewh_scrub ewh_retire ewh_scrub_queue
 
 export TMPDIR := /tmp
 SHELL := /bin/bash
