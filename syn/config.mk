@@ -46,6 +46,14 @@ endif
 ifeq ($(DESIGN_NAME),ewh_snoop)
   export CORE_UTILIZATION ?= 28
 endif
+# ewh_scrub has 3,259 ports, more than the 1,988 pin positions on the edge of a die at 40 %
+ifeq ($(DESIGN_NAME),ewh_scrub)
+  export CORE_UTILIZATION ?= 12
+endif
+# ewh_retire has 4,073 ports, more than the 2,308 pin positions on the edge of a die at 40 %
+ifeq ($(DESIGN_NAME),ewh_retire)
+  export CORE_UTILIZATION ?= 10
+endif
 # the store buffer's forwarding compares left about 10,000 router violations at 40 %
 ifeq ($(DESIGN_NAME),ewh_store_buffer)
   export CORE_UTILIZATION ?= 28
