@@ -194,9 +194,12 @@ def layouts(args):
             rows.append(row)
             if finished:
                 laid_out.setdefault(design, build)
+                failed |= not met
             else:
                 unfinished.setdefault(design, build)
-            failed |= not met
+
+    # an unfinished layout fails only if no folder holds a finished one of the same unit
+    failed |= any(design not in laid_out for design in unfinished)
 
     header = ["design", "cells", "area um2"] + \
              [f"{corner} {check}" for corner in args.corners for check in ("setup", "hold")] + \
