@@ -49,9 +49,13 @@ gate-smoke-rtl are targets of ``syn/Makefile`` only, so they are run as, for exa
      - one table of every layout in the work folders of ``LAYOUT_BUILDS``
        (``BUILD`` by default), written to ``layouts.txt``, with the cells
        after synthesis, the routed area, the setup and hold slack at WC and
-       BC, the unrouted nets and the router DRC violations. It fails on a
-       missing log, a missing line or a value that is not a number, and on
-       any layout that misses a target.
+       BC, the unrouted nets and the router DRC violations, followed by the
+       list of units of ewh_l1d (Unit layouts, below). A layout without a
+       signoff log is listed as unfinished. It fails on a missing log, a
+       missing line or a value that is not a number, on any finished layout
+       that misses a target, on an unfinished layout of a unit that has no
+       finished one in another folder, and on any unit of ewh_l1d that has
+       neither a finished layout nor a stated reason.
    * - make gate
      - the reset check of one netlist under Icarus (Gate-level check, below)
    * - make gate-smoke
@@ -61,7 +65,11 @@ gate-smoke-rtl are targets of ``syn/Makefile`` only, so they are run as, for exa
      - the same program on the RTL under Verilator
 
 A single unit is laid out with, for example,
-``make pnr PNR_UNITS=ewh_store_buffer``.
+``make pnr PNR_UNITS=ewh_store_buffer``. The table at the end of such a run
+fails unless every other unit has a layout in ``LAYOUT_BUILDS`` or a stated
+reason, so the work folders of earlier runs are named there, as in
+``make pnr PNR_UNITS=ewh_store_buffer LAYOUT_BUILDS="<this folder> <earlier
+folders>"``.
 
 make synth runs the synthesis step under ``/usr/bin/time -v`` and keeps its
 output in ``synth_time.txt`` of the report folder
@@ -97,8 +105,12 @@ Flow configuration
      - empty
    * - ``MACRO_PLACE_HALO``
      - 2 µm by 2 µm
-   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40 % (30 % for ewh_fabric), 0.55
+   * - ``CORE_UTILIZATION``
+     - 40 %. The die is made larger for the port count of ewh_fabric
+       (30 %), ewh_snoop (28 %), ewh_scrub (12 %) and ewh_retire (10 %),
+       and for the routing of ewh_store_buffer (28 %).
+   * - ``PLACE_DENSITY``
+     - 0.55, and 0.45 for ewh_store_buffer
 
 Synthesis is hierarchical by default because the flat mapping of the whole
 block did not finish. With ``SYNTH_HIERARCHICAL`` set, each unit is mapped
@@ -430,6 +442,24 @@ units they are). The other units are laid out one at a time from the
 full-size build, each with its own floorplan sized by
 ``CORE_UTILIZATION``. The ports of a unit are placed by the flow, with no
 pin constraint.
+
+The units are the modules that ewh_l1d instantiates directly, as make
+layouts reads them from ``rtl/ewh_l1d.sv``. ewh_fill is laid out on its own
+although it sits inside ewh_mshr. ewh_rst_sync (two flops) and
+ewh_data_array (the 16 data and 16 check macros with their error-injection
+gating) are not laid out alone. The retired-way table, the retry predictor,
+the tag scrub, the data scrub, the retire operation and the scrub queue are
+in the full-size list only. None of them holds an array sized by the set
+count or the MSHR count, so the reduced build changes no more than the set
+and tag fields of their ports and entries, by two bits each, and a reduced
+layout would add nothing.
+
+A unit without a finished layout in the folders that make layouts reads
+must have a row in the README table under the heading "Units without a
+layout", with the module name in the first column and its reason in the
+second. make layouts reads that table, lists each unit of ewh_l1d with its
+layout folder or its reason, and fails for a unit that has neither or for a
+row that names no unit of ewh_l1d.
 
 The flow repairs hold violations with delay buffers after clock tree
 synthesis and stops with an error when the buffers it needs exceed 20 % of
@@ -850,6 +880,102 @@ layout of 9afa7e3 ran with the flow's default of 8 threads, the others with
      - none
      - none
      - synthesized only (Misses, below)
+
+The retired-way table, the retry predictor, the tag scrub, the data scrub,
+the retire operation and the scrub queue were laid out on 09c09ea in one
+make pnr run of the six units, in a work folder of its own, with the flow's
+default of 8 threads. ewh_scrub and ewh_retire stopped there in IO
+placement at 40 % utilization (error PPL-0024), ewh_scrub with 3,259 ports
+against 1,988 pin positions and ewh_retire with 4,073 against 2,308. Both
+were laid out again from the same commit in a second work folder, with
+``NUM_CORES=4``, at the 12 % and 10 % that ``syn/config.mk`` now gives them,
+where the pin placer finds 3,544 and 4,516 slots. No other unit was laid
+out on 09c09ea. Both runs shared the machine with a make synth and test
+runs (load average 5 to 18).
+
+The worst setup path of ewh_scrub at WC runs from the macro read data
+(``macro_rdata_i``) through the SECDED decoder and encoder of one word
+straight to the row write on ``access_o``. It is timed from the reference
+flop at the input and from the ideal clock at the output, so it pays the
+clock insertion delay of 110.3 once (Constraints, above). After global
+routing it was at -0.3, and the routed layout has +46.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 9 14 14 11 18
+
+   * - Unit
+     - RTL
+     - Cells
+     - Area
+     - Setup WC, BC
+     - Hold WC, BC
+     - Unrouted, DRC
+     - Result
+   * - ewh_retry_pred
+     - 09c09ea
+     - 591
+     - 93
+     - 1,322.4 and 1,591.4
+     - 32.0 and 11.3
+     - 0 and 0
+     - met, 6 min (make layouts)
+   * - ewh_tag_scrub
+     - 09c09ea
+     - 780
+     - 128
+     - 1,353.8 and 1,609.9
+     - 23.9 and 6.8
+     - 0 and 0
+     - met, 7 min (make layouts)
+   * - ewh_retire_table
+     - 09c09ea
+     - 917
+     - 133
+     - 1,037.6 and 1,467.7
+     - 30.3 and 17.1
+     - 0 and 0
+     - met, 5 min (make layouts)
+   * - ewh_scrub_queue
+     - 09c09ea
+     - 3,403
+     - 512
+     - 809.5 and 1,363.2
+     - 17.9 and 9.4
+     - 0 and 0
+     - met, 30 min (make layouts)
+   * - ewh_scrub
+     - 09c09ea
+     - 7,893
+     - none
+     - none
+     - none
+     - none
+     - stopped in IO placement at 40 % utilization
+   * - ewh_retire
+     - 09c09ea
+     - 10,850
+     - none
+     - none
+     - none
+     - none
+     - stopped in IO placement at 40 % utilization
+   * - ewh_scrub at 12 % utilization
+     - 09c09ea
+     - 7,893
+     - 1,074
+     - 46.0 and 977.0
+     - 29.0 and 0.5
+     - 0 and 0
+     - met, 44 min (make layouts)
+   * - ewh_retire at 10 % utilization
+     - 09c09ea
+     - 10,850
+     - none
+     - none
+     - none
+     - none
+     - still in the flow when this was written
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
@@ -1326,32 +1452,9 @@ routed parasitics make it negative, the outputs are to be timed from the
 same reference flop as the inputs, which gives the path the insertion delay
 back.
 
-The units below were not laid out on commit 9afa7e3.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Unit
-     - Reason
-   * - ewh_drain, ewh_fill, ewh_lsu (with ewh_load_pipe), ewh_mshr
-     - Their RTL changed after this commit (the kept lines of DR-34), so a
-       layout of this commit would not stand for the design.
-   * - ewh_fabric
-     - Missed in IO placement, then fixed in the flow configuration and
-       laid out again, still in detailed routing (below).
-   * - ewh_age_fair
-     - Its second run was still in detailed routing when this was written
-       (below).
-   * - ewh_signature, ewh_snoop, ewh_wb_buffer
-     - Not started. Layouts run one at a time, smallest first, and the
-       smaller units held the machine until this was written.
-   * - ewh_tag_array and ewh_mshr, reduced
-     - Not laid out on this RTL. The reduced ewh_tag_array layout of
-       5dc2594 left no result.
-   * - ewh_store_buffer
-     - Missed after four attempts (above). Best result: global routing with
-       no overflow and +4.9 ps of setup slack at WC (f120b70).
+Every unit that has no finished layout on the RTL of this tree has a row in
+the README table "Units without a layout", which make layouts reads (Unit
+layouts, above).
 
 The ewh_fabric layout of 9afa7e3 stopped in IO placement. The unit has
 2,500 ports, and at 40 % utilization its die (59.8 µm square) offers 2,428
