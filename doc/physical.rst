@@ -971,11 +971,11 @@ routing it was at -0.3, and the routed layout has +46.0.
    * - ewh_retire at 10 % utilization
      - 09c09ea
      - 10,850
-     - none
-     - none
-     - none
-     - none
-     - still in the flow when this was written
+     - 1,366
+     - 314.4 and 1,227.5
+     - 12.2 and 5.7
+     - 0 and 0
+     - met, 37 min (make layouts)
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
