@@ -11,7 +11,8 @@ ifeq ($(REDUCED),1)
   PNR_UNITS ?= ewh_tag_array ewh_mshr
 endif
 PNR_UNITS ?= ewh_store_buffer ewh_wb_buffer ewh_lsu ewh_signature ewh_snoop ewh_age_fair \
-             ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr
+             ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr ewh_retire_table ewh_retry_pred \
+             ewh_tag_scrub ewh_scrub ewh_retire ewh_scrub_queue
 
 export TMPDIR := /tmp
 SHELL := /bin/bash
@@ -100,9 +101,11 @@ pnr:
 	done; \
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) layouts && [ $$failed -eq 0 ]
 
-# cells, area, slack, unrouted nets and drc violations of every layout in LAYOUT_BUILDS
+# cells, area, slack, unrouted nets and drc violations of every layout in LAYOUT_BUILDS, and
+# a check that every unit of the top has a layout there or a reason in the README
 layouts:
-	$(REPORT) layouts --strict $(LAYOUT_BUILDS) | tee $(BUILD)/layouts.txt
+	$(REPORT) layouts --strict --top $(TOP) --filelist $(ROOT)/rtl/$(TOP).f --readme $(ROOT)/README.md \
+	  $(LAYOUT_BUILDS) | tee $(BUILD)/layouts.txt
 
 # a netlist simulated from X with the platform's cell models and the macro models
 gate:
