@@ -54,6 +54,10 @@ endif
 ifeq ($(DESIGN_NAME),ewh_retire)
   export CORE_UTILIZATION ?= 10
 endif
+# ewh_drain has 6,005 ports, more than the 3,220 pin positions on the edge of a die at 40 %
+ifeq ($(DESIGN_NAME),ewh_drain)
+  export CORE_UTILIZATION ?= 11
+endif
 # the store buffer's forwarding compares left about 10,000 router violations at 40 %
 ifeq ($(DESIGN_NAME),ewh_store_buffer)
   export CORE_UTILIZATION ?= 28
