@@ -202,6 +202,13 @@ class test_write_clean_commit extends ewh_test;
     super.new(env);
   endfunction
 
+  // 128 distinct lines, one set each in the full build. Where the index passes Sets, the
+  // tag steps on by the round count instead, to keep the lines apart in the reduced build.
+  function paddr_t written_line(int round, int i);
+    int index = i * 8 + round;
+    return line_address(index % Sets, 3900 + round + 8 * (index / Sets));
+  endfunction
+
   virtual task body();
     ewh_script writer = script(0);
     ewh_script reader = script(2);
@@ -211,17 +218,17 @@ class test_write_clean_commit extends ewh_test;
     int counted = 0;
 
     for (int round = 0; round < rounds; round++) begin
-      for (int i = 0; i < 16; i++) writer.store_random(line_address(i * 8 + round, 3900 + round));
+      for (int i = 0; i < 16; i++) writer.store_random(written_line(round, i));
       writer.fence();
       writer.tx_begin();
       for (int i = 0; i < 16; i++)
-      writer.store_random(line_address(i * 8 + round, 3900 + round) + 16 * (i % 4), 16'h0FF0);
+      writer.store_random(written_line(round, i) + 16 * (i % 4), 16'h0FF0);
       writer.tx_commit();
       writer.fence();
       writer.signal(round);
       reader.wait_for(round);
       for (int i = 0; i < 16; i++)
-      reader.load(line_address(i * 8 + round, 3900 + round) + 16 * (i % 4) + 4, SizeWord);
+      reader.load(written_line(round, i) + 16 * (i % 4) + 4, SizeWord);
     end
     submit(writer);
     submit(reader);

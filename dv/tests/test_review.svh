@@ -211,6 +211,13 @@ class test_dr11_commit_full_buffer extends ewh_test;
     cfg.latency_min   = 2;
   endfunction
 
+  // owned lines stay at sets 16 and up, clear of the held lines at sets 3 to 14. With a
+  // set index wrapped by the reduced build, an owned line can be the round's held line, and
+  // its access before BEGIN then waits for a fill that is released only after BEGIN.
+  function paddr_t owned_line(int round, int i);
+    return line_address(16 + (7 * i) % (Sets - 16), 4000 + round);
+  endfunction
+
   // a SnpRetry of core 0 for a line of thread 0's committed transaction while its
   // store buffer still drains
   task monitor();
@@ -251,14 +258,14 @@ class test_dr11_commit_full_buffer extends ewh_test;
       // to a missing line ahead of fifteen partial stores to them, so that all
       // sixteen wait for its fill
       for (int i = 0; i < 15; i++) begin
-        if (round % 2) writer.load(line_address(16 + 7 * i, 4000 + round));
-        else writer.store_random(line_address(16 + 7 * i, 4000 + round));
+        if (round % 2) writer.load(owned_line(round, i));
+        else writer.store_random(owned_line(round, i));
       end
       writer.fence();
       writer.tx_begin();
       writer.store_random(head, 16'h00F0);
       for (int i = 0; i < 15; i++)
-      writer.store_random(line_address(16 + 7 * i, 4000 + round) + 16 * (i % 4), 16'h0FF0);
+      writer.store_random(owned_line(round, i) + 16 * (i % 4), 16'h0FF0);
       writer.signal(10 * round + 1);
       writer.tx_commit();
       writer.fence();
@@ -266,7 +273,7 @@ class test_dr11_commit_full_buffer extends ewh_test;
 
       reader.wait_for(10 * round + 2);
       for (int i = 14; i >= 10; i--)
-      reader.load(line_address(16 + 7 * i, 4000 + round) + 16 * (i % 4) + 4, SizeWord);
+      reader.load(owned_line(round, i) + 16 * (i % 4) + 4, SizeWord);
       reader.fence();
       reader.signal(10 * round + 3);
     end
@@ -281,7 +288,7 @@ class test_dr11_commit_full_buffer extends ewh_test;
       paddr_t head = line_address(3 + round, 4000 + round);
       longint released;
       round_lines.delete();
-      for (int i = 0; i < 15; i++) round_lines[line_of(line_address(16 + 7 * i, 4000 + round))] = 1;
+      for (int i = 0; i < 15; i++) round_lines[line_of(owned_line(round, i))] = 1;
       wait_flag(10 * round + 1);
       env.wait_cycles(8);
       if (env.cores[0].vif.store_req_ready[0] === 1'b0) full_rounds++;
