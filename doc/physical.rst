@@ -722,6 +722,25 @@ predate the command register of ewh_tx_mgr.
        buffering, 3ef4600
      - -42.6 (34 failing endpoints)
      - make synth
+   * - ewh_l1d cells after synthesis, with the end of a WriteClean copy
+       slot with its entry and the drop of a miss response taken in its
+       thread's abort cycle, 59d3ed7
+     - 465,525
+     - make synth
+   * - ewh_l1d cell area after synthesis, 59d3ed7
+     - 88,088.1
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 59d3ed7
+     - 49 min 34 s and 1.91 GB, beside test runs, a CI run and layouts
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       59d3ed7
+     - -22,620.0 (8,663 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 59d3ed7
+     - -36.1 (30 failing endpoints)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -1212,6 +1231,18 @@ endpoints in the two store buffers) and the transaction flops of ewh_age_fair
 (3). Neither the queue nor the retire operation is on it. The drop adds a
 term to the drain's C2 pop and not to the late stage, so the loss of 56.9 ps
 on this path was not traced to one change. The path is to be cut in the RTL.
+A second make synth of 09c09ea, whose RTL is that of 3ef4600 apart from the
+scrub queue's copy mask, gave the same -42.6 over 34 endpoints.
+
+Commit 59d3ed7 ends a waiting WriteClean copy slot once its store-buffer
+entry has ownership, has left the buffer or is committed, and drops a
+transactional miss response that a load port takes in its thread's abort
+cycle. The slot's end is taken from store-buffer flops, and the port's drop
+is held in a flop of its own, so neither adds logic to the failing path. Its
+make synth leaves 30 failing endpoints after pre-placement buffering, the
+worst at -36.1, with 465,525 cells (ewh_drain 21,501). They lie on the same
+path, ending at the transaction flops of ewh_age_fair (3) and the
+ownership-request flops of the two store buffers (14 and 13).
 
 Gate-level check
 ----------------

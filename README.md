@@ -90,11 +90,11 @@ Figures of the top-level tests come from the suite of the .ci/run of c46a7cd (20
 | load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 8896978 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
-| cells after synthesis, with error protection, the data and tag scrubs and way retirement (tag array 101,641, MSHR 77,797, write-back buffer 40,505, drain 20,781, retire 10,848, scrub 7,858, scrub queue 3,254, retired-way table 948, tag scrub 756) | none | 464,329 | make synth (3ef4600) |
+| cells after synthesis, with error protection, the data and tag scrubs and way retirement (tag array 101,644, MSHR 78,227, drain 21,501, store buffers 32,499 and 32,630, load pipes 28,145) | none | 465,525 | make synth (59d3ed7) |
 | unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), and ewh_apb_regs, ewh_tx_mgr, ewh_signature, ewh_age_fair and ewh_snoop on c026056 (WC setup +496.9, +847.9, +1,152.6, +1,111.1 and +489.9 ps, WC hold +6.2, +16.8, +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization). None of these units has changed since. The other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 354,585 cells (00fc282) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 354,585 cells (00fc282), 1 min 55 s under Icarus; on the netlist of ee678b7 a copy with two response data bits swapped failed it, and a copy with a status bit and data bit 0 swapped passed because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
-| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -42.6 ps over 34 failing endpoints, missed (known issues), with the retire of a recurring tag error and the drop of a lost line's committed stores; +14.3 ps with no failing endpoint on 8896978 | make synth (3ef4600) |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -36.1 ps over 30 failing endpoints, missed (known issues); -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (59d3ed7) |
 | RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.6% (774 of 787, 1,021 of 1,036) | make coverage, in the .ci/run of c46a7cd |
 | test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of c46a7cd |
 | SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 8896978 |
@@ -146,7 +146,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. make fairness on the RTL of this tree gave the same figures at every seed. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). dv/tests/known_failures.txt accepts only the commit-floor and conflict-abort errors from these runs, so any other error fails make fairness. |
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
 | fairness_all_requester_wins fails its commit floor and cycle limit | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee. At seed 61 no thread committed a transaction in the 200,000-cycle window (1,499 to 2,619 conflict aborts per thread), so the run fails the 200-commit floor that every fairness run checks. Because its programs never finish, it ends at its 600,000-cycle limit and its counters are not checked. It is a run of make fairness, outside CI, and dv/tests/known_failures.txt accepts only those two errors from it. |
-| Timing at 320 MHz is missed before placement | make synth on 3ef4600 leaves 34 failing endpoints after pre-placement buffering (-42.6 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. The same path had +14.3 ps on 8896978, before the retire of a recurring tag error and the drop of a lost line's committed stores, neither of which lies on it, so the loss has not been traced to one change (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
+| Timing at 320 MHz is missed before placement | make synth on 59d3ed7 leaves 30 failing endpoints after pre-placement buffering (-36.1 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. make synth on 09c09ea, before the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle, left 34 on the same path (-42.6 ps), and the same path had +14.3 ps on 8896978, so the loss since then has not been traced to one change (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
 | Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 11 meet every layout target (Measured results) and the other 9 have no layout on this RTL. Each of them has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
 | The netlist has run one directed program only | make -C syn gate-smoke runs syn/gate_smoke_tb.sv on the reduced netlist of make synth REDUCED=1 under Icarus, from X: thread 0 of one ewh_l1d with a scripted home node, covering misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On 00fc282 (354,585 cells, with the data scrub) it passes its 214 checks in 293 cycles, as on the RTL of ee678b7, where each step came in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). It failed on a copy of the ee678b7 netlist with two data bits of the port 0 load response swapped. No error is injected, so the error paths, poison and the scrub are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). The pending WriteClean copy slot is in the three copy runs only, which leave out older wins and kept lines (they reached the 300 s limit at about 400,000 states), and the other pipeline runs make the copy in the ownership lookup itself (doc/models.rst). |
