@@ -62,7 +62,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 
 ## Measured results
 
-Figures of the top-level tests come from the suite of the .ci/run of c46a7cd (207 passed and 1 known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each load, latency, isolation and write-clean figure there equals that of the .ci/run of 8896978. The make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation and the drain's drop of a lost line's stores. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (211 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of c46a7cd, and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
