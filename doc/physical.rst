@@ -1244,6 +1244,16 @@ worst at -36.1, with 465,525 cells (ewh_drain 21,501). They lie on the same
 path, ending at the transaction flops of ewh_age_fair (3) and the
 ownership-request flops of the two store buffers (14 and 13).
 
+The first layout of ewh_drain on 0de986b stopped in IO placement at 40%
+utilization (6,005 ports against 3,220 pin positions), so syn/config.mk gives
+it 11%. At 11% setup slack at WC was -56.3 after clock tree synthesis and
+-60.8 after global routing, on the path from ``macro_rdata_i`` through the
+read-merge-write's decode, merge and encode to ``access_o``. Each of its ends
+takes a fifth of the period for the port delays, and the die sized for the
+pins makes the wires long. The run was stopped at 80% of the first
+detailed-routing iteration with 3,817 router violations and 13 GB, so it has
+no routed result.
+
 Gate-level check
 ----------------
 

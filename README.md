@@ -168,7 +168,7 @@ make layouts reads this table. Every unit that ewh_l1d instantiates directly mus
 | ewh_data_array | It contains the 16 data and 16 check macros and only the error-injection gating of their write data, so its layout would be a macro placement, which belongs to a floorplan of the whole block. |
 | ewh_tag_array | At full size it is above the 40,000-cell limit of a unit layout (101,641 cells on 3ef4600), so it is laid out from the reduced build, which has not been laid out on this RTL. |
 | ewh_mshr | At full size it is above the 40,000-cell limit of a unit layout (77,797 cells on 3ef4600), so it is laid out from the reduced build, which has not been laid out on this RTL. |
-| ewh_drain | Not laid out on this RTL, which changed after 09c09ea, the commit of the last layout run. |
+| ewh_drain | A miss at its first layout on this RTL (0de986b, 11% utilization for its 6,005 ports, which stopped IO placement at 40%). Setup slack at WC was -56.3 ps after clock tree synthesis and -60.8 ps after global routing, on the input-to-output path from macro_rdata_i through the read-merge-write's decode and encode to access_o, and the run was stopped in the first detailed-routing iteration (3,817 router violations at 80%, 13 GB) to keep the memory for two CI runs, so it has no routed result. |
 | ewh_lsu | Not laid out since the kept lines, error protection and the drop of a miss response taken in its thread's abort cycle changed it. |
 | ewh_store_buffer | A miss after four attempts. The third and fourth, at 28% utilization, routed globally with no overflow and +4.9 ps of setup slack at WC (f120b70), and their detailed router was killed for memory at 10.0 and 8.9 GB. |
 | ewh_wb_buffer | Its only layout, of f900bf8 with the input delays taken from the ideal clock, stopped in clock tree synthesis at the limit of hold buffers. It has not been laid out with the input delays taken from the reference flop. |
