@@ -95,11 +95,11 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 354,585 cells (00fc282) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 354,585 cells (00fc282), 1 min 55 s under Icarus; on the netlist of ee678b7 a copy with two response data bits swapped failed it, and a copy with a status bit and data bit 0 swapped passed because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -36.1 ps over 30 failing endpoints, missed (known issues); -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (59d3ed7) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.6% (774 of 787, 1,021 of 1,036) | make coverage, in the .ci/run of c46a7cd |
-| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of c46a7cd |
-| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 8896978 |
+| RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.5% (774 of 787, 1,019 of 1,034) | make coverage, in the .ci/run of b91ba8e |
+| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of b91ba8e |
+| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of b91ba8e |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 16 runs on the model of this tree: the 13 checks pass and the planted-fault runs of the data scrub's and the tag scrub's install cancel and of a WriteClean copy slot ended only by an abort stop at their checks. The longest are pipe-tagscrub-remote (902,220 states, 254 s) and pipe-scrub (1,325,174 states, 230 s), with two verifier threads at a load average of 4 to 22. In the first pass of that make model, pipe-scrub reached the 300 s limit at a load average of 12 to 22, and the runs from pipe-scrub on were run again. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs carry the tag copies, the tag scrub and the retire operation, without interrupts in the local runs, and pipe-retire has the retire of a recurring tag error through the kept entry. Three runs (pipe-copy-local, pipe-copy-remote, pipe-copy-fault) carry the pending WriteClean copy slot | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 78 rows: 76 run, of which 72 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold | make mutants (dv/mutants/run.sh), in the .ci/run of c46a7cd |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 77 rows: 75 run, of which 71 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold, and M56 with the line that raised the error abort of a poisoned fill replay when the response register was loaded | make mutants (dv/mutants/run.sh), in the .ci/run of b91ba8e |
 
 ## Documents
 
@@ -130,14 +130,14 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals. A test named in dv/tests/known_failures.txt is reported as KNOWN only when every ERROR line it prints matches the expected error given there. Any other failure of it is FAIL, and a listed test that passes is reported as passing.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 0,1 bash .ci/run` on a clean clone of 6a59c67, the commit that moved the long fairness runs to make fairness, passed (513 passed, 0 failed, no known failure) in 3,845 s (64 minutes), with every other process of the machine confined to cores 2 to 7, where test builds, tests, model checking and a layout kept a load average of about 20, so the figure is an upper bound for an idle 2-core machine. Its stages ended at about: lint 0.3 minutes, elaboration 1, the proofs 5, the configuration sweep 6, the suite on the coverage model 20, the reduced build and its tests 23, the unit testbenches 26, the coverage report 45 (it waits for the plain model that the mutant rows share) and the mutant rows 64. Line and branch coverage (98.0% and 98.5%) and the cover points (112 of 112) were the same as with the long runs in the suite. `taskset -c 0,1 bash .ci/run` on a clean clone of 8896978, with the tag scrub, way retirement and their tests, passed (983 passed, 0 failed, 3 known failures) in 3,907 s (65 minutes), while make fairness ran on cores 2 to 5 and make synth on cores 6 and 7, so this figure too is an upper bound for an idle 2-core machine. Its stages ended at about: lint and elaboration 1 minute, the proofs 4, the configuration sweep 5, the suite 18 (192 passed, 3 known failures), the reduced build 20, the unit testbenches 24, the coverage report 43 and the mutant rows 65. `taskset -c 0,1 bash .ci/run` on a clean clone of c46a7cd, with the retire of a recurring tag error and its tests, passed (1,145 passed, 0 failed, 2 known failures: tag_scrub_queued_install and its cover bin) in 5,536 s (92 minutes), above the 90-minute aim, while make synth and three unit layouts ran on the other four cores (known issues). Its stages ended at about: lint and elaboration 1 minute, the proofs 4, the configuration sweep 5, the suite 22 (207 passed, 1 known failure), the reduced build 26, the unit testbenches 32, the coverage report 57 and the mutant rows 92, where the five top-level rows took up to 20 minutes each. No 8-core run was timed, and no run on an otherwise idle machine.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 2-7 bash .ci/run` on a clean clone of b91ba8e passed (1,159 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 4,648 s (77 minutes), while a second .ci/run ran on cores 0 and 1 and a layout of ewh_drain reached 13 GB. Its stages ended at about: lint and elaboration 1 minute, the proofs and the configuration sweep 6, the suite on the coverage model 17 (211 passed), the reduced build 21, the unit testbenches 25, the coverage report 44 and the mutant rows 77, where the seven top-level rows took up to 17 minutes each. `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7, which differs from b91ba8e in documents only, ran beside it and is above the 90-minute aim and the 120-minute limit (known issues): its suite ended at 44 minutes, the unit testbenches at 59, the coverage report at 101, and the last top-level mutant row was still running at 142 minutes with every other check passed. No run on an otherwise idle machine was timed.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| CI took 92 minutes on two loaded cores | The .ci/run of c46a7cd under `taskset -c 0,1` took 92 minutes, above the 90-minute aim and within the 120-minute limit, with make synth and unit layouts on the other cores. The previous measurement, of 8896978, took 65 minutes beside other work. The top-level mutant rows took most of the difference (up to 20 minutes each against about 7 before), and the cause was not found. |
+| CI on two cores is above its limit | The .ci/run of b8cb3f7 under `taskset -c 0,1` had not ended after 142 minutes, above the 90-minute aim and the 120-minute limit, while a second .ci/run used the other six cores and a layout reached 13 GB, so the two runs shared the memory system. The same checks took 77 minutes on six cores, and on c46a7cd the 2-core run took 92 minutes beside make synth and three layouts. The suite on the coverage model took 44 minutes against 22 on c46a7cd, and the top-level mutant rows most of the rest. The share of the slowdown that comes from the load was not measured. Fewer top-level mutant rows per run or a shorter test list for them are the next levers. |
 | Limits of error protection | Two stuck bits in the control copy of a dirty way are never retired: each recurrence costs a tag scrub and a retire that is demoted, because the retire takes the tag from the control copy only (Interface, section Way retirement). With the retired-way table full, every recurrence of a way costs one scrub and one refused retire. The queue's history of the last 4 completed scrubs is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row or tag of a new line also retires the way. A tag error recurs only in a copy that reported the way before its scrub, so flips in two copies of one way are not taken for a stuck bit. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. The retire operation's gather of a line around ewh_line_check repeats the fill path's eviction gather. The tag tests hold ERR_TAG_CORRECTED and ERR_TAG_UNCORRECTED between bounds, because the specification does not say whether the scrub's and the retire's own reads report. tag_scrub_queued_install does not reach its case (no install lands while a tag scrub of its way is queued and not yet taken, over 48 offsets), so the drop of a queued tag scrub by an install is not exercised. The test passes on its outcome checks and prints how many offsets reached the case, and its cover bin is declared not hit (dv/coverage/known.txt). The pipeline model leaves out the write-back buffer's room, RETIRE_FULL and the loss of all three copies in its retire run (doc/models.rst). |
 | The store-buffer unit testbench misses a case at seed 3 | tb_store_buffer fails its coverage check at seed 3 (the 127-cycle grant wait it requires never happens there); seeds 1, 2 and 4 to 16 pass, and CI runs seed 1. The drain bench (tb_drain) runs seeds 1 to 8. |
 | Random error runs count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, and tag_flip_coherence_random, tag_flip_tx_random and tag_flip_tx_random_2 flip single tag bits in all three copies, at most one per way and run, with the scoreboard unchanged. The data runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made. The tag runs hold ERR_TAG_CORRECTED between the loads that surely met a flip and an upper bound that adds the loads that may have met one and the cycles in which a control-copy flip may meet a snoop, fill or store of its set, because control-port lookups cannot be seen from outside. retire_random and retire_random_data make bits stuck in tags of the load ports' copies and in data, and check that every retired way names a stuck place. |
