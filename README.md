@@ -130,14 +130,14 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals. A test named in dv/tests/known_failures.txt is reported as KNOWN only when every ERROR line it prints matches the expected error given there. Any other failure of it is FAIL, and a listed test that passes is reported as passing.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 2-7 bash .ci/run` on a clean clone of b91ba8e passed (1,159 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 4,648 s (77 minutes), while a second .ci/run ran on cores 0 and 1 and a layout of ewh_drain reached 13 GB. Its stages ended at about: lint and elaboration 1 minute, the proofs and the configuration sweep 6, the suite on the coverage model 17 (211 passed), the reduced build 21, the unit testbenches 25, the coverage report 44 and the mutant rows 77, where the seven top-level rows took up to 17 minutes each. `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7, whose checks are those of b91ba8e, ran beside it and failed after 8,803 s (147 minutes), above the 90-minute aim and the 120-minute limit (known issues): mutant row M03 reached its 30-minute limit before a test killed it, and every other check passed (1,158 passed). Its suite ended at 44 minutes, the unit testbenches at 59 and the coverage report at 101. M03 is killed by ecc_inject_register, which the six-core run reached after 725 s of the row, so the table now names that test to run first for the row. No run on an otherwise idle machine was timed.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 2-7 bash .ci/run` on a clean clone of b91ba8e passed (1,159 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 4,648 s (77 minutes), while a second .ci/run ran on cores 0 and 1 and a layout of ewh_drain reached 13 GB. Its stages ended at about: lint and elaboration 1 minute, the proofs and the configuration sweep 6, the suite on the coverage model 17 (211 passed), the reduced build 21, the unit testbenches 25, the coverage report 44 and the mutant rows 77, where the seven top-level rows took up to 17 minutes each. `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7, whose checks are those of b91ba8e, ran beside it and failed after 8,803 s (147 minutes), above the 90-minute aim and the 120-minute limit (known issues): mutant row M03, the first top-level row, reached its 30-minute limit while its top-level model was still being built, and every other check passed (1,158 passed). Its suite ended at 44 minutes, the unit testbenches at 59 and the coverage report at 101. On six cores the same row built and was killed in 725 s. No run on an otherwise idle machine was timed.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| CI on two cores is above its limit | The .ci/run of b8cb3f7 under `taskset -c 0,1` failed after 147 minutes, above the 90-minute aim and the 120-minute limit, while a second .ci/run used the other six cores and a layout reached 13 GB, so the two runs shared the memory system. Its one failure was mutant row M03, which reached its 30-minute limit before ecc_inject_register, the test that kills it, was run. The same checks passed in 77 minutes on six cores, and on c46a7cd the 2-core run took 92 minutes beside make synth and three layouts. The suite on the coverage model took 44 minutes against 22 on c46a7cd, and the top-level mutant rows most of the rest. The share of the slowdown that comes from the load was not measured, and no 2-core run has been made since M03 names its killing test first. Fewer top-level mutant rows per run or a shorter test list for them are the next levers. |
+| CI on two cores is above its limit | The .ci/run of b8cb3f7 under `taskset -c 0,1` failed after 147 minutes, above the 90-minute aim and the 120-minute limit, while a second .ci/run used the other six cores and a layout reached 13 GB, so the two runs shared the memory system. Its one failure was mutant row M03, the first top-level row, which reached its 30-minute limit while its top-level model was still being built (on six cores the row took 725 s), so a 2-core machine as loaded as this one fails CI. The same checks passed in 77 minutes on six cores, and on c46a7cd the 2-core run took 92 minutes beside make synth and three layouts. The suite on the coverage model took 44 minutes against 22 on c46a7cd, and the top-level mutant rows most of the rest. The share of the slowdown that comes from the load was not measured. Fewer top-level mutant rows per run or a shorter test list for them are the next levers. |
 | Limits of error protection | Two stuck bits in the control copy of a dirty way are never retired: each recurrence costs a tag scrub and a retire that is demoted, because the retire takes the tag from the control copy only (Interface, section Way retirement). With the retired-way table full, every recurrence of a way costs one scrub and one refused retire. The queue's history of the last 4 completed scrubs is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row or tag of a new line also retires the way. A tag error recurs only in a copy that reported the way before its scrub, so flips in two copies of one way are not taken for a stuck bit. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. The retire operation's gather of a line around ewh_line_check repeats the fill path's eviction gather. The tag tests hold ERR_TAG_CORRECTED and ERR_TAG_UNCORRECTED between bounds, because the specification does not say whether the scrub's and the retire's own reads report. tag_scrub_queued_install does not reach its case (no install lands while a tag scrub of its way is queued and not yet taken, over 48 offsets), so the drop of a queued tag scrub by an install is not exercised. The test passes on its outcome checks and prints how many offsets reached the case, and its cover bin is declared not hit (dv/coverage/known.txt). The pipeline model leaves out the write-back buffer's room, RETIRE_FULL and the loss of all three copies in its retire run (doc/models.rst). |
 | The store-buffer unit testbench misses a case at seed 3 | tb_store_buffer fails its coverage check at seed 3 (the 127-cycle grant wait it requires never happens there); seeds 1, 2 and 4 to 16 pass, and CI runs seed 1. The drain bench (tb_drain) runs seeds 1 to 8. |
 | Random error runs count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, and tag_flip_coherence_random, tag_flip_tx_random and tag_flip_tx_random_2 flip single tag bits in all three copies, at most one per way and run, with the scoreboard unchanged. The data runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made. The tag runs hold ERR_TAG_CORRECTED between the loads that surely met a flip and an upper bound that adds the loads that may have met one and the cycles in which a control-copy flip may meet a snoop, fill or store of its set, because control-port lookups cannot be seen from outside. retire_random and retire_random_data make bits stuck in tags of the load ports' copies and in data, and check that every retired way names a stuck place. |
