@@ -1958,18 +1958,20 @@ module tb_mshr;
     return request;
   endfunction
 
+  task automatic place_write(int way, int thread);
+    tag_writes.push_back('{FullSet, way_t'(way),
+                         '{
+                             valid: 1'b1,
+                             tag: tag_t'(32'h300 + way),
+                             state: MesiE,
+                             read: '0,
+                             write: (thread == 0) ? 2'b01 : 2'b10
+                         }
+                         });
+  endtask
+
   task automatic fill_set_with_writes(int thread);
-    for (int way = 0; way < WayCount; way++) begin
-      tag_writes.push_back('{FullSet, way_t'(way),
-                           '{
-                               valid: 1'b1,
-                               tag: tag_t'(32'h300 + way),
-                               state: MesiE,
-                               read: '0,
-                               write: (thread == 0) ? 2'b01 : 2'b10
-                           }
-                           });
-    end
+    for (int way = 0; way < WayCount; way++) place_write(way, thread);
   endtask
 
   task automatic scenario();
@@ -2133,17 +2135,7 @@ module tb_mshr;
         repeat (3) @(posedge clk);
         thread_active[0] = 1;
         thread_stamp[0]  = 30;
-        for (int way = 0; way < 4; way++) begin
-          tag_writes.push_back('{FullSet, way_t'(way),
-                               '{
-                                   valid: 1'b1,
-                                   tag: tag_t'(32'h300 + way),
-                                   state: MesiE,
-                                   read: '0,
-                                   write: (way < 2) ? 2'b01 : 2'b10
-                               }
-                               });
-        end
+        for (int way = 0; way < 4; way++) place_write(way, (way < 2) ? 0 : 1);
         repeat (200) @(posedge clk);
         if (aborts_seen[0][CauseCapacity] != 1) fail("thread 0 was not aborted for capacity once");
         if (aborts_seen[1][CauseCapacity] != 1) fail("thread 1 was not aborted for capacity once");
@@ -2159,17 +2151,7 @@ module tb_mshr;
         repeat (3) @(posedge clk);
         thread_active[0] = 1;
         thread_stamp[0]  = 30;
-        for (int way = 0; way < WayCount; way++) begin
-          tag_writes.push_back('{FullSet, way_t'(way),
-                               '{
-                                   valid: 1'b1,
-                                   tag: tag_t'(32'h300 + way),
-                                   state: MesiE,
-                                   read: '0,
-                                   write: (way < 4) ? 2'b01 : 2'b10
-                               }
-                               });
-        end
+        for (int way = 0; way < WayCount; way++) place_write(way, (way < 4) ? 0 : 1);
         repeat (200) @(posedge clk);
         if (aborts_seen[0][CauseCapacity] != 1) fail("thread 0 was not aborted for capacity once");
         if (aborts_seen[1][CauseCapacity] != 0)
@@ -2353,6 +2335,18 @@ module tb_mshr;
     value.mode = '0;
     value.mode.budget = 11'd256;
     value.mode.way_mask = 16'hffff;
+    return value;
+  endfunction
+
+  // knobs of the directed cases
+  function automatic knobs_t directed_knobs(string name);
+    knobs_t value;
+    value = base_knobs(name);
+    value.cycles = 0;
+    value.request_percent = '{0, 0, 0};
+    value.begin_percent = 0;
+    value.end_percent = 0;
+    value.snoop_percent = 0;
     return value;
   endfunction
 
@@ -2563,12 +2557,7 @@ module tb_mshr;
     tests.push_back(test);
 
     // directed capacity and conflict cases
-    test = base_knobs("no_way");
-    test.cycles = 0;
-    test.request_percent = '{0, 0, 0};
-    test.begin_percent = 0;
-    test.end_percent = 0;
-    test.snoop_percent = 0;
+    test = directed_knobs("no_way");
     tests.push_back(test);
     test.name = "no_way_tx";
     tests.push_back(test);
@@ -2599,12 +2588,7 @@ module tb_mshr;
     tests.push_back(test);
 
     // directed response cases around an abort
-    test = base_knobs("abort_take");
-    test.cycles = 0;
-    test.request_percent = '{0, 0, 0};
-    test.begin_percent = 0;
-    test.end_percent = 0;
-    test.snoop_percent = 0;
+    test = directed_knobs("abort_take");
     tests.push_back(test);
     test.name = "poison_replay";
     tests.push_back(test);
