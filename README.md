@@ -151,7 +151,6 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The netlist has run one directed program only | make -C syn gate-smoke runs syn/gate_smoke_tb.sv on the reduced netlist of make synth REDUCED=1 under Icarus, from X: thread 0 of one ewh_l1d with a scripted home node, covering misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On 00fc282 (354,585 cells, with the data scrub) it passes its 214 checks in 293 cycles, as on the RTL of ee678b7, where each step came in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). It failed on a copy of the ee678b7 netlist with two data bits of the port 0 load response swapped. No error is injected, so the error paths, poison and the scrub are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). The pending WriteClean copy slot is in the three copy runs only, which leave out older wins and kept lines (they reached the 300 s limit at about 400,000 states), and the other pipeline runs make the copy in the ownership lookup itself (doc/models.rst). |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
-| A response held on a stalled port could outlive eight aborts | The MSHR response registers compare a 3-bit epoch, so a response held across eight aborts of its thread would look live again. Found by reading; the load response ports are never stalled by the core. |
 | Mutant M60 is waived | M60 (drawn on the error-protection lines) sets the reset value of update_check_q in ewh_tag_array to ones. The register is read only for a lookup that matches the registered tag write, and update_tag_write_q is low in the first cycle after reset, so the value never reaches an output and no test can kill the row. eqy, with the RAM wrappers as black boxes and abc pdr per partition, proved 277 of its 278 partitions and did not decide the line-state bank lines_q within the 30-minute limit of one row, so the row is waived (dv/mutants/waived.txt). |
 | Mutant M22 is waived | M22 is an out-of-range select that Verilator does not model as X. A run of the whole table (make mutants, .ci/run) does not run the two waived rows (M22 and M60), because they pass whatever their outcome and a survivor costs a run of the whole suite; `dv/mutants/run.sh M22 M60` runs them. M36, M39, M47 and M68 are proved equivalent by eqy. M23 left the table because its line is gone from the rewritten abort path of ewh_tx_mgr. |
 | Snoops claim the four line macros even when the line misses | With a snoop of a missing line every 8 cycles at each core, loads per cycle fall from 1.913 to 1.902, which the claimed cycles explain (make test, perf_load_throughput_snoops), so the claim was kept. |
