@@ -58,6 +58,12 @@ endif
 ifeq ($(DESIGN_NAME),ewh_drain)
   export CORE_UTILIZATION ?= 11
 endif
+# ewh_lsu has 9,977 ports, more than the 3,840 pin positions on the edge of a die at 40 %,
+# so pins go one track apart on a die at 18 %
+ifeq ($(DESIGN_NAME),ewh_lsu)
+  export CORE_UTILIZATION ?= 18
+  export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+endif
 # the store buffer's forwarding compares left about 10,000 router violations at 40 %
 ifeq ($(DESIGN_NAME),ewh_store_buffer)
   export CORE_UTILIZATION ?= 28
