@@ -1288,7 +1288,9 @@ make gate-smoke runs a directed program on the ewh_l1d netlist under Icarus,
 from X, and needs ``GATE_UNIT=ewh_l1d``. The testbench
 (``syn/gate_smoke_tb.sv``) drives the core ports of one ewh_l1d and plays
 the home node for exactly the messages that the program causes. Its expected
-values are written in the program and follow from the Interface chapter.
+values are written in the program and follow from the Interface chapter,
+except VERSION, which the program still expects as 0x0000_0101 of release
+1.1.
 Everything runs on thread 0, with core ID 5 and a time base that counts
 cycles from zero. Until a line is written back or snooped, the home node's
 memory holds at each byte address the exclusive or of address bits [7:0]
@@ -1360,8 +1362,9 @@ the available memory fell below 4 GB. The build with the full-size netlist
 in every core was stopped after 25 minutes at 7.3 GB.
 
 The netlist and the testbench must come from one commit, because the ports
-follow the package. The runs below were made with the gate-level targets of
-this revision, on netlists of the commit named.
+follow the package. Each run below names that commit, and ``<work>`` is
+the build folder of its synthesis. The times of d25ac41 were taken beside
+test builds and a layout.
 
 .. list-table::
    :header-rows: 1
@@ -1393,58 +1396,48 @@ this revision, on netlists of the commit named.
        fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
        port, all with their valid at 0. tx_rsp_o and apb_prdata_o are
        known.
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 296,583 cells with the 28 macros,
-       commit 021d6db
+   * - ``make -C syn synth REDUCED=1``
+     - ewh_l1d reduced, 377,744 cells with 47 macros, area 77,827.9,
+       commit d25ac41
+     - 26 min 34 s and 1.59 GB peak. Worst setup slack at WC +191.8 after
+       pre-placement buffering with no failing endpoint, from a load
+       pipe's registered abort to the transaction flops of ewh_age_fair.
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - the same
      - passed: every output other than the six payloads known 4 cycles
        after reset, and no payload field X while its valid is high (1 min
-       45 s and 3.3 GB under Icarus)
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+       35 s and 4.2 GB under Icarus)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
      - the same, with every output checked in full
      - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
-       fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
-       port, all with their valid at 0
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 301,409 cells with the 28 macros,
-       commit 9afa7e3
-     - passed: every output other than the six payloads known 4 cycles
-       after reset, and no payload field X while its valid is high (3 min
-       8 s and 3.4 GB under Icarus)
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 342,051 cells with the 28 macros,
-       area 73,965.0, commit ee678b7 (synthesis 39 min 9 s)
-     - passed: every output other than the six payloads known 4 cycles
-       after reset, and no payload field X while its valid is high
+       fab_dat_out_o are X in every bit and load_rsp_o in bits 9 to 1 of
+       each port, all with their valid at 0. tx_rsp_o and apb_prdata_o are
+       known.
    * - ``make -C syn gate-smoke-rtl REDUCED=1``
-     - none, the reduced RTL of ee678b7 under Verilator
-     - passed: 214 checks in 293 cycles
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 342,051 cells with the 28 macros,
-       commit ee678b7
-     - passed: 214 checks in 293 cycles, each step in the same cycle as on
-       the RTL. The Icarus compile took 43 s at 3.8 GB and the run 1 min
-       11 s at 1.4 GB, beside a CI run.
+     - none, the reduced RTL of d25ac41 under Verilator
+     - failed: 213 of 214 checks pass in 293 cycles. The VERSION read in
+       cycle 17 expects 0x0000_0101 and sees 0x0000_0102, the value that
+       Interface, section Registers gives for release 1.2.
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1 GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - ewh_l1d reduced, 377,744 cells, commit d25ac41
+     - failed in the same check only, with the same log as on the RTL:
+       every step begins in the same cycle (registers 12, miss 30, hit 48,
+       partial store 58, eviction 74, refill 95, snoop 113, commit 151,
+       abort 197, counters 262, quiet 277, end 293) and every other check
+       sees the same value. The Icarus compile took 52 s at 4.2 GB and the
+       run 1 min 34 s at 1.5 GB.
    * - the same, on a copy of that netlist with one connection changed by sed
-     - bits 1 and 2 of port 0's load response (the high status bit and data
-       bit 0) swapped where the load pipe's response register meets the
-       output
+     - bits 10 and 11 of port 0's load response (data bits 8 and 9)
+       swapped at the outputs of the load pipe's response flops
+     - failed with 6 more errors, each in the data of a load on port 0
+       (7 errors in 214 checks)
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+       on a copy of the netlist with one connection changed by sed
+     - ewh_l1d reduced, 342,051 cells, commit ee678b7, with bits 1 and 2
+       of port 0's load response (the high status bit and data bit 0)
+       swapped where the load pipe's response register meets the output
      - passed, so not caught: every load of the program is answered
        ``LoadOk`` with data bit 0 clear, so the swap changes nothing seen
-   * - the same
-     - bits 10 and 11 of port 0's load response (data bits 8 and 9) swapped
-       at the same place
-     - failed as required: 6 errors in 214 checks, exit status 2 from make
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 354,585 cells, area 75,064.8, commit
-       00fc282, with the data scrub (synthesis 35 min 34 s, no failing
-       endpoint after pre-placement buffering, +57.0)
-     - passed: every output other than the six payloads known 4 cycles
-       after reset, and no payload field X while its valid is high
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - the same
-     - passed: 214 checks in 293 cycles. The Icarus compile took 1 min 35 s
-       and the run 1 min 55 s, beside fairness runs and a CI run. The
-       planted swaps were not repeated on this netlist.
 
 Misses
 ------
