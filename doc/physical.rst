@@ -1261,7 +1261,8 @@ The gate-level targets simulate one netlist with the platform's RVT cell
 models, its empty filler and tap models, and behavioural models of the three
 macros with the macro port names (``syn/fakeram_256x128.sv``,
 ``syn/fakeram7_256x32.sv`` and ``syn/fakeregfile_128x64.sv``). ``GATE_UNIT`` names the unit and
-``GATE_NETLIST`` the netlist, by default the unit's routed ``6_final.v``.
+``GATE_NETLIST`` the netlist, by default the synthesized ``1_2_yosys.v``
+for ewh_l1d and the routed ``6_final.v`` for a unit.
 The targets are outside CI. The platform's own Verilog model of
 fakeregfile_128x64 has the ports of the one-port RAM, so it cannot be used.
 
@@ -1288,9 +1289,7 @@ make gate-smoke runs a directed program on the ewh_l1d netlist under Icarus,
 from X, and needs ``GATE_UNIT=ewh_l1d``. The testbench
 (``syn/gate_smoke_tb.sv``) drives the core ports of one ewh_l1d and plays
 the home node for exactly the messages that the program causes. Its expected
-values are written in the program and follow from the Interface chapter,
-except VERSION, which the program still expects as 0x0000_0101 of release
-1.1.
+values are written in the program and follow from the Interface chapter.
 Everything runs on thread 0, with core ID 5 and a time base that counts
 cycles from zero. Until a line is written back or snooped, the home node's
 memory holds at each byte address the exclusive or of address bits [7:0]
@@ -1402,12 +1401,12 @@ test builds and a layout.
      - 26 min 34 s and 1.59 GB peak. Worst setup slack at WC +191.8 after
        pre-placement buffering with no failing endpoint, from a load
        pipe's registered abort to the transaction flops of ewh_age_fair.
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1``
      - the same
      - passed: every output other than the six payloads known 4 cycles
        after reset, and no payload field X while its valid is high (1 min
        35 s and 4.2 GB under Icarus)
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 GATE_PAYLOADS_ewh_l1d=``
      - the same, with every output checked in full
      - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
        fab_dat_out_o are X in every bit and load_rsp_o in bits 9 to 1 of
@@ -1415,22 +1414,19 @@ test builds and a layout.
        known.
    * - ``make -C syn gate-smoke-rtl REDUCED=1``
      - none, the reduced RTL of d25ac41 under Verilator
-     - failed: 213 of 214 checks pass in 293 cycles. The VERSION read in
-       cycle 17 expects 0x0000_0101 and sees 0x0000_0102, the value that
-       Interface, section Registers gives for release 1.2.
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1 GATE_NETLIST=<work>/results/asap7/ewh_l1d/base/1_2_yosys.v``
+     - passed, 214 checks in 293 cycles
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1``
      - ewh_l1d reduced, 377,744 cells, commit d25ac41
-     - failed in the same check only, with the same log as on the RTL:
-       every step begins in the same cycle (registers 12, miss 30, hit 48,
-       partial store 58, eviction 74, refill 95, snoop 113, commit 151,
-       abort 197, counters 262, quiet 277, end 293) and every other check
-       sees the same value. The Icarus compile took 52 s at 4.2 GB and the
-       run 1 min 34 s at 1.5 GB.
+     - passed, 214 checks in 293 cycles, and every step begins in the same
+       cycle as on the RTL (registers 12, miss 30, hit 48, partial store
+       58, eviction 74, refill 95, snoop 113, commit 151, abort 197,
+       counters 262, quiet 277, end 293). The Icarus compile took 3 min
+       18 s at 4.2 GB and the run 5 min 18 s at 1.5 GB.
    * - the same, on a copy of that netlist with one connection changed by sed
      - bits 10 and 11 of port 0's load response (data bits 8 and 9)
        swapped at the outputs of the load pipe's response flops
-     - failed with 6 more errors, each in the data of a load on port 0
-       (7 errors in 214 checks)
+     - failed with 6 errors, each in the data of a load on port 0 (this
+       run expected VERSION of release 1.1 and also failed that check)
    * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
        on a copy of the netlist with one connection changed by sed
      - ewh_l1d reduced, 342,051 cells, commit ee678b7, with bits 1 and 2

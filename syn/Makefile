@@ -31,7 +31,8 @@ LAYOUT_BUILDS ?= $(BUILD)
 
 # gate-level checks of one netlist, outside CI
 GATE_UNIT ?= ewh_store_buffer
-GATE_NETLIST ?= $(call RESULTS,$(GATE_UNIT))/6_final.v
+# the block is synthesized only, a unit is laid out
+GATE_NETLIST ?= $(if $(filter $(TOP),$(GATE_UNIT)),$(call RESULTS,$(TOP))/1_2_yosys.v,$(call RESULTS,$(GATE_UNIT))/6_final.v)
 GATE_DIR = $(BUILD)/gate/$(GATE_UNIT)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \

@@ -582,7 +582,7 @@ module gate_smoke_tb;
 
     begin_step("registers");
     apb_access(1'b0, RegId, '0, 32'h4557_4801);
-    apb_access(1'b0, RegVersion, '0, 32'h0000_0101);
+    apb_access(1'b0, RegVersion, '0, 32'h0000_0102);
     // way masks put every fill of thread 0 into way 0, so the eviction below is known
     apb_access(1'b1, RegControl, 32'h0000_0002, '0);
     apb_access(1'b1, RegWayMask, 32'h0000_FE01, '0);

@@ -92,8 +92,8 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
 | cells after synthesis, with error protection, the data and tag scrubs and way retirement (tag array 101,644, MSHR 78,227, drain 21,501, store buffers 32,499 and 32,630, load pipes 28,145) | none | 465,525 | make synth (59d3ed7) |
 | unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), and ewh_apb_regs, ewh_tx_mgr, ewh_signature, ewh_age_fair and ewh_snoop on c026056 (WC setup +496.9, +847.9, +1,152.6, +1,111.1 and +489.9 ps, WC hold +6.2, +16.8, +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization). None of these units has changed since. The other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
-| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on d25ac41: 377,744 cells with 47 macros after a synthesis of 26 min 34 s at 1.6 GB peak, reset check 1 min 35 s at 4.2 GB | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 with GATE_NETLIST set to its 1_2_yosys.v |
-| reduced netlist passes one top-level test | smoke passes | failed on d25ac41 (377,744 cells), as on its RTL: 213 of 214 checks pass and the VERSION read in cycle 17 expects 0x0000_0101 and sees 0x0000_0102, the value of release 1.2 (known issues). Every step begins in the same cycle on the netlist and the RTL and every check sees the same value, the program ends in cycle 293, and the Icarus compile took 52 s and the run 1 min 34 s. A copy of this netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 more checks. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1 with GATE_NETLIST as above, and make -C syn gate-smoke-rtl REDUCED=1 |
+| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on d25ac41: 377,744 cells with 47 macros after a synthesis of 26 min 34 s at 1.6 GB peak, reset check 1 min 35 s at 4.2 GB | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
+| reduced netlist passes one top-level test | smoke passes | passed on the netlist of d25ac41 (377,744 cells), 214 checks in 293 cycles, every step in the same cycle as on the RTL; Icarus compile 3 min 18 s and run 5 min 18 s on a loaded machine. A copy of the d25ac41 netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 checks of its port 0 load data. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1, and make -C syn gate-smoke-rtl REDUCED=1 |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -36.1 ps over 30 failing endpoints, missed (known issues); -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (59d3ed7) |
 | RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.5% (774 of 787, 1,019 of 1,034) | make coverage, in the .ci/run of b91ba8e |
 | test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of b91ba8e |
@@ -148,7 +148,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | fairness_all_requester_wins fails its commit floor and cycle limit | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee. At seed 61 no thread committed a transaction in the 200,000-cycle window (1,499 to 2,619 conflict aborts per thread), so the run fails the 200-commit floor that every fairness run checks. Because its programs never finish, it ends at its 600,000-cycle limit and its counters are not checked. It is a run of make fairness, outside CI, and dv/tests/known_failures.txt accepts only those two errors from it. |
 | Timing at 320 MHz is missed before placement | make synth on 59d3ed7 leaves 30 failing endpoints after pre-placement buffering (-36.1 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. make synth on 09c09ea, before the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle, left 34 on the same path (-42.6 ps), and the same path had +14.3 ps on 8896978, so the loss since then has not been traced to one change (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
 | Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 11 meet every layout target (Measured results) and the other 9 have no layout on this RTL. Each of them has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
-| The netlist has run one directed program only | make -C syn gate-smoke runs the gate-level smoke program (syn/gate_smoke_tb.sv) on the reduced netlist of make synth REDUCED=1 under Icarus, from X. It drives thread 0 of one ewh_l1d with a scripted home node and covers misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On d25ac41 it fails on the netlist and on the RTL (make -C syn gate-smoke-rtl REDUCED=1) alike, in one of its 214 checks: the program still expects VERSION 0x0000_0101 of release 1.1, and the block returns 0x0000_0102 as Interface, section Registers requires. The expected value in the program must be changed to 0x0000_0102 before the smoke row can pass. The other 213 checks pass, every step begins in the same cycle on the netlist and the RTL, and a copy of the netlist with two data bits of the port 0 load response swapped failed 6 more checks. No error is injected, so the error paths, poison, the scrubs and way retirement are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
+| The netlist has run one directed program only | make -C syn gate-smoke runs the gate-level smoke program (syn/gate_smoke_tb.sv) on the reduced netlist of make synth REDUCED=1 under Icarus, from X. It drives thread 0 of one ewh_l1d with a scripted home node and covers misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On the netlist of d25ac41 it passes its 214 checks, and every step begins in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). A copy of that netlist with two data bits of the port 0 load response swapped failed 6 checks of its port 0 load data. No error is injected, so the error paths, poison, the scrubs and way retirement are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). The pending WriteClean copy slot is in the three copy runs only, which leave out older wins and kept lines (they reached the 300 s limit at about 400,000 states), and the other pipeline runs make the copy in the ownership lookup itself (doc/models.rst). |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
 | Mutant M60 is waived | M60 (drawn on the error-protection lines) sets the reset value of update_check_q in ewh_tag_array to ones. The register is read only for a lookup that matches the registered tag write, and update_tag_write_q is low in the first cycle after reset, so the value never reaches an output and no test can kill the row. eqy, with the RAM wrappers as black boxes and abc pdr per partition, proved 277 of its 278 partitions and did not decide the line-state bank lines_q within the 30-minute limit of one row, so the row is waived (dv/mutants/waived.txt). |
