@@ -1261,7 +1261,8 @@ The gate-level targets simulate one netlist with the platform's RVT cell
 models, its empty filler and tap models, and behavioural models of the three
 macros with the macro port names (``syn/fakeram_256x128.sv``,
 ``syn/fakeram7_256x32.sv`` and ``syn/fakeregfile_128x64.sv``). ``GATE_UNIT`` names the unit and
-``GATE_NETLIST`` the netlist, by default the unit's routed ``6_final.v``.
+``GATE_NETLIST`` the netlist, by default the synthesized ``1_2_yosys.v``
+for ewh_l1d and the routed ``6_final.v`` for a unit.
 The targets are outside CI. The platform's own Verilog model of
 fakeregfile_128x64 has the ports of the one-port RAM, so it cannot be used.
 
@@ -1360,8 +1361,9 @@ the available memory fell below 4 GB. The build with the full-size netlist
 in every core was stopped after 25 minutes at 7.3 GB.
 
 The netlist and the testbench must come from one commit, because the ports
-follow the package. The runs below were made with the gate-level targets of
-this revision, on netlists of the commit named.
+follow the package. Each run below names that commit, and ``<work>`` is
+the build folder of its synthesis. The times of d25ac41 were taken beside
+test builds and a layout.
 
 .. list-table::
    :header-rows: 1
@@ -1393,58 +1395,45 @@ this revision, on netlists of the commit named.
        fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
        port, all with their valid at 0. tx_rsp_o and apb_prdata_o are
        known.
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 296,583 cells with the 28 macros,
-       commit 021d6db
+   * - ``make -C syn synth REDUCED=1``
+     - ewh_l1d reduced, 377,744 cells with 47 macros, area 77,827.9,
+       commit d25ac41
+     - 26 min 34 s and 1.59 GB peak. Worst setup slack at WC +191.8 after
+       pre-placement buffering with no failing endpoint, from a load
+       pipe's registered abort to the transaction flops of ewh_age_fair.
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1``
+     - the same
      - passed: every output other than the six payloads known 4 cycles
        after reset, and no payload field X while its valid is high (1 min
-       45 s and 3.3 GB under Icarus)
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_PAYLOADS_ewh_l1d= GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+       35 s and 4.2 GB under Icarus)
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 GATE_PAYLOADS_ewh_l1d=``
      - the same, with every output checked in full
      - failed, as expected from the rule: fab_req_o, fab_rsp_out_o and
-       fab_dat_out_o are X in every bit and load_rsp_o in 8 bits of each
-       port, all with their valid at 0
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 301,409 cells with the 28 macros,
-       commit 9afa7e3
-     - passed: every output other than the six payloads known 4 cycles
-       after reset, and no payload field X while its valid is high (3 min
-       8 s and 3.4 GB under Icarus)
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 342,051 cells with the 28 macros,
-       area 73,965.0, commit ee678b7 (synthesis 39 min 9 s)
-     - passed: every output other than the six payloads known 4 cycles
-       after reset, and no payload field X while its valid is high
+       fab_dat_out_o are X in every bit and load_rsp_o in bits 9 to 1 of
+       each port, all with their valid at 0. tx_rsp_o and apb_prdata_o are
+       known.
    * - ``make -C syn gate-smoke-rtl REDUCED=1``
-     - none, the reduced RTL of ee678b7 under Verilator
-     - passed: 214 checks in 293 cycles
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 342,051 cells with the 28 macros,
-       commit ee678b7
-     - passed: 214 checks in 293 cycles, each step in the same cycle as on
-       the RTL. The Icarus compile took 43 s at 3.8 GB and the run 1 min
-       11 s at 1.4 GB, beside a CI run.
+     - none, the reduced RTL of d25ac41 under Verilator
+     - passed, 214 checks in 293 cycles
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1``
+     - ewh_l1d reduced, 377,744 cells, commit d25ac41
+     - passed, 214 checks in 293 cycles, and every step begins in the same
+       cycle as on the RTL (registers 12, miss 30, hit 48, partial store
+       58, eviction 74, refill 95, snoop 113, commit 151, abort 197,
+       counters 262, quiet 277, end 293). The Icarus compile took 3 min
+       18 s at 4.2 GB and the run 5 min 18 s at 1.5 GB.
    * - the same, on a copy of that netlist with one connection changed by sed
-     - bits 1 and 2 of port 0's load response (the high status bit and data
-       bit 0) swapped where the load pipe's response register meets the
-       output
+     - bits 10 and 11 of port 0's load response (data bits 8 and 9)
+       swapped at the outputs of the load pipe's response flops
+     - failed with 6 errors, each in the data of a load on port 0 (this
+       run expected VERSION of release 1.1 and also failed that check)
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
+       on a copy of the netlist with one connection changed by sed
+     - ewh_l1d reduced, 342,051 cells, commit ee678b7, with bits 1 and 2
+       of port 0's load response (the high status bit and data bit 0)
+       swapped where the load pipe's response register meets the output
      - passed, so not caught: every load of the program is answered
        ``LoadOk`` with data bit 0 clear, so the swap changes nothing seen
-   * - the same
-     - bits 10 and 11 of port 0's load response (data bits 8 and 9) swapped
-       at the same place
-     - failed as required: 6 errors in 214 checks, exit status 2 from make
-   * - ``make -C syn gate GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - ewh_l1d of make synth REDUCED=1, 354,585 cells, area 75,064.8, commit
-       00fc282, with the data scrub (synthesis 35 min 34 s, no failing
-       endpoint after pre-placement buffering, +57.0)
-     - passed: every output other than the six payloads known 4 cycles
-       after reset, and no payload field X while its valid is high
-   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d GATE_NETLIST=<work>/reduced/syn/results/asap7/ewh_l1d/base/1_2_yosys.v``
-     - the same
-     - passed: 214 checks in 293 cycles. The Icarus compile took 1 min 35 s
-       and the run 1 min 55 s, beside fairness runs and a CI run. The
-       planted swaps were not repeated on this netlist.
 
 Misses
 ------
