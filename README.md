@@ -62,7 +62,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 
 ## Measured results
 
-Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (211 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of c46a7cd, and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (211 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of c46a7cd, and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness run was repeated on 8b88ab9 and stopped after its first six tests, because the others could not end in the time available. Those six (the five every-counter runs with the retry predictor at budget 16 and the one at budget 1,024 with seed 61) gave the same figures as on 8896978. The other make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -83,8 +83,8 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | fairness, every counter, budget 1,024: most conflict aborts of one transaction | 16 | 29 at seed 61, 33 over seeds 61 to 65 (seed 64), missed (known issues) | make fairness (fairness_all_1024_1 to _5) |
 | fairness with the retry predictor, one counter, budget 16, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.890 and 4 at seed 61; 0.867 (seed 62) and 4 over five seeds | make test (fairness_single_predictor_16_1) and make fairness (_1 to _5) |
 | fairness with the retry predictor, one counter, budget 1,024, worst of 5 seeds: commit ratio and most conflict aborts | 0.8 and 16 | 0.900 and 3 at seed 61; 0.806 (seed 62) and 5 over five seeds (seeds 62 and 63) | make test (fairness_single_predictor_1024_1) and make fairness (_1 to _5) |
-| fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.914 (lowest 265, highest 290) and 13 at seed 61; worst of 5 seeds 0.888 (seed 63), 14 (seed 64) and 260 (seed 62) | make fairness (fairness_all_predictor_16_1 to _5) |
-| fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.951 (lowest 251, highest 264) and 13 at seed 61; worst of 5 seeds 0.951 (seed 61), 16 (seed 65) and 247 (seeds 62 and 63) | make fairness (fairness_all_predictor_1024_1 to _5) |
+| fairness with the retry predictor at its reset values, every counter, budget 16, 1,000,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.914 (lowest 265, highest 290) and 13 at seed 61; worst of 5 seeds 0.888 (seed 63), 14 (seed 64) and 260 (seed 62), on 8b88ab9 | make fairness (fairness_all_predictor_16_1 to _5) |
+| fairness with the retry predictor at its reset values, every counter, budget 1,024, 1,500,000-cycle window: commit ratio, most conflict aborts and lowest thread's commits | 0.8, 16 and 200 | 0.951 (lowest 251, highest 264) and 13 at seed 61 on 8b88ab9; worst of 5 seeds 0.951 (seed 61), 16 (seed 65) and 247 (seeds 62 and 63) on 8896978 | make fairness (fairness_all_predictor_1024_1 to _5) |
 | the same workload in CI, 200,000-cycle window at seed 61, predictor on: most conflict aborts of one transaction at budgets 16 and 1,024 (the window is too short for the 200-commit floor, so its commit ratio is printed and not checked; the ratio and floor are checked by make fairness alone) | 16 | 12 and 13 (commit ratios 0.860 and 0.941, no target) | make test (fairness_all_predictor_16_short, fairness_all_predictor_1024_short) |
 | one counter under requester wins, for contrast | none | 0.909 and 9 conflict aborts | make test (fairness_single_requester_wins) |
 | load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 8896978 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
