@@ -125,7 +125,7 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | make cfg | lint of every configuration field at a second legal value and at an illegal one |
 | make lint elab dv REDUCED=1 | the reduced build (32 sets, 8 MSHR entries) |
 | make model | the Murphi models with rumur (outside CI) |
-| make fairness | the fairness runs at seeds 1 to 5 with the retry predictor on at its reset values, the every-counter runs at seeds 1 to 5 without it and the requester-wins contrast run (outside CI); the every-counter commit floor and ratio are measured here only |
+| make fairness | the fairness runs at seeds 61 to 65 with the retry predictor on at its reset values, the every-counter runs at seeds 61 to 65 without it and the requester-wins contrast run (outside CI); the every-counter commit floor and ratio are measured here only |
 | make synth, make pnr, make layouts | ASAP7 synthesis of the block, unit layouts and their table (outside CI), see doc/physical.rst |
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
