@@ -107,8 +107,8 @@ Flow configuration
      - 2 µm by 2 µm
    * - ``CORE_UTILIZATION``
      - 40 %. The die is made larger for the port count of ewh_fabric
-       (30 %), ewh_snoop (28 %), ewh_scrub (12 %) and ewh_retire (10 %),
-       and for the routing of ewh_store_buffer (28 %).
+       (30 %), ewh_snoop (28 %), ewh_scrub (12 %), ewh_drain (11 %) and
+       ewh_retire (10 %), and for the routing of ewh_store_buffer (28 %).
    * - ``PLACE_DENSITY``
      - 0.55, and 0.45 for ewh_store_buffer
 
@@ -995,6 +995,33 @@ routing it was at -0.3, and the routed layout has +46.0.
      - 12.2 and 5.7
      - 0 and 0
      - met, 37 min (make layouts)
+
+The units of 8b88ab9 were laid out with ``NUM_CORES=2``, each make pnr run
+in a work folder of its own. ewh_lsu was laid out alone. It has 9,977 ports,
+and at 40 % utilization it stopped in IO placement (error PPL-0024) with
+3,840 pin positions. The pin placer asked for a die perimeter of 957.8 µm in
+place of 374.6 µm, which is about 6 % utilization.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 9 14 14 11 18
+
+   * - Unit
+     - RTL
+     - Cells
+     - Area
+     - Setup WC, BC
+     - Hold WC, BC
+     - Unrouted, DRC
+     - Result
+   * - ewh_lsu
+     - 8b88ab9
+     - 28,887
+     - none
+     - none
+     - none
+     - none
+     - stopped in IO placement at 40 % utilization, after 3 min
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
