@@ -1002,6 +1002,12 @@ and at 40 % utilization it stopped in IO placement (error PPL-0024) with
 3,840 pin positions. The pin placer asked for a die perimeter of 957.8 µm in
 place of 374.6 µm, which is about 6 % utilization.
 
+The reduced ewh_tag_array and ewh_mshr were laid out in one run
+(``make pnr REDUCED=1``). ewh_tag_array stopped in clock tree synthesis,
+because the detailed placer found no site for one of the dummy loads that
+clock tree synthesis adds to balance the tree (clkload4, error DPL-0036).
+Its worst setup slack at WC after detailed placement was +391.9.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 9 9 9 14 14 11 18
@@ -1022,6 +1028,14 @@ place of 374.6 µm, which is about 6 % utilization.
      - none
      - none
      - stopped in IO placement at 40 % utilization, after 3 min
+   * - ewh_tag_array, reduced
+     - 8b88ab9
+     - 35,841
+     - 8,607 after placement
+     - +391.9 at WC after placement
+     - none
+     - none
+     - stopped in clock tree synthesis at 40 % utilization, after 14 min
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than

@@ -166,7 +166,7 @@ make layouts reads this table. Every unit that ewh_l1d instantiates directly mus
 | --- | --- |
 | ewh_rst_sync | Two flops, too small for a layout of their own. |
 | ewh_data_array | It contains the 16 data and 16 check macros and only the error-injection gating of their write data, so its layout would be a macro placement, which belongs to a floorplan of the whole block. |
-| ewh_tag_array | At full size it is above the 40,000-cell limit of a unit layout (101,641 cells on 3ef4600), so it is laid out from the reduced build, which has not been laid out on this RTL. |
+| ewh_tag_array | At full size it is above the 40,000-cell limit of a unit layout (101,641 cells on 3ef4600), so it is laid out from the reduced build. The reduced layout of 8b88ab9 (35,841 cells, 40% utilization) stopped in clock tree synthesis, where the detailed placer found no site for one dummy clock load (error DPL-0036). Setup slack at WC was +391.9 ps after detailed placement. |
 | ewh_mshr | At full size it is above the 40,000-cell limit of a unit layout (77,797 cells on 3ef4600), so it is laid out from the reduced build, which has not been laid out on this RTL. |
 | ewh_drain | A miss at its first layout on this RTL (0de986b, 11% utilization for its 6,005 ports, which stopped IO placement at 40%). Setup slack at WC was -56.3 ps after clock tree synthesis and -60.8 ps after global routing, on the input-to-output path from macro_rdata_i through the read-merge-write's decode and encode to access_o, and the run was stopped in the first detailed-routing iteration (3,817 router violations at 80%, 13 GB) to keep the memory for two CI runs, so it has no routed result. |
 | ewh_lsu | Its layout of 8b88ab9 (28,887 cells) stopped in IO placement at 40% utilization, with 9,977 ports against 3,840 pin positions. The pin placer asked for about 6% utilization, which syn/config.mk does not give it. |
