@@ -1008,6 +1008,13 @@ because the detailed placer found no site for one of the dummy loads that
 clock tree synthesis adds to balance the tree (clkload4, error DPL-0036).
 Its worst setup slack at WC after detailed placement was +391.9.
 
+ewh_store_buffer, with its new registered output, was laid out alone at
+28 % utilization. It routed globally with no overflow and +0.9 of setup slack
+at WC, and the first detailed-routing iteration took 39 min and left 11,222
+violations at 11.9 GB. The run was stopped in the second iteration at
+12.4 GB, when less than 2 GB of the machine's memory was left and the
+detailed router of ewh_mshr was still growing.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 9 9 9 14 14 11 18
@@ -1036,6 +1043,15 @@ Its worst setup slack at WC after detailed placement was +391.9.
      - none
      - none
      - stopped in clock tree synthesis at 40 % utilization, after 14 min
+   * - ewh_store_buffer
+     - 8b88ab9
+     - 32,644
+     - 4,288 after global routing
+     - +0.9 at WC after global routing
+     - none
+     - no overflow in global routing, 11,222 violations after the first
+       detailed-routing iteration
+     - stopped by hand in detailed routing at 12.4 GB, after 89 min
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
