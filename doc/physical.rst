@@ -1015,6 +1015,10 @@ violations at 11.9 GB. The run was stopped in the second iteration at
 12.4 GB, when less than 2 GB of the machine's memory was left and the
 detailed router of ewh_mshr was still growing.
 
+ewh_tx_mgr, ewh_apb_regs, ewh_age_fair, ewh_signature and ewh_snoop were
+laid out in turn in one run. Their RTL is that of c026056, where each of them
+last met every target, and ewh_snoop keeps its 28 % utilization.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 9 9 9 14 14 11 18
@@ -1052,6 +1056,14 @@ detailed router of ewh_mshr was still growing.
      - no overflow in global routing, 11,222 violations after the first
        detailed-routing iteration
      - stopped by hand in detailed routing at 12.4 GB, after 89 min
+   * - ewh_tx_mgr
+     - 8b88ab9
+     - 2,782
+     - 359
+     - 847.9 and 1,382.9
+     - 16.8 and 10.8
+     - 0 and 0
+     - met, 23 min (make layouts), 1.9 GB
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than

@@ -174,7 +174,6 @@ make layouts reads this table. Every unit that ewh_l1d instantiates directly mus
 | ewh_wb_buffer | Its only layout, of f900bf8 with the input delays taken from the ideal clock, stopped in clock tree synthesis at the limit of hold buffers. It has not been laid out with the input delays taken from the reference flop. |
 | ewh_fabric | Its layout of 9afa7e3 stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk gives it 30%, where no layout has reached a routed result. |
 | ewh_apb_regs | Met every target on c026056, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_tx_mgr | Met every target on c026056, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_signature | Met every target on c026056, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_age_fair | Met every target on c026056, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_snoop | Met every target on c026056 (28% utilization), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
