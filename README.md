@@ -91,7 +91,7 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
 | cells after synthesis, with error protection, the data and tag scrubs and way retirement (tag array 101,644, MSHR 78,227, drain 21,501, store buffers 32,499 and 32,630, load pipes 28,145) | none | 465,525 | make synth (59d3ed7) |
-| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), and ewh_apb_regs, ewh_tx_mgr, ewh_signature, ewh_age_fair and ewh_snoop on c026056 (WC setup +496.9, +847.9, +1,152.6, +1,111.1 and +489.9 ps, WC hold +6.2, +16.8, +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization). None of these units has changed since. The other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
+| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), whose RTL of these units is that of 8b88ab9, and ewh_tx_mgr met on 8b88ab9 (WC setup +847.9 ps, WC hold +16.8 ps). ewh_apb_regs, ewh_signature, ewh_age_fair and ewh_snoop met on c026056 (WC setup +496.9, +1,152.6, +1,111.1 and +489.9 ps, WC hold +6.2, +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization), and their RTL is unchanged, but those layouts are not in the work folders that make layouts reads. The ewh_lsu, reduced ewh_tag_array and ewh_store_buffer layouts of 8b88ab9 stopped before a routed result, and the other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 354,585 cells (00fc282) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 354,585 cells (00fc282), 1 min 55 s under Icarus; on the netlist of ee678b7 a copy with two response data bits swapped failed it, and a copy with a status bit and data bit 0 swapped passed because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -36.1 ps over 30 failing endpoints, missed (known issues); -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (59d3ed7) |
