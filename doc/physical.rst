@@ -1065,6 +1065,38 @@ last met every target, and ewh_snoop keeps its 28 % utilization.
      - 0 and 0
      - met, 23 min (make layouts), 1.9 GB
 
+The rows of 09c09ea and 8b88ab9, and the units-of-ewh_l1d list of the
+README, were read by one make layouts run over the work folders below,
+given in this order in ``LAYOUT_BUILDS``. A unit counts as laid out only if
+one of them holds a finished layout of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Work folder
+     - RTL
+     - Units
+   * - ``/work/build/pnr6``
+     - 09c09ea
+     - the six units of 09c09ea, ewh_scrub and ewh_retire unfinished at
+       40 % utilization
+   * - ``/work/build/flow/pnr``
+     - 09c09ea
+     - ewh_scrub at 12 % and ewh_retire at 10 % utilization
+   * - ``/work/build/pnr7``
+     - 8b88ab9
+     - ewh_lsu
+   * - ``/work/build/pnr7r``
+     - 8b88ab9, reduced
+     - ewh_tag_array and ewh_mshr
+   * - ``/work/build/lay/pnr8``
+     - 8b88ab9
+     - ewh_tx_mgr, ewh_apb_regs, ewh_age_fair, ewh_signature and ewh_snoop
+   * - ``/work/build/lay/pnr9``
+     - 8b88ab9
+     - ewh_store_buffer
+
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
 logic depth. make synth therefore also times the netlist after OpenROAD's
