@@ -1007,6 +1007,10 @@ The reduced ewh_tag_array and ewh_mshr were laid out in one run
 because the detailed placer found no site for one of the dummy loads that
 clock tree synthesis adds to balance the tree (clkload4, error DPL-0036).
 Its worst setup slack at WC after detailed placement was +391.9.
+ewh_mshr, with 55,347 cells above the 40,000 of a unit layout even when
+reduced, routed globally with no overflow and +16.8 of setup slack at WC.
+Its run was stopped at 60 % of the first detailed-routing iteration, with
+7,439 violations at 13.7 GB, so it has no routed result.
 
 ewh_store_buffer, with its new registered output, was laid out alone at
 28 % utilization. It routed globally with no overflow and +0.9 of setup slack
@@ -1047,6 +1051,15 @@ last met every target, and ewh_snoop keeps its 28 % utilization.
      - none
      - none
      - stopped in clock tree synthesis at 40 % utilization, after 14 min
+   * - ewh_mshr, reduced
+     - 8b88ab9
+     - 55,347
+     - 7,225 after global routing
+     - +16.8 at WC after global routing
+     - none
+     - no overflow in global routing, 7,439 violations at 60 % of the
+       first detailed-routing iteration
+     - stopped in detailed routing at 13.7 GB, after 119 min
    * - ewh_store_buffer
      - 8b88ab9
      - 32,644

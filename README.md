@@ -91,7 +91,7 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
 | cells after synthesis, with error protection, the data and tag scrubs and way retirement (tag array 101,644, MSHR 78,227, drain 21,501, store buffers 32,499 and 32,630, load pipes 28,145) | none | 465,525 | make synth (59d3ed7) |
-| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), whose RTL of these units is that of 8b88ab9, and ewh_tx_mgr met on 8b88ab9 (WC setup +847.9 ps, WC hold +16.8 ps). ewh_apb_regs, ewh_signature, ewh_age_fair and ewh_snoop met on c026056 (WC setup +496.9, +1,152.6, +1,111.1 and +489.9 ps, WC hold +6.2, +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization), and their RTL is unchanged, but those layouts are not in the work folders that make layouts reads. The ewh_lsu, reduced ewh_tag_array and ewh_store_buffer layouts of 8b88ab9 stopped before a routed result, and the other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
+| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), whose RTL of these units is that of 8b88ab9, and ewh_tx_mgr met on 8b88ab9 (WC setup +847.9 ps, WC hold +16.8 ps). ewh_apb_regs, ewh_signature, ewh_age_fair and ewh_snoop met on c026056 (WC setup +496.9, +1,152.6, +1,111.1 and +489.9 ps, WC hold +6.2, +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization), and their RTL is unchanged, but those layouts are not in the work folders that make layouts reads. The ewh_lsu, ewh_store_buffer and reduced ewh_tag_array and ewh_mshr layouts of 8b88ab9 stopped before a routed result, and the other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed, 354,585 cells (00fc282) | make -C syn gate GATE_UNIT=ewh_l1d |
 | reduced netlist passes one top-level test | smoke passes | passed, 214 checks in 293 cycles as on the RTL, 354,585 cells (00fc282), 1 min 55 s under Icarus; on the netlist of ee678b7 a copy with two response data bits swapped failed it, and a copy with a status bit and data bit 0 swapped passed because the program never drives them apart (doc/physical.rst) | make -C syn gate-smoke GATE_UNIT=ewh_l1d |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -36.1 ps over 30 failing endpoints, missed (known issues); -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (59d3ed7) |
@@ -167,7 +167,7 @@ make layouts reads this table. Every unit that ewh_l1d instantiates directly mus
 | ewh_rst_sync | Two flops, too small for a layout of their own. |
 | ewh_data_array | It contains the 16 data and 16 check macros and only the error-injection gating of their write data, so its layout would be a macro placement, which belongs to a floorplan of the whole block. |
 | ewh_tag_array | At full size it is above the 40,000-cell limit of a unit layout (101,641 cells on 3ef4600), so it is laid out from the reduced build. The reduced layout of 8b88ab9 (35,841 cells, 40% utilization) stopped in clock tree synthesis, where the detailed placer found no site for one dummy clock load (error DPL-0036). Setup slack at WC was +391.9 ps after detailed placement. |
-| ewh_mshr | At full size it is above the 40,000-cell limit of a unit layout (77,797 cells on 3ef4600), so it is laid out from the reduced build, which has not been laid out on this RTL. |
+| ewh_mshr | At full size it is above the 40,000-cell limit of a unit layout (77,797 cells on 3ef4600), so it is laid out from the reduced build. The reduced layout of 8b88ab9 (55,347 cells, 40% utilization) routed globally with no overflow and +16.8 ps of setup slack at WC, and was stopped at 60% of the first detailed-routing iteration with 7,439 violations at 13.7 GB, so it has no routed result. |
 | ewh_drain | A miss at its first layout on this RTL (0de986b, 11% utilization for its 6,005 ports, which stopped IO placement at 40%). Setup slack at WC was -56.3 ps after clock tree synthesis and -60.8 ps after global routing, on the input-to-output path from macro_rdata_i through the read-merge-write's decode and encode to access_o, and the run was stopped in the first detailed-routing iteration (3,817 router violations at 80%, 13 GB) to keep the memory for two CI runs, so it has no routed result. |
 | ewh_lsu | Its layout of 8b88ab9 (28,887 cells) stopped in IO placement at 40% utilization, with 9,977 ports against 3,840 pin positions. The pin placer asked for about 6% utilization, which syn/config.mk does not give it. |
 | ewh_store_buffer | A miss after five attempts. The third and fourth, at 28% utilization, routed globally with no overflow and +4.9 ps of setup slack at WC (f120b70), and their detailed router was killed for memory at 10.0 and 8.9 GB. The fifth, of 8b88ab9 (32,644 cells, with the registered output), routed globally with no overflow and +0.9 ps at WC, left 11,222 violations after the first detailed-routing iteration and was stopped in the second at 12.4 GB to keep the memory for another layout. |
