@@ -107,8 +107,8 @@ Flow configuration
      - 2 µm by 2 µm
    * - ``CORE_UTILIZATION``
      - 40 %. The die is made larger for the port count of ewh_fabric
-       (30 %), ewh_snoop (28 %), ewh_scrub (12 %) and ewh_retire (10 %),
-       and for the routing of ewh_store_buffer (28 %).
+       (30 %), ewh_snoop (28 %), ewh_scrub (12 %), ewh_drain (11 %) and
+       ewh_retire (10 %), and for the routing of ewh_store_buffer (28 %).
    * - ``PLACE_DENSITY``
      - 0.55, and 0.45 for ewh_store_buffer
 
@@ -995,6 +995,120 @@ routing it was at -0.3, and the routed layout has +46.0.
      - 12.2 and 5.7
      - 0 and 0
      - met, 37 min (make layouts)
+
+The units of 8b88ab9 were laid out with ``NUM_CORES=2``, each make pnr run
+in a work folder of its own. ewh_lsu was laid out alone. It has 9,977 ports,
+and at 40 % utilization it stopped in IO placement (error PPL-0024) with
+3,840 pin positions. The pin placer asked for a die perimeter of 957.8 µm in
+place of 374.6 µm, which is about 6 % utilization.
+
+The reduced ewh_tag_array and ewh_mshr were laid out in one run
+(``make pnr REDUCED=1``). ewh_tag_array stopped in clock tree synthesis,
+because the detailed placer found no site for one of the dummy loads that
+clock tree synthesis adds to balance the tree (clkload4, error DPL-0036).
+Its worst setup slack at WC after detailed placement was +391.9.
+ewh_mshr, with 55,347 cells above the 40,000 of a unit layout even when
+reduced, routed globally with no overflow and +16.8 of setup slack at WC.
+Its run was stopped at 60 % of the first detailed-routing iteration, with
+7,439 violations at 13.7 GB, so it has no routed result.
+
+ewh_store_buffer, with its new registered output, was laid out alone at
+28 % utilization. It routed globally with no overflow and +0.9 of setup slack
+at WC, and the first detailed-routing iteration took 39 min and left 11,222
+violations at 11.9 GB. The run was stopped in the second iteration at
+12.4 GB, when less than 2 GB of the machine's memory was left and the
+detailed router of ewh_mshr was still growing.
+
+ewh_tx_mgr, ewh_apb_regs, ewh_age_fair, ewh_signature and ewh_snoop were
+laid out in turn in one run. Their RTL is that of c026056, where each of them
+last met every target, and ewh_snoop keeps its 28 % utilization.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 9 14 14 11 18
+
+   * - Unit
+     - RTL
+     - Cells
+     - Area
+     - Setup WC, BC
+     - Hold WC, BC
+     - Unrouted, DRC
+     - Result
+   * - ewh_lsu
+     - 8b88ab9
+     - 28,887
+     - none
+     - none
+     - none
+     - none
+     - stopped in IO placement at 40 % utilization, after 3 min
+   * - ewh_tag_array, reduced
+     - 8b88ab9
+     - 35,841
+     - 8,607 after placement
+     - +391.9 at WC after placement
+     - none
+     - none
+     - stopped in clock tree synthesis at 40 % utilization, after 14 min
+   * - ewh_mshr, reduced
+     - 8b88ab9
+     - 55,347
+     - 7,225 after global routing
+     - +16.8 at WC after global routing
+     - none
+     - no overflow in global routing, 7,439 violations at 60 % of the
+       first detailed-routing iteration
+     - stopped in detailed routing at 13.7 GB, after 119 min
+   * - ewh_store_buffer
+     - 8b88ab9
+     - 32,644
+     - 4,288 after global routing
+     - +0.9 at WC after global routing
+     - none
+     - no overflow in global routing, 11,222 violations after the first
+       detailed-routing iteration
+     - stopped by hand in detailed routing at 12.4 GB, after 89 min
+   * - ewh_tx_mgr
+     - 8b88ab9
+     - 2,782
+     - 359
+     - 847.9 and 1,382.9
+     - 16.8 and 10.8
+     - 0 and 0
+     - met, 23 min (make layouts), 1.9 GB
+
+The rows of 09c09ea and 8b88ab9, and the units-of-ewh_l1d list of the
+README, were read by one make layouts run over the work folders below,
+given in this order in ``LAYOUT_BUILDS``. A unit counts as laid out only if
+one of them holds a finished layout of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Work folder
+     - RTL
+     - Units
+   * - ``/work/build/pnr6``
+     - 09c09ea
+     - the six units of 09c09ea, ewh_scrub and ewh_retire unfinished at
+       40 % utilization
+   * - ``/work/build/flow/pnr``
+     - 09c09ea
+     - ewh_scrub at 12 % and ewh_retire at 10 % utilization
+   * - ``/work/build/pnr7``
+     - 8b88ab9
+     - ewh_lsu
+   * - ``/work/build/pnr7r``
+     - 8b88ab9, reduced
+     - ewh_tag_array and ewh_mshr
+   * - ``/work/build/lay/pnr8``
+     - 8b88ab9
+     - ewh_tx_mgr, ewh_apb_regs, ewh_age_fair, ewh_signature and ewh_snoop
+   * - ``/work/build/lay/pnr9``
+     - 8b88ab9
+     - ewh_store_buffer
 
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
