@@ -147,7 +147,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
 | fairness_all_requester_wins fails its commit floor and cycle limit | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee. At seed 61 no thread committed a transaction in the 200,000-cycle window (1,499 to 2,619 conflict aborts per thread), so the run fails the 200-commit floor that every fairness run checks. Because its programs never finish, it ends at its 600,000-cycle limit and its counters are not checked. It is a run of make fairness, outside CI, and dv/tests/known_failures.txt accepts only those two errors from it. |
 | Timing at 320 MHz is missed before placement | make synth on 59d3ed7 leaves 30 failing endpoints after pre-placement buffering (-36.1 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. make synth on 09c09ea, before the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle, left 34 on the same path (-42.6 ps), and the same path had +14.3 ps on 8896978, so the loss since then has not been traced to one change (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
-| Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 11 meet every layout target (Measured results) and the other 9 have no layout on this RTL. Each of them has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
+| Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 7 meet every layout target in the layouts that make layouts reads, 4 more met it on c026056 with the RTL they have now (Measured results), and the other 9 have no finished layout on this RTL. Each of them has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
 | The netlist has run one directed program only | make -C syn gate-smoke runs the gate-level smoke program (syn/gate_smoke_tb.sv) on the reduced netlist of make synth REDUCED=1 under Icarus, from X. It drives thread 0 of one ewh_l1d with a scripted home node and covers misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On the netlist of d25ac41 it passes its 214 checks, and every step begins in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). A copy of that netlist with two data bits of the port 0 load response swapped failed 6 checks of its port 0 load data. No error is injected, so the error paths, poison, the scrubs and way retirement are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). The pending WriteClean copy slot is in the three copy runs only, which leave out older wins and kept lines (they reached the 300 s limit at about 400,000 states), and the other pipeline runs make the copy in the ownership lookup itself (doc/models.rst). |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
