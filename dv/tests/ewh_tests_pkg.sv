@@ -267,7 +267,7 @@ package ewh_tests_pkg;
         test_coherence_random test = new(env);
         return test;
       end
-      "ecc_flip_tx_random": begin
+      "ecc_flip_tx_random", "ecc_flip_tx_random_copy": begin
         test_tx_random test = new(env, 0);
         return test;
       end
@@ -279,7 +279,7 @@ package ewh_tests_pkg;
         test_coherence_random test = new(env);
         return test;
       end
-      "tx_random_2": begin
+      "tx_random_2", "tx_random_late_ownership": begin
         test_tx_random test = new(env, 0);
         return test;
       end

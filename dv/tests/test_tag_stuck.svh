@@ -474,7 +474,7 @@ function automatic ewh_test make_tag_lost_test(string name, ewh_env env);
       test_tag_stuck_bound test = new(env, CopyControl);
       return test;
     end
-    "retire_random_control": begin
+    "retire_random_control", "retire_random_control_drain": begin
       test_retire_random_control test = new(env);
       return test;
     end
