@@ -6,7 +6,7 @@ TIME ?= /usr/bin/time
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 CONFIG := $(SYN_DIR)/config.mk
 TOP := ewh_l1d
-# stand-alone units below the 40,000-cell limit of a layout, and the two that fit once reduced
+# stand-alone units below the 40,000-cell limit of a layout, and the two laid out from the reduced build
 ifeq ($(REDUCED),1)
   PNR_UNITS ?= ewh_tag_array ewh_mshr
 endif
