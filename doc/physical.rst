@@ -1000,7 +1000,12 @@ The units of 8b88ab9 were laid out with ``NUM_CORES=2``, each make pnr run
 in a work folder of its own. ewh_lsu was laid out alone. It has 9,977 ports,
 and at 40 % utilization it stopped in IO placement (error PPL-0024) with
 3,840 pin positions. The pin placer asked for a die perimeter of 957.8 µm in
-place of 374.6 µm, which is about 6 % utilization.
+place of 374.6 µm, which is about 6 % utilization. A second layout in the
+same folder sets 18 % utilization and places pins one track apart
+(``PLACE_PINS_ARGS``, syn/config.mk), which leaves room for about 11,000
+pins. It passed IO placement and global routing, and after 60 minutes of
+detailed routing at 13.7 GB its first iteration was at 90 % with 11,985
+violations, so it has no routed result yet.
 
 The reduced ewh_tag_array and ewh_mshr were laid out in one run
 (``make pnr REDUCED=1``). ewh_tag_array stopped in clock tree synthesis,
@@ -1020,8 +1025,11 @@ violations at 11.9 GB. The run was stopped in the second iteration at
 detailed router of ewh_mshr was still growing.
 
 ewh_tx_mgr, ewh_apb_regs, ewh_age_fair, ewh_signature and ewh_snoop were
-laid out in turn in one run. Their RTL is that of c026056, where each of them
-last met every target, and ewh_snoop keeps its 28 % utilization.
+to be laid out in turn in one run. Their RTL is that of c026056, where each
+of them last met every target. ewh_tx_mgr and ewh_apb_regs met every target
+again, and the run was stopped in the detailed routing of ewh_age_fair to
+keep the memory for a CI run, so ewh_age_fair, ewh_signature and ewh_snoop
+have no layout of 8b88ab9.
 
 .. list-table::
    :header-rows: 1
@@ -1077,6 +1085,14 @@ last met every target, and ewh_snoop keeps its 28 % utilization.
      - 16.8 and 10.8
      - 0 and 0
      - met, 23 min (make layouts), 1.9 GB
+   * - ewh_apb_regs
+     - 8b88ab9
+     - 6,565
+     - 1,220
+     - 496.9 and 1,185.1
+     - 6.2 and 11.4
+     - 0 and 0
+     - met, 40 min (make layouts)
 
 The rows of 09c09ea and 8b88ab9, and the units-of-ewh_l1d list of the
 README, were read by one make layouts run over the work folders below,
