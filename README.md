@@ -170,7 +170,7 @@ make layouts reads this table. Every unit that ewh_l1d instantiates directly mus
 | ewh_data_array | It contains the 16 data and 16 check macros and only the error-injection gating of their write data, so its layout would be a macro placement, which belongs to a floorplan of the whole block. |
 | ewh_tag_array | At full size it is above the 40,000-cell limit of a unit layout (101,641 cells on 3ef4600), so it is laid out from the reduced build. The reduced layout of 8b88ab9 (35,841 cells, 40% utilization) stopped in clock tree synthesis, where the detailed placer found no site for one dummy clock load (error DPL-0036). Setup slack at WC was +391.9 ps after detailed placement. |
 | ewh_mshr | At full size it is above the 40,000-cell limit of a unit layout (77,797 cells on 3ef4600), so it is laid out from the reduced build. The reduced layout of 8b88ab9 (55,347 cells, 40% utilization) routed globally with no overflow and +16.8 ps of setup slack at WC, and was stopped at 60% of the first detailed-routing iteration with 7,439 violations at 13.7 GB, so it has no routed result. |
-| ewh_drain | A miss at its first layout on this RTL (0de986b, 11% utilization for its 6,005 ports, which stopped IO placement at 40%). Setup slack at WC was -56.3 ps after clock tree synthesis and -60.8 ps after global routing, on the input-to-output path from macro_rdata_i through the read-merge-write's decode and encode to access_o, and the run was stopped in the first detailed-routing iteration (3,817 router violations at 80%, 13 GB) to keep the memory for two CI runs, so it has no routed result. |
+| ewh_drain | A miss after two layouts of this RTL (0de986b). The first stopped in IO placement at 40% utilization with 6,005 ports, and the second ran at 11%. Setup slack at WC was -56.3 ps after clock tree synthesis and -60.8 ps after global routing, on the input-to-output path from macro_rdata_i through the read-merge-write's decode and encode to access_o, and the run was stopped in the first detailed-routing iteration (3,817 router violations at 80%, 13 GB) to keep the memory for two CI runs, so it has no routed result. |
 | ewh_lsu | Its first layout of 8b88ab9 (28,887 cells) stopped in IO placement at 40% utilization, with 9,977 ports against 3,840 pin positions. The second, at 18% with pins one track apart (syn/config.mk), passed global routing and was still in its first detailed-routing iteration (90% with 11,985 violations after 60 minutes, 13.7 GB) when this tree was tested, so it has no routed result. |
 | ewh_store_buffer | A miss after five attempts. The third and fourth, at 28% utilization, routed globally with no overflow and +4.9 ps of setup slack at WC (f120b70), and their detailed router was killed for memory at 10.0 and 8.9 GB. The fifth, of 8b88ab9 (32,644 cells, with the registered output), routed globally with no overflow and +0.9 ps at WC, left 11,222 violations after the first detailed-routing iteration and was stopped in the second at 12.4 GB to keep the memory for another layout. |
 | ewh_wb_buffer | Its only layout, of f900bf8 with the input delays taken from the ideal clock, stopped in clock tree synthesis at the limit of hold buffers. It has not been laid out with the input delays taken from the reference flop. |
