@@ -139,7 +139,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | --- | --- |
 | CI on two cores is above its limit | The .ci/run of b8cb3f7 under `taskset -c 0,1` failed after 147 minutes, above the 90-minute aim and the 120-minute limit, while a second .ci/run used the other six cores and a layout reached 13 GB. Its one failure was mutant row M03, the first top-level row, which reached its 30-minute limit while its top-level model was still being compiled from nothing. The ccache warm-up build does not serve the top-level rows: Verilator's DFG optimizer declares numbered temporaries in the class headers that every C++ file includes, and a one-line change renumbers them, so every file of the row misses the cache. In a trial outside CI with DFG turned off for the warm-up and the row, M03 still compiled 573 of its 578 files again (1,256 s of wall clock, 1,693 s user time), because three class headers listed their members in another order than in the warm-up build, and the cause has not been found. A top-level build from nothing took about 2,400 s of CPU time in that trial (2,145 s user and 231 s system, 1,769 s of wall clock on cores 0 and 1 at a load average of 13 to 15). CI makes at least three such builds (the coverage model, the reduced model and the warm-up build), which with the suite's 3,000 s of test time fill about 85 minutes of two cores before the unit testbenches, the proofs and the mutant rows, so an idle 2-core machine is estimated at 2 to 2.5 hours. No run on an idle machine was timed. The levers left are a warm-up build invoked exactly as a row's build, cheaper builds of the reduced model and of the rows, and fewer top-level rows in CI with all of them in make mutants. |
 | Random runs at new seeds fail in three ways | 566 runs of the random top-level tests at seeds outside the CI list (318 in the full build, 248 in the reduced build) found three design faults, each kept as a test of its own in dv/tests/reduced.list and accepted by dv/tests/known_failures.txt with its expected error. tx_random_late_ownership (seed 3006, reduced build; coverage_modes_random at seed 3026 fails the same way) loses a store: core 1 sends the ReadUnique for a plain store to a line it holds in S after both of its store buffers have read empty and the testbench's end-of-test flush has begun, so store_buffer_empty_o was high while a store still waited for ownership (Interface, section Stores). ecc_flip_tx_random_copy (seed 3002, reduced build, one flipped bit at most per word) aborts a transaction with cause error on a line two cycles after the WriteClean copy of that line, although no word of it is uncorrectable and ERR_DATA_UNCORRECTED stays zero (Interface, section Data errors). retire_random_control_drain (seed 3018, reduced build, and seeds 2004 and 2011 of the full build) never ends: a thread commits with its W bit on a line whose way has a stuck control-copy tag bit, the drain's store write is retried on each tag error while the retire of that way waits for the draining thread's W bit, so every snoop of the set gets SnpRetry until the cycle limit, beyond the retry bound of Interface, section Scrubbing. tx_random_late_ownership and ecc_flip_tx_random_copy fail with the same errors on cc2ef8b, before the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle. The causes were inferred from the fabric and transaction traces and have not been traced in the RTL, and the last needs a rule of the specification for a retire that meets a committed W bit as well as an RTL change. |
-| An abort-storm stress test is not yet in the suite | A random test that aborts both threads by interrupt every few tens of cycles while the home node holds fills, WbAcks and the outgoing channels for hundreds of cycles (so that misses, WriteClean copies and write-backs outlive 8 or more aborts of their thread), with new checks that no R or W bit and no refusal belongs to a thread without a transaction, was written and run at 13 seeds outside this tree. Its R, W and refusal checks never fired. Seeds 401 and 412 failed the WriteClean data check (the copy held no value of the line from a transaction that writes it), which may come from the testbench's history of 16 transactions per thread, and seed 407 ended with a final memory byte that differs from the model (line 140878), which has not been traced. The test changes general checks of the core driver (the interrupt deadline and the history lengths), so it waits for a run of the whole suite and the triage of these three seeds before it joins the suite. |
+| An abort-storm stress test is not yet in the suite | A random test that aborts both threads by interrupt every few tens of cycles while the home node holds fills, WbAcks and the outgoing channels for hundreds of cycles (so that misses, WriteClean copies and write-backs outlive 8 or more aborts of their thread), with new checks that no R or W bit and no refusal belongs to a thread without a transaction, was written and run at 13 seeds outside this tree. Its R, W and refusal checks never fired. Seeds 401 and 412 failed the WriteClean data check with the testbench's history of 16 transactions per thread and pass with a history of 64. Seed 407 ends with a final memory byte that differs from the model (line 140878, byte 0x5021e20 holds 0x07 where 0xa1 is the only legal value), which has not been traced and may be a design fault. The test changes general checks of the core driver (the interrupt deadline and the history lengths), so it waits for a run of the whole suite and the triage of these three seeds before it joins the suite. |
 | The refusal bound of the mode tests is checked against the reset budget | coverage_modes_random and coverage_older_wins_random write BUDGET themselves without telling the testbench's configuration, so the refusal monitor checks them against the reset budget of 256 (budget + 2 and budget + 16 cycles). At their budget of 16 that bound is 240 cycles too loose, and a budget above 256 gives a false failure (seen at seed 2004 with `+budget=1024`). |
 | Limits of error protection | Two stuck bits in the control copy of a dirty way are never retired: each recurrence costs a tag scrub and a retire that is demoted, because the retire takes the tag from the control copy only (Interface, section Way retirement). With the retired-way table full, every recurrence of a way costs one scrub and one refused retire. The queue's history of the last 4 completed scrubs is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row or tag of a new line also retires the way. A tag error recurs only in a copy that reported the way before its scrub, so flips in two copies of one way are not taken for a stuck bit. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. The retire operation's gather of a line around ewh_line_check repeats the fill path's eviction gather. The tag tests hold ERR_TAG_CORRECTED and ERR_TAG_UNCORRECTED between bounds, because the specification does not say whether the scrub's and the retire's own reads report. tag_scrub_queued_install does not reach its case (no install lands while a tag scrub of its way is queued and not yet taken, over 48 offsets), so the drop of a queued tag scrub by an install is not exercised. The test passes on its outcome checks and prints how many offsets reached the case, and its cover bin is declared not hit (dv/coverage/known.txt). The pipeline model leaves out the write-back buffer's room, RETIRE_FULL and the loss of all three copies in its retire run (doc/models.rst). |
 | The store-buffer unit testbench misses a case at seed 3 | tb_store_buffer fails its coverage check at seed 3 (the 127-cycle grant wait it requires never happens there); seeds 1, 2 and 4 to 16 pass, and CI runs seed 1. The drain bench (tb_drain) runs seeds 1 to 8. |
