@@ -1003,9 +1003,9 @@ and at 40 % utilization it stopped in IO placement (error PPL-0024) with
 place of 374.6 µm, which is about 6 % utilization. A second layout in the
 same folder sets 18 % utilization and places pins one track apart
 (``PLACE_PINS_ARGS``, syn/config.mk), which leaves room for about 11,000
-pins. It passed IO placement and global routing, and after 60 minutes of
-detailed routing at 13.7 GB its first iteration was at 90 % with 11,985
-violations, so it has no routed result yet.
+pins. It met every target, after a detailed routing that left 18,432
+violations after its first iteration at 13.7 GB and cleared them in later
+iterations.
 
 The reduced ewh_tag_array and ewh_mshr were laid out in one run
 (``make pnr REDUCED=1``). ewh_tag_array stopped in clock tree synthesis,
@@ -1051,6 +1051,14 @@ have no layout of 8b88ab9.
      - none
      - none
      - stopped in IO placement at 40 % utilization, after 3 min
+   * - ewh_lsu
+     - 8b88ab9
+     - 28,887
+     - 3,899
+     - 429.2 and 1,239.4
+     - 6.6 and 7.2
+     - 0 and 0
+     - met at 18 % utilization with pins one track apart (make layouts)
    * - ewh_tag_array, reduced
      - 8b88ab9
      - 35,841
