@@ -21,6 +21,7 @@ module ewh_tag_array_formal
     input thread_t                     victim_thread_i,
     input logic          [NumWays-1:0] victim_mask_i,
     input state_update_t               ctrl_update_i,
+    input tag_pin_t                    pin_i,
 
     input logic [NumThreads-1:0] commit_i,
     input logic [NumThreads-1:0] abort_i,
@@ -67,6 +68,7 @@ module ewh_tag_array_formal
       .ctrl_set_i     (ctrl_set_i),
       .ctrl_tag_i     (ctrl_tag_i),
       .ctrl_result_o  (ctrl_result),
+      .pin_i          (pin_i),
       .victim_thread_i(victim_thread_i),
       .victim_mask_i  (victim_mask_i),
       .victim_o       (victim),

@@ -160,6 +160,7 @@ module ewh_l1d
   logic retire_enter;
   tag_t [Ways-1:0] ctrl_tags;
   logic [Ways-1:0] ctrl_tags_lost;
+  tag_pin_t tag_pin;
   logic retire_refused;
   logic retire_fatal;
   logic [$clog2(RetiredWays+1)-1:0] retired_count;
@@ -417,6 +418,7 @@ module ewh_l1d
       .ctrl_result_o(ctrl_result),
       .ctrl_tags_o(ctrl_tags),
       .ctrl_tags_lost_o(ctrl_tags_lost),
+      .pin_i(tag_pin),
       .victim_thread_i(victim_thread),
       .victim_mask_i(victim_mask),
       .retired_i(retired),
@@ -912,6 +914,7 @@ module ewh_l1d
       .ctrl_set_o(retire_lookup_set),
       .ctrl_tags_i(ctrl_tags),
       .ctrl_tags_lost_i(ctrl_tags_lost),
+      .pin_o(tag_pin),
       .probe_set_o(retire_probe_set),
       .probe_way_o(retire_probe_way),
       .probe_i(scrub_probe),

@@ -392,6 +392,14 @@ package ewh_pkg;
     logic [Threads-1:0] read;
   } victim_t;
 
+  // tag array: a way of the control copy compared under a tag held from a retire pass
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+    tag_t tag;
+  } tag_pin_t;
+
   // tag array: one line's state change from the control port
   typedef struct packed {
     logic               valid;

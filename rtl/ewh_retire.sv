@@ -4,7 +4,8 @@ module ewh_retire
     parameter ewh_cfg_t Cfg = DefaultCfg,
     localparam int unsigned NumThreads = Threads,
     localparam int unsigned NumWays = Ways,
-    localparam int unsigned EntryWidth = ScrubEntryWidth
+    localparam int unsigned EntryWidth = ScrubEntryWidth,
+    localparam int unsigned KeptEntry = ScrubDataEntries
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -34,6 +35,7 @@ module ewh_retire
     output set_t                    ctrl_set_o,
     input  tag_t      [NumWays-1:0] ctrl_tags_i,
     input  logic      [NumWays-1:0] ctrl_tags_lost_i,
+    output tag_pin_t                pin_o,
 
     output set_t                            probe_set_o,
     output way_t                            probe_way_o,
@@ -241,6 +243,20 @@ module ewh_retire
     end
   end
 
+  // A way kept for a draining thread's stores is pinned under its corrected tag, so the
+  // control copy's lookups, the store writes among them, no longer stop at its stuck bit.
+  // Table room does not matter, because the entry comes back either way.
+  always_comb begin
+    pin_o = '0;
+    if (c2_q.valid && !c2_q.lost && (c2_q.entry == index_t'(KeptEntry)) && kept_write &&
+        !ctrl_tags_lost_i[c2_q.way]) begin
+      pin_o.valid = 1'b1;
+      pin_o.set   = c2_q.set;
+      pin_o.way   = c2_q.way;
+      pin_o.tag   = ctrl_tags_i[c2_q.way];
+    end
+  end
+
   assign table_enter_o = retire;
   assign refused_o = c2_q.valid && !c2_q.lost && !known_q && !room_q;
 
@@ -400,6 +416,13 @@ module ewh_retire
 
   // a way retired with committed stores still to drain would lose them
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_enter_o |-> !kept_write);
+
+  // a pinned way stays in place with the W bit of a draining thread
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_o.valid |-> !invalid && ((probe_i.write & draining) != '0) &&
+                                   !table_enter_o && !ctrl_update_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_o.valid |-> {pin_o.tag, pin_o.set} == abort_line);
 
   // outputs merged by OR at the top are zero while not valid
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_o.valid || access_o == '0);

@@ -30,6 +30,7 @@ module ewh_tag_array
     output lookup_result_t                  ctrl_result_o,
     output tag_t           [   NumWays-1:0] ctrl_tags_o,
     output logic           [   NumWays-1:0] ctrl_tags_lost_o,
+    input  tag_pin_t                        pin_i,
     // verilator lint_off UNUSEDSIGNAL
     // the fill path folds the thread into victim_mask_i
     input  thread_t                         victim_thread_i,
@@ -453,6 +454,42 @@ module ewh_tag_array
     );
   end
 
+  // held tag of one control-copy way
+  // The pin survives a tag write of the same tag, because the tag scrub rewrites the stuck
+  // codeword of a way that the retire could not take. It is dropped when the way goes invalid,
+  // also through an abort, or takes another tag.
+  tag_pin_t pin_q;
+  tag_pin_t pin_d;
+  ways_t    pinned;
+  logic     pin_match;
+
+  always_comb begin
+    pin_d = pin_i.valid ? pin_i : pin_q;
+    if (pin_d.valid && (lines_d[pin_d.set][pin_d.way].state == MesiI)) begin
+      pin_d = '0;
+    end
+    if (pin_d.valid && tag_write && (ctrl_update_i.set == pin_d.set) &&
+        (ctrl_update_i.way == pin_d.way) && (ctrl_update_i.tag != pin_d.tag)) begin
+      pin_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_q <= '0;
+    end else begin
+      pin_q <= pin_d;
+    end
+  end
+
+  always_comb begin
+    for (int way = 0; way < NumWays; way++) begin
+      pinned[way] = pin_q.valid && (pin_q.set == c2_set_q[CtrlPort]) && (pin_q.way == way_t'(way));
+    end
+  end
+
+  assign pin_match = pin_q.tag == compare_tag[CtrlPort];
+
   ways_t [Ports-1:0] tag_error;
 
   // C2 compare
@@ -460,6 +497,7 @@ module ewh_tag_array
   // old one.
   tag_t       [Ports-1:0][NumWays-1:0] tags;
   tag_check_t [Ports-1:0][NumWays-1:0] checks;
+  ways_t      [Ports-1:0]              tag_match;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
@@ -470,8 +508,12 @@ module ewh_tag_array
           tags[port][way]   = update_tag_q;
           checks[port][way] = update_check_q;
         end
+        tag_match[port][way] = tags[port][way] == compare_tag[port];
+        if ((port == CtrlPort) && pinned[way]) begin
+          tag_match[port][way] = pin_match;
+        end
         hit_ways[port][way] = c2_valid_q[port] && (row_live[port][way].state != MesiI) &&
-            (tags[port][way] == compare_tag[port]);
+            tag_match[port][way];
       end
       results[port] = make_result(hit_ways[port], row_live[port]);
       results[port].tag_error = tag_error[port] != '0;
@@ -502,8 +544,13 @@ module ewh_tag_array
           .uncorrectable_o(tag_uncorrectable[port][way])
       );
 
-      assign tag_error[port][way] = c2_valid_q[port] && (row_live[port][way].state != MesiI) &&
-          (syndromes[port][way] != '0);
+      if (port == CtrlPort) begin : g_ctrl
+        assign tag_error[port][way] = c2_valid_q[port] && !pinned[way] &&
+            (row_live[port][way].state != MesiI) && (syndromes[port][way] != '0);
+      end else begin : g_load
+        assign tag_error[port][way] = c2_valid_q[port] && (row_live[port][way].state != MesiI) &&
+            (syndromes[port][way] != '0);
+      end
     end
   end
 
@@ -620,7 +667,9 @@ module ewh_tag_array
       victim_o.way   = victim_way;
       victim_o.state = row_live[CtrlPort][victim_way].state;
       victim_o.read  = row_live[CtrlPort][victim_way].read;
-      if (row_live[CtrlPort][victim_way].state != MesiI) begin
+      if (pinned[victim_way]) begin
+        victim_o.tag = pin_q.tag;
+      end else if (row_live[CtrlPort][victim_way].state != MesiI) begin
         victim_o.tag = tags[CtrlPort][victim_way];
       end
     end
@@ -705,6 +754,23 @@ module ewh_tag_array
                    candidate_write_o != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    victim_o.valid && (allowed & invalid) != '0 |-> victim_o.state == MesiI);
+
+  // a pin names a valid way, which has a W bit when the pin is made
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_i.valid |-> (lines_q[pin_i.set][pin_i.way].state != MesiI) &&
+                                   (lines_q[pin_i.set][pin_i.way].write != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_q.valid |-> lines_q[pin_q.set][pin_q.way].state != MesiI);
+
+  // the pinned way compares as its corrected tag would
+  for (genvar way = 0; way < NumWays; way++) begin : g_pin_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pinned[way] && c2_valid_q[CtrlPort] &&
+                     (row_live[CtrlPort][way].state != MesiI) &&
+                     !tag_uncorrectable[CtrlPort][way] |->
+                     hit_ways[CtrlPort][way] ==
+                     (corrected_tags[CtrlPort][way] == compare_tag[CtrlPort]));
+  end
 
   for (genvar port = 0; port < Ports; port++) begin : g_report_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -50,7 +50,7 @@ endif
 ifeq ($(DESIGN_NAME),ewh_scrub)
   export CORE_UTILIZATION ?= 12
 endif
-# ewh_retire has 4,073 ports, more than the 2,308 pin positions on the edge of a die at 40 %
+# ewh_retire has 4,111 ports, more than the 2,308 pin positions on the edge of a die at 40 %
 ifeq ($(DESIGN_NAME),ewh_retire)
   export CORE_UTILIZATION ?= 10
 endif

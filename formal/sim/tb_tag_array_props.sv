@@ -48,6 +48,7 @@ module tb_tag_array_props;
       .ctrl_set_i     (ctrl_set),
       .ctrl_tag_i     (ctrl_tag),
       .ctrl_result_o  (ctrl_result),
+      .pin_i          ('0),
       .victim_thread_i(victim_thread),
       .victim_mask_i  (victim_mask),
       .victim_o       (victim),

@@ -61,6 +61,7 @@ module tb_tag_scrub_array;
       .ctrl_result_o(ctrl_result),
       .ctrl_tags_o(),
       .ctrl_tags_lost_o(),
+      .pin_i('0),
       .victim_thread_i('0),
       .victim_mask_i('1),
       .retired_i('0),
