@@ -42,6 +42,7 @@ module tb_retire;
   way_t table_way;
   logic enter;
   logic refused;
+  tag_pin_t pin;
   state_update_t update;
   line_access_t access;
   logic wb_hold;
@@ -67,6 +68,7 @@ module tb_retire;
       .ctrl_set_o(lookup_set),
       .ctrl_tags_i(tags),
       .ctrl_tags_lost_i(tags_lost),
+      .pin_o(pin),
       .probe_set_o(probe_set),
       .probe_way_o(probe_way),
       .probe_i(probe),
@@ -184,6 +186,12 @@ module tb_retire;
   int unsigned kept_tag_lost_retired;
   int unsigned kept_tag_lost_demoted;
   int unsigned kept_again;
+
+  // pins of a way kept for a draining thread, and the passes that must not give one
+  int unsigned pins_given;
+  int unsigned pins_table_full;
+  int unsigned pins_withheld_data;
+  int unsigned pins_withheld_lost;
 
   // free write-back entries in the last cycle, which the room flag reports
   int unsigned last_free;
@@ -344,6 +352,26 @@ module tb_retire;
           if (tags_lost[c2.way] && (probe.read | probe.write) != '0) kept_tag_lost_retired++;
         end
       end
+      // A tag retire that finds the W bit of a draining thread pins the way under the corrected
+      // control tag, whatever the table says. A data retire and an uncorrectable tag do not.
+      if (!c2.lost && kept) begin
+        tag_pin_t expect_pin;
+        expect_pin = '0;
+        if (c2.entry != KeptEntry) begin
+          pins_withheld_data++;
+        end else if (tags_lost[c2.way]) begin
+          pins_withheld_lost++;
+        end else begin
+          expect_pin = '{valid: 1'b1, set: c2.set, way: c2.way, tag: tags[c2.way]};
+          pins_given++;
+          if (!known && !room) pins_table_full++;
+        end
+        if (pin !== expect_pin)
+          fail($sformatf("pin %p, expected %p (entry %0d, lost tag %b, outcome %0d)", pin,
+                         expect_pin, c2.entry, tags_lost[c2.way], next.outcome));
+      end else if (pin !== '0) begin
+        fail($sformatf("pin %p without a kept W line", pin));
+      end
       if (enter !== retire) fail($sformatf("table entry %b, expected %b", enter, retire));
       if (refused !== (!c2.lost && !known && !room)) fail($sformatf("refused %b", refused));
       if (fatal !== (c2.lost && (dirty || kept))) fail($sformatf("fatal %b", fatal));
@@ -371,7 +399,8 @@ module tb_retire;
       end
       c3 = next;
     end else begin
-      if (update !== '0 || access !== '0 || enter !== 1'b0 || refused !== 1'b0 || fatal !== 1'b0)
+      if (update !== '0 || access !== '0 || enter !== 1'b0 || refused !== 1'b0 || fatal !== 1'b0 ||
+          pin !== '0)
         fail("C2 outputs without an operation");
     end
   endtask
@@ -543,8 +572,11 @@ module tb_retire;
     $display(
         "covered kept entry: retired %0d, table full %0d, uncorrectable control tag retired with holders %0d, demoted %0d, again %0d",
         kept_retired, kept_full, kept_tag_lost_retired, kept_tag_lost_demoted, kept_again);
+    $display("covered pins: given %0d, table full %0d, none for a data retire %0d, none for a lost tag %0d",
+             pins_given, pins_table_full, pins_withheld_data, pins_withheld_lost);
     if (kept_retired == 0 || kept_full == 0 || kept_tag_lost_retired == 0 ||
-        kept_tag_lost_demoted == 0 || kept_again == 0 || room_changes == 0) begin
+        kept_tag_lost_demoted == 0 || kept_again == 0 || room_changes == 0 || pins_given == 0 ||
+        pins_table_full == 0 || pins_withheld_data == 0 || pins_withheld_lost == 0) begin
       $display("FAIL coverage: a pass of the kept entry or a room change was not reached");
       failed++;
     end else begin

@@ -12,10 +12,12 @@ module tb_tag_array;
   typedef logic [NumWays-1:0] ways_t;
   typedef logic [Threads-1:0] threads_t;
 
-  // reference line: the tag is known once the testbench has written it
+  // reference line: the tag is known once the testbench has written it, and flip holds the tag
+  // bits that an injection inverted in the stored codeword
   typedef struct packed {
     logic     known;
     tag_t     tag;
+    tag_t     flip;
     mesi_e    state;
     threads_t read;
     threads_t write;
@@ -53,6 +55,7 @@ module tb_tag_array;
   ecc_inject_t                    inject;
   logic                           inject_done;
   ecc_report_t    [    Ports-1:0] tag_report;
+  tag_pin_t                       pin;
   logic           [LoadPorts-1:0] scrub_steal;
   set_t                           scrub_set;
   logic                           scrub_quiet;
@@ -77,6 +80,7 @@ module tb_tag_array;
       .ctrl_result_o    (ctrl_result),
       .ctrl_tags_o      (ctrl_tags),
       .ctrl_tags_lost_o (ctrl_tags_lost),
+      .pin_i            (pin),
       .victim_thread_i  (victim_thread),
       .victim_mask_i    (victim_mask),
       .retired_i        (retired),
@@ -141,6 +145,7 @@ module tb_tag_array;
   model_line_t    model                [  NumSets] [NumWays];
   model_line_t    model_next           [  NumSets] [NumWays];
   int unsigned    mru_way              [  NumSets];
+  tag_pin_t       model_pin;
   bit             mru_valid            [  NumSets];
   tag_t           pool                 [  TagPool];
   set_t           hot                  [  HotSets];
@@ -164,6 +169,7 @@ module tb_tag_array;
   logic           [LoadPorts-1:0] plan_steal;
   logic           plan_quiet;
   ways_t          plan_retired;
+  tag_pin_t       plan_pin;
 
   // what the last cycle showed, for directed checks
   lookup_result_t seen_result          [    Ports];
@@ -172,6 +178,7 @@ module tb_tag_array;
   tag_t           seen_scrub_tag       [    Ports];
   logic           [Ports-1:0] seen_scrub_lost;
   logic           [Ports-1:0] seen_scrub_present;
+  tag_t           seen_ctrl_tags       [  NumWays];
 
   int unsigned    errors;
   bit             reports_allowed;
@@ -187,6 +194,10 @@ module tb_tag_array;
   int unsigned    tags_checked;
   int unsigned    fallbacks_seen;
   int unsigned    forwards_seen;
+  int unsigned    pins_made;
+  int unsigned    pins_hit;
+  int unsigned    pins_kept;
+  int unsigned    pins_dropped;
 
   function automatic bit owned(mesi_e state);
     return (state == MesiE) || (state == MesiM);
@@ -218,6 +229,7 @@ module tb_tag_array;
     plan_steal = '0;
     plan_quiet = 1'b0;
     plan_retired = '0;
+    plan_pin = '0;
   endtask
 
   task automatic model_reset();
@@ -232,16 +244,46 @@ module tb_tag_array;
     for (int port = 0; port < Ports; port++) begin
       pending[port] = 1'b0;
     end
+    model_pin = '0;
   endtask
 
-  // a hit is a valid line whose tag matches, with the state at the start of the cycle
-  function automatic lookup_result_t expect_lookup(set_t set, tag_t tag, output int unsigned hits);
+  // tag bits inverted by an armed tag injection
+  function automatic tag_t injected_flip();
+    tag_t flip;
+    flip = '0;
+    if (inject.valid && inject.tag) begin
+      for (int unsigned index = 0; index < TagWidth; index++) begin
+        if ((int'(inject.first) == index) || (inject.two && (int'(inject.second) == index))) begin
+          flip[index] = 1'b1;
+        end
+      end
+    end
+    return flip;
+  endfunction
+
+  function automatic bit pinned_way(int unsigned port, set_t set, int unsigned way);
+    return (port == CtrlPort) && model_pin.valid && (model_pin.set == set) &&
+        (int'(model_pin.way) == way);
+  endfunction
+
+  // the tag that a way's compare sees, as stored or as pinned
+  function automatic tag_t compared_tag(int unsigned port, set_t set, int unsigned way);
+    if (pinned_way(port, set, way)) begin
+      return model_pin.tag;
+    end
+    return model[set][way].tag ^ model[set][way].flip;
+  endfunction
+
+  // A hit is a valid line whose tag matches, with the state at the start of the cycle. The
+  // control copy compares a pinned way under the pinned tag and does not count its check.
+  function automatic lookup_result_t expect_lookup(int unsigned port, set_t set, tag_t tag,
+                                                   output int unsigned hits);
     lookup_result_t result;
     result = '0;
     hits   = 0;
     for (int way = 0; way < NumWays; way++) begin
       if ((model[set][way].state != MesiI) && model[set][way].known &&
-          (model[set][way].tag == tag)) begin
+          (compared_tag(port, set, way) == tag)) begin
         hits++;
         result.hit   = 1'b1;
         result.way   = way_t'(way);
@@ -249,7 +291,8 @@ module tb_tag_array;
         result.read  = model[set][way].read;
         result.write = model[set][way].write;
       end
-      if ((model[set][way].state != MesiI) && model[set][way].check_error) begin
+      if ((model[set][way].state != MesiI) && model[set][way].check_error &&
+          !pinned_way(port, set, way)) begin
         result.tag_error = 1'b1;
       end
     end
@@ -326,13 +369,14 @@ module tb_tag_array;
     if (victim.read != model[set][way].read) begin
       fail($sformatf("victim read %b, expected %b", victim.read, model[set][way].read));
     end
-    if ((model[set][way].state != MesiI) && (victim.tag != model[set][way].tag)) begin
-      fail($sformatf("victim tag %h, expected %h", victim.tag, model[set][way].tag));
+    if ((model[set][way].state != MesiI) && (victim.tag != compared_tag(CtrlPort, set, way))) begin
+      fail($sformatf("victim tag %h, expected %h", victim.tag, compared_tag(CtrlPort, set, way)));
     end
   endtask
 
   // one clock: drive the plan, check the C2 outputs against the model, advance the model
   task automatic run_cycle();
+    tag_pin_t       pin_next;
     lookup_result_t expected   [  Ports];
     lookup_result_t actual     [  Ports];
     int unsigned    hits;
@@ -354,6 +398,7 @@ module tb_tag_array;
     ctrl_set = plan_set[CtrlPort];
     ctrl_tag = plan_tag[CtrlPort];
     ctrl_update = plan_update;
+    pin = plan_pin;
     scrub_steal = plan_steal;
     scrub_quiet = plan_quiet;
     commit = plan_commit;
@@ -366,7 +411,7 @@ module tb_tag_array;
     for (int port = 0; port < Ports; port++) begin
       expected[port] = '0;
       if (pending[port]) begin
-        expected[port] = expect_lookup(pending_set[port], plan_tag[port], hits);
+        expected[port] = expect_lookup(port, pending_set[port], plan_tag[port], hits);
         if (hits > 1) begin
           fail($sformatf("testbench made a set with %0d copies of one tag", hits));
         end
@@ -387,6 +432,15 @@ module tb_tag_array;
     actual[CtrlPort] = ctrl_result;
     for (int port = 0; port < Ports; port++) begin
       seen_result[port] = actual[port];
+      if (pending[port] && (actual[port].tag_error != expected[port].tag_error)) begin
+        fail($sformatf(
+             "port %0d set %0d: tag error %0d, expected %0d",
+             port,
+             pending_set[port],
+             actual[port].tag_error,
+             expected[port].tag_error
+             ));
+      end
       if (actual[port].hit != expected[port].hit) begin
         fail($sformatf(
              "port %0d set %0d: %s, expected %s",
@@ -414,6 +468,9 @@ module tb_tag_array;
       end
       if (expected[port].hit) begin
         hits_seen++;
+        if (pinned_way(port, pending_set[port], int'(expected[port].way))) begin
+          pins_hit++;
+        end
       end
     end
     seen_victim = victim;
@@ -423,6 +480,9 @@ module tb_tag_array;
     end
     seen_scrub_lost = scrub_lost;
     seen_scrub_present = scrub_present;
+    for (int index = 0; index < NumWays; index++) begin
+      seen_ctrl_tags[index] = ctrl_tags[index];
+    end
     if (pending[CtrlPort]) begin
       check_victim(pending_set[CtrlPort], plan_mask, plan_retired);
       // the corrected control-copy tag of every way written without an injected flip
@@ -449,6 +509,7 @@ module tb_tag_array;
       if (plan_update.tag_write) begin
         model_next[set][way].known = 1'b1;
         model_next[set][way].tag   = plan_update.tag;
+        model_next[set][way].flip  = injected_flip();
         model_next[set][way].check_error = inject.valid && inject.tag;
       end
       if (plan_update.state_write) begin
@@ -478,6 +539,29 @@ module tb_tag_array;
       touch_count[index] = 0;
       touch_mixed[index] = 1'b0;
       touched_way[index] = 0;
+    end
+
+    // A new pin replaces the old one. A pin ends when its way goes invalid or is written with
+    // another tag, and stays through a write of its own tag.
+    pin_next = plan_pin.valid ? plan_pin : model_pin;
+    if (plan_pin.valid) begin
+      pins_made++;
+    end
+    if (pin_next.valid) begin
+      set = pin_next.set;
+      way = int'(pin_next.way);
+      if (model_next[set][way].state == MesiI) begin
+        pin_next = '0;
+        pins_dropped++;
+      end else if (plan_update.valid && plan_update.tag_write && (plan_update.set == set) &&
+                   (int'(plan_update.way) == way)) begin
+        if (plan_update.tag != pin_next.tag) begin
+          pin_next = '0;
+          pins_dropped++;
+        end else begin
+          pins_kept++;
+        end
+      end
     end
 
     // most recent touch per set, unless two different ways were touched in one cycle
@@ -510,6 +594,7 @@ module tb_tag_array;
     @(posedge clk);
     cycles++;
     model = model_next;
+    model_pin = pin_next;
     for (int index = 0; index < NumSets; index++) begin
       if (touch_count[index] != 0) begin
         mru_valid[index] = !touch_mixed[index];
@@ -532,6 +617,7 @@ module tb_tag_array;
     load_touch = '0;
     ctrl_lookup = 1'b0;
     ctrl_update = '0;
+    pin = '0;
     commit = '0;
     abort = '0;
     write_release = '0;
@@ -670,6 +756,25 @@ module tb_tag_array;
       plan_release[thread] = ($urandom_range(0, 99) < 2);
     end
     plan_mask = ($urandom_range(0, 1) == 0) ? '1 : ways_t'($urandom_range(1, 255));
+    // now and then a pin of a way with a W bit, as a retire pass gives it
+    if ($urandom_range(0, 9) == 0) begin
+      set_t        set;
+      int unsigned way;
+      int unsigned count;
+      set = pick_set(wide);
+      count = 0;
+      for (int index = 0; index < NumWays; index++) begin
+        if ((model[set][index].state != MesiI) && (model[set][index].write != '0)) begin
+          count++;
+          if ($urandom_range(1, count) == 1) begin
+            way = index;
+          end
+        end
+      end
+      if (count != 0) begin
+        plan_pin = '{valid: 1'b1, set: set, way: way_t'(way), tag: model[set][way].tag};
+      end
+    end
     // retired ways, never all eight of a set
     plan_retired = ($urandom_range(0, 3) != 0) ? '0 : ways_t'($urandom_range(0, 254));
   endtask
@@ -1306,6 +1411,204 @@ module tb_tag_array;
     finish_test("scrub_read", start_errors);
   endtask
 
+  task automatic expect_control(string what, bit hit, bit tag_error);
+    if ((seen_result[CtrlPort].hit != hit) || (seen_result[CtrlPort].tag_error != tag_error)) begin
+      fail($sformatf("%s: control copy hit %0d tag error %0d, expected %0d %0d", what,
+                     seen_result[CtrlPort].hit, seen_result[CtrlPort].tag_error, hit, tag_error));
+    end
+  endtask
+
+  task automatic pin_way(set_t set, int unsigned way, tag_t tag);
+    plan_pin = '{valid: 1'b1, set: set, way: way_t'(way), tag: tag};
+    run_cycle();
+  endtask
+
+  // A tag write still driven from the last cycle would take an injection armed now, so the
+  // request is armed after a cycle without one.
+  task automatic arm_injection(int unsigned bit_index);
+    idle(1);
+    inject = '{
+        valid: 1'b1,
+        tag: 1'b1,
+        two: 1'b0,
+        first: CodeBitWidth'(bit_index),
+        second: '0
+    };
+  endtask
+
+  // a way holding pool[3] under the given W bit, tag bit 5 inverted in all three copies
+  task automatic install_stuck(set_t set, int unsigned way, threads_t write);
+    arm_injection(5);
+    install(set, way, pool[3], MesiM);
+    bits_update(set, way, 2'b00, write);
+    idle(1);
+  endtask
+
+  // A pinned way of the control copy is compared under the pinned tag and its check is not
+  // counted, while the load copies and the other ways keep theirs.
+  task automatic test_pinned_way();
+    int unsigned start_errors;
+    set_t        set;
+    set_t        other_set;
+    start_errors = errors;
+    set = set_t'(50);
+    other_set = set_t'(51);
+    reports_allowed = 1'b1;
+    fill_set(set, MesiE);
+    fill_set(other_set, MesiE);
+    install_stuck(set, 3, 2'b01);
+    for (int port = 0; port < Ports; port++) begin
+      reports[port].delete();
+    end
+
+    // C2 in the cycle of the pin reads the stored tag, C1 in that cycle the pinned one
+    plan_lookup[CtrlPort] = 1'b1;
+    plan_set[CtrlPort] = set;
+    run_cycle();
+    plan_tag[CtrlPort] = pool[3];
+    plan_pin = '{valid: 1'b1, set: set, way: 3'd3, tag: pool[3]};
+    for (int port = 0; port < Ports; port++) begin
+      plan_lookup[port] = 1'b1;
+      plan_set[port] = set;
+    end
+    run_cycle();
+    expect_control("lookup in C2 at the pin", 1'b0, 1'b1);
+    for (int port = 0; port < Ports; port++) begin
+      plan_tag[port] = pool[3];
+    end
+    run_cycle();
+    expect_control("lookup in C1 at the pin", 1'b1, 1'b0);
+    if ((seen_result[CtrlPort].way != 3'd3) || (seen_result[CtrlPort].write != 2'b01) ||
+        (seen_result[CtrlPort].state != MesiM)) begin
+      fail($sformatf("pinned way: %s", show(seen_result[CtrlPort])));
+    end
+    for (int port = 0; port < LoadPorts; port++) begin
+      if (seen_result[port].hit || !seen_result[port].tag_error) begin
+        fail($sformatf("load copy %0d took the pin", port));
+      end
+    end
+    if (seen_ctrl_tags[3] != pool[3]) begin
+      fail($sformatf("corrected control tag %h, expected %h", seen_ctrl_tags[3], pool[3]));
+    end
+    idle(2);
+    if ((reports[CtrlPort].size() != 1) || (reports[0].size() != 1) || (reports[1].size() != 1)) begin
+      fail($sformatf("reports %0d %0d %0d, expected one per copy before the pin",
+                     reports[0].size(), reports[1].size(), reports[CtrlPort].size()));
+    end
+    for (int port = 0; port < Ports; port++) begin
+      reports[port].delete();
+    end
+
+    // a fill's victim leaves under the pinned tag once the W bit is released
+    plan_release = 2'b01;
+    run_cycle();
+    plan_mask = 8'h08;
+    plan_lookup[CtrlPort] = 1'b1;
+    plan_set[CtrlPort] = set;
+    run_cycle();
+    plan_mask = 8'h08;
+    plan_tag[CtrlPort] = pool[3];
+    run_cycle();
+    expect_control("victim lookup", 1'b1, 1'b0);
+    if (!seen_victim.valid || (seen_victim.way != 3'd3) || (seen_victim.tag != pool[3])) begin
+      fail($sformatf("victim way %0d tag %h, expected way 3 under %h", seen_victim.way,
+                     seen_victim.tag, pool[3]));
+    end
+    bits_update(set, 3, 2'b00, 2'b01);
+
+    // a check bit in error in another way still counts
+    arm_injection(TagWidth + 1);
+    install(set, 6, pool[6], MesiE);
+    idle(1);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("error in way 6", 1'b1, 1'b1);
+    idle(2);
+    if ((reports[CtrlPort].size() != 1) || (reports[CtrlPort][0].way != 3'd6)) begin
+      fail("the error of way 6 was not reported beside the pinned way");
+    end
+    reports[CtrlPort].delete();
+    install(set, 6, pool[6], MesiE);
+
+    // the scrub's write of the same tag keeps the pin, another tag ends it
+    arm_injection(5);
+    plan_update = '0;
+    plan_update.valid = 1'b1;
+    plan_update.set = set;
+    plan_update.way = 3'd3;
+    plan_update.tag_write = 1'b1;
+    plan_update.tag = pool[3];
+    run_cycle();
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("same tag written", 1'b1, 1'b0);
+    arm_injection(5);
+    plan_update = '0;
+    plan_update.valid = 1'b1;
+    plan_update.set = set;
+    plan_update.way = 3'd3;
+    plan_update.tag_write = 1'b1;
+    plan_update.tag = pool[9];
+    run_cycle();
+    lookup(CtrlPort, set, pool[9]);
+    expect_control("another tag written", 1'b0, 1'b1);
+
+    // an invalidation ends the pin, so a new line under the same tag is checked again
+    install_stuck(set, 3, 2'b01);
+    pin_way(set, 3, pool[3]);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("pinned again", 1'b1, 1'b0);
+    plan_update = '0;
+    plan_update.valid = 1'b1;
+    plan_update.set = set;
+    plan_update.way = 3'd3;
+    plan_update.state_write = 1'b1;
+    plan_update.state = MesiI;
+    plan_update.write_clear = '1;
+    run_cycle();
+    install_stuck(set, 3, 2'b01);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("after an invalidation", 1'b0, 1'b1);
+
+    // and so does an abort of the W holder
+    install_stuck(set, 3, 2'b10);
+    pin_way(set, 3, pool[3]);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("pinned under thread 1", 1'b1, 1'b0);
+    plan_abort = 2'b10;
+    run_cycle();
+    install_stuck(set, 3, 2'b01);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("after an abort", 1'b0, 1'b1);
+
+    // a new pin replaces the old one
+    pin_way(set, 3, pool[3]);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("pinned before the replacement", 1'b1, 1'b0);
+    install(other_set, 2, pool[2], MesiE);
+    bits_update(other_set, 2, 2'b00, 2'b10);
+    pin_way(other_set, 2, pool[2]);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("after the replacement", 1'b0, 1'b1);
+
+    // and reset clears it
+    pin_way(set, 3, pool[3]);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("pinned before reset", 1'b1, 1'b0);
+    reset_dut(3);
+    install_stuck(set, 3, 2'b01);
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("after reset", 1'b0, 1'b1);
+
+    idle(2);
+    reports_allowed = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      reports[port].delete();
+    end
+    fill_set(set, MesiE);
+    fill_set(other_set, MesiE);
+    idle(1);
+    finish_test("pinned_way", start_errors);
+  endtask
+
   task automatic test_random(string name, int unsigned count, bit wide);
     int unsigned start_errors;
     start_errors = errors;
@@ -1358,6 +1661,10 @@ module tb_tag_array;
     tags_checked = 0;
     fallbacks_seen = 0;
     forwards_seen = 0;
+    pins_made = 0;
+    pins_hit = 0;
+    pins_kept = 0;
+    pins_dropped = 0;
     for (int index = 0; index < TagPool; index++) begin
       pool[index] = tag_t'({$urandom, $urandom});
     end
@@ -1383,6 +1690,7 @@ module tb_tag_array;
     victim_mask = '1;
     retired = '0;
     ctrl_update = '0;
+    pin = '0;
     commit = '0;
     abort = '0;
     write_release = '0;
@@ -1405,18 +1713,24 @@ module tb_tag_array;
     test_read_set_live();
     test_tag_error_unused();
     test_scrub_read();
+    test_pinned_way();
     test_random("random_hot_sets", 20000, 1'b0);
     test_random("random_all_sets", 10000, 1'b1);
     test_reset_mid_traffic();
 
     if ((hits_seen < 1000) || (victims_seen < 1000) || (forwards_seen < Ports) ||
-        (retired_seen < 100) || (fallbacks_seen < 10) || (tags_checked < 1000)) begin
-      $display("FAIL coverage (hits %0d, victims %0d, forwards %0d, retired %0d, fallbacks %0d)",
-               hits_seen, victims_seen, forwards_seen, retired_seen, fallbacks_seen);
+        (retired_seen < 100) || (fallbacks_seen < 10) || (tags_checked < 1000) ||
+        (pins_made < 100) || (pins_hit < 20) || (pins_kept < 1) || (pins_dropped < 20)) begin
+      $display(
+          "FAIL coverage (hits %0d, victims %0d, forwards %0d, retired %0d, fallbacks %0d, pins %0d hit %0d kept %0d dropped %0d)",
+          hits_seen, victims_seen, forwards_seen, retired_seen, fallbacks_seen, pins_made,
+          pins_hit, pins_kept, pins_dropped);
       failed++;
     end else begin
-      $display("PASS coverage (hits %0d, victims %0d, retired %0d, fallbacks %0d)", hits_seen,
-               victims_seen, retired_seen, fallbacks_seen);
+      $display(
+          "PASS coverage (hits %0d, victims %0d, retired %0d, fallbacks %0d, pins %0d hit %0d kept %0d dropped %0d)",
+          hits_seen, victims_seen, retired_seen, fallbacks_seen, pins_made, pins_hit, pins_kept,
+          pins_dropped);
       passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
