@@ -405,7 +405,8 @@ The error-protection plan and the capture-effect rule of the retry predictor
 were reviewed in the same way, by one reviewer given only the requirements
 and the plan. Rows marked not built describe parts of
 the fix that this release does not contain; the README lists them as known
-issues.
+issues. DR-43 was not found by the review but by a random top-level test,
+and is listed here beside the retirement findings.
 
 .. list-table::
    :header-rows: 1
@@ -520,3 +521,21 @@ issues.
        how often a draw falls below it.
      - fairness_all_predictor_16_1 to _5 and fairness_all_predictor_1024_1
        to _5 at the reset values (make fairness)
+   * - DR-43
+     - critical
+     - A thread commits with a store still to write to a way whose control
+       tag copy has a stuck bit. The store write retries on the tag error,
+       and the retire of the way waits for the draining thread's W bit, so
+       the thread never leaves the drain and every snoop of the line is
+       answered SnpRetry.
+     - A retire of a recurring tag error that finds the W bit of a draining
+       thread pins the way under its corrected control tag, also when the
+       table is full. The control copy then compares that way under the
+       pinned tag and does not count its check bits, so the stores drain,
+       and the next pass retires the way. The pin ends when the way is
+       invalidated or written with another tag.
+     - tag_array (unit, pinned_way and pins in the random cases); retire
+       (unit, pins of the kept entry, none for a data retire or an
+       uncorrectable control tag); retire_random_control_drain (reduced
+       build, seed 3018, and full build, seeds 2004 and 2011);
+       tag_stuck_control_drain

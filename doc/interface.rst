@@ -2004,11 +2004,14 @@ Tag checks
 ~~~~~~~~~~
 
 Each lookup port decodes the tag of every way of its set in C2, beside the
-raw compare. A way counts only when its state is not invalid. The port
-reports the lowest such way with a nonzero syndrome, one report per port and
-cycle, in the cycle after C2 (``ecc_report_t`` with ``tag`` set, ``copy``
-the port, ``set``, ``way``, the syndrome in ``syndrome[6:0]``, and
-``line_known`` set with the line address of the lookup).
+raw compare. A way counts only when its state is not invalid. The control
+copy also leaves out a pinned way (section Way retirement), which it
+compares under the corrected tag held for it instead of the stored one.
+The port reports the lowest such way with a nonzero syndrome, one report
+per port and cycle, in the cycle after C2 (``ecc_report_t`` with ``tag``
+set, ``copy`` the port, ``set``, ``way``, the syndrome in
+``syndrome[6:0]``, and ``line_known`` set with the line address of the
+lookup).
 
 A lookup that finds a tag error in any counted way of its set is not used,
 because the way in error may be the one that holds the line
@@ -2114,6 +2117,17 @@ cycle after the rewrite, and a way whose tag the scrub takes from the
 control copy is invalidated no later than l+15+3 × ``ReserveWait`` (l+27
 with the default ``ReserveWait``).
 
+A way with the W bit of a thread that is draining or at its commit point is
+pinned by that retire pass instead of invalidated, when its control copy is
+correctable (section Way retirement). For a pass granted in cycle g, which
+would invalidate the way in g+2, every control-copy lookup of the set that
+reads the tags in cycle g+2 or later finds the way under its corrected tag,
+and one that reads them in g+1 or earlier still finds the error. The store
+writes, fill installs, WriteClean copies and snoops of the set are thus
+bounded as above with cycle g+2 in place of the invalidation, and the
+committed stores drain. The way is invalidated by the first pass whose C2
+follows the release of the thread's W bits.
+
 Way retirement
 ~~~~~~~~~~~~~~
 
@@ -2196,8 +2210,18 @@ The retire operation acts on the state of the way as it finds it:
    * - M with no W bit
      - written back and invalidated
    * - W bit of a thread that is draining or at its commit point
-     - not retired yet; the operation returns to the queue and is tried
-       again, because the committed stores still to drain need the line
+     - not retired yet, and the operation returns to the queue and is
+       tried again, because the committed stores still to drain need the
+       line. A tag retire whose control copy is correctable pins the way.
+       From that pass the control copy's lookups take the way's corrected
+       tag until the way is invalidated or written with another tag, so
+       the committed stores drain and snoops are answered as for a clean
+       tag. The next pass after the drain retires the way.
+
+Only a retire from the entry kept for tag scrubs pins a way. One way is
+pinned at a time, a new pin replaces the old one, and reset clears it. A tag
+scrub of the pinned way writes the same tag, so the pin stays through a
+demoted retire.
 
 Every active transaction that is not at its commit point and has an R or W
 bit on the way aborts with ``CauseError`` in the cycle after the

@@ -158,6 +158,18 @@ report (``report_o``, in the order load port 0, load port 1, control) is
 registered and leaves the array in the cycle after C2. The raw tags still
 drive the compare, so the decoders add no logic to the hit path.
 
+The control port holds one pinned way (``pin_q``), which ewh_retire sets
+through ``pin_o`` with the set, the way and the corrected tag. In the
+control port's C2 the pinned way of the pinned set is compared against the
+held tag by a second comparator, parallel to the raw one, and a multiplexer
+selected from flops takes that result. The way's error bit is masked, so it
+raises no ``tag_error`` and no report, and a victim in that way leaves
+under the held tag. The decoders still take the raw tag and check bits, so
+the corrected tags that the retire operation and the tag scrub read are
+unchanged. The pin is cleared when its way's next state is invalid, after a
+control update or an abort, and when a tag write gives the way another tag.
+The tag scrub's rewrite of the same tag leaves it in place.
+
 Each set has 7 tree-PLRU bits. Load hits and fill installs touch the way
 they use. For a fill the tree bits of the set are read at the C1 lookup and
 the touches of that cycle are applied in C2. The fill path gives the mask of
@@ -636,7 +648,8 @@ C1 (t+1)   set lookup on the control tag copy; the table is asked for room
 C2 (t+2)   state, R and W bits of the way from the state flops, corrected
            tag of the control copy; decision, state
            update to I with every R and W bit cleared, table entry, and the
-           read of the line from the four macros when it is written back
+           read of the line from the four macros when it is written back,
+           or the pin of a way kept for a draining thread
 C3 (t+3)   the eight words corrected, each uncorrectable word poisoned, and
            the WriteBack pushed on port 0 of the write-back buffer; aborts
            of the holders; the outcome goes to the queue
@@ -653,6 +666,14 @@ write-back with an uncorrectable control tag  demoted
 W bit of a draining or committing thread      again
 otherwise                                     retired, done
 ============================================  ===========================
+
+A pass of the kept entry that finds the W bit of a draining or committing
+thread drives ``pin_o`` in its C2 with the set, the way and the corrected
+control tag, when that tag is correctable. The table's answer does not
+matter, because a demoted entry comes back as a tag scrub that writes the
+same tag. The outcome is unchanged, so the entry is tried again until the
+thread has drained, and the pass after the release of its W bits retires
+the way, whose invalidation clears the pin.
 
 A way whose three tag copies are lost comes from ewh_tag_scrub (``lost_o``)
 and is kept in a register of ewh_retire until the agent is free, ahead of
