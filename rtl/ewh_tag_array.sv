@@ -667,10 +667,8 @@ module ewh_tag_array
       victim_o.way   = victim_way;
       victim_o.state = row_live[CtrlPort][victim_way].state;
       victim_o.read  = row_live[CtrlPort][victim_way].read;
-      if (pinned[victim_way]) begin
-        victim_o.tag = pin_q.tag;
-      end else if (row_live[CtrlPort][victim_way].state != MesiI) begin
-        victim_o.tag = tags[CtrlPort][victim_way];
+      if (row_live[CtrlPort][victim_way].state != MesiI) begin
+        victim_o.tag = pinned[victim_way] ? pin_q.tag : tags[CtrlPort][victim_way];
       end
     end
   end
