@@ -1402,8 +1402,9 @@ Messages
    * - WriteClean
      - A copy of a dirty line taken when a transaction first writes it, while
        the line stays in the cache as E. Two data beats, then WbAck. It is
-       sent only while the store that needs it is uncommitted and without
-       ownership, so none is sent after its transaction commits.
+       taken only while the store that needs it is uncommitted and without
+       ownership, so none is taken after its transaction commits. A copy
+       taken before the commit point may be sent after it.
    * - ReadDevice
      - The home node answers with one data beat numbered ``addr[5]`` that
        holds the loaded bytes at their byte positions in the beat. No
