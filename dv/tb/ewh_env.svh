@@ -725,8 +725,13 @@ class ewh_env;
     return 1;
   endfunction
 
+  // A store shows in its buffer only from the cycle after its acceptance, so the buffer must
+  // read empty in a later cycle than the last store it took.
   function bit buffers_empty();
-    for (int c = 0; c < Cores; c++) if (cores[c].vif.store_buffer_empty !== 2'b11) return 0;
+    for (int c = 0; c < Cores; c++) begin
+      if (cores[c].vif.store_buffer_empty !== 2'b11) return 0;
+      for (int t = 0; t < 2; t++) if (cores[c].threads[t].last_store_accepted >= cycle) return 0;
+    end
     return 1;
   endfunction
 
