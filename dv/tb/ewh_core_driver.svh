@@ -942,7 +942,8 @@ class ewh_core_driver;
       CauseError: begin
         if (!tx.in_footprint(line))
           return $sformatf("error abort on line %h outside the transaction's lines", line);
-        if (!model.line_may_be_poisoned(line))
+        // a retire or lost tag invalidates the way in the cycle before the abort
+        if (!model.line_may_be_poisoned(line) && !env.way_invalidated(core, line, now - 2))
           return $sformatf(
               "error abort on line %h, which holds no poisoned or uncorrectable word", line
           );

@@ -465,6 +465,14 @@ class ewh_refusal_monitor;
   endfunction
 endclass
 
+// a way invalidated by the retire operation, with its line when the control copy's tag corrects
+class ewh_way_invalidation;
+  longint     cycle;
+  set_t       set;
+  bit         line_known;
+  line_addr_t line;
+endclass
+
 class ewh_env;
   ewh_tb_cfg          cfg;
   ewh_model           model;
@@ -494,6 +502,10 @@ class ewh_env;
   longint unsigned    reset_cycles_checked;
   string              test_name;
   bit                 require_refusals;
+
+  // ways invalidated by the retire operation, for the error aborts
+  virtual ewh_retire_if retire[Cores];
+  ewh_way_invalidation invalidations[Cores][$];
 
   function new();
     cfg = new();
@@ -548,6 +560,7 @@ class ewh_env;
         ->cycle_done;
         continue;
       end
+      sample_retire(cycle);
       for (int c = 0; c < Cores; c++) cores[c].sample(cycle);
       home.cycle(cycle);
       refusal.sample(cycle);
@@ -556,6 +569,40 @@ class ewh_env;
       ->cycle_done;
     end
   endtask
+
+  // The tag is read through the backdoor in the cycle of the invalidation. Without the backdoor
+  // nothing is recorded, so every error abort then needs a bad word.
+  function void sample_retire(longint now);
+    for (int c = 0; c < Cores; c++) begin
+      state_update_t       update;
+      ewh_way_invalidation record;
+      tag_t                tag;
+      while (invalidations[c].size() > 0 && invalidations[c][0].cycle < now - 8)
+      void'(invalidations[c].pop_front());
+      if (retire[c] == null || backdoor == null) continue;
+      update = retire[c].update;
+      if (update.valid !== 1'b1) continue;
+      record = new();
+      record.cycle = now;
+      record.set = update.set;
+      record.line_known =
+          corrected_tag(backdoor.tag_code(c, CopyControl, update.set, update.way), tag);
+      record.line = {tag, update.set};
+      invalidations[c].push_back(record);
+    end
+  endfunction
+
+  // The aborts of a retire carry the line of the control copy's corrected tag. Where that copy
+  // cannot be corrected, they carry the line of the report, which the ports do not show, so any
+  // line of the set is accepted.
+  function bit way_invalidated(int c, line_addr_t line, longint at);
+    foreach (invalidations[c][i]) begin
+      ewh_way_invalidation record = invalidations[c][i];
+      if (record.cycle != at || record.set != set_of(line)) continue;
+      if (!record.line_known || record.line == line) return 1;
+    end
+    return 0;
+  endfunction
 
   function void watchdog();
     bit busy = !home.quiet();

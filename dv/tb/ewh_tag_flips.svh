@@ -6,6 +6,22 @@ function automatic logic [TagCodeWidth-1:0] clean_tag_code(tag_t tag);
   return {check, tag};
 endfunction
 
+// the tag of a stored codeword with a single flip corrected, or 0 when it cannot be corrected
+function automatic bit corrected_tag(logic [TagCodeWidth-1:0] code, output tag_t tag);
+  logic [TagCheckWidth-1:0] syndrome = code[TagCodeWidth-1:TagWidth];
+  tag = code[TagWidth-1:0];
+  for (int unsigned i = 0; i < TagWidth; i++)
+  if (code[i]) syndrome ^= TagCheckWidth'(reference_column(i, TagCheckWidth));
+  if ($countones(syndrome) <= 1) return 1;
+  for (int unsigned i = 0; i < TagWidth; i++) begin
+    if (syndrome == TagCheckWidth'(reference_column(i, TagCheckWidth))) begin
+      tag[i] = ~tag[i];
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
 // syndrome of a set of flipped tag codeword bits
 function automatic logic [MaxCheckWidth-1:0] tag_flip_syndrome(int bits[$]);
   logic [MaxCheckWidth-1:0] syndrome = '0;

@@ -90,3 +90,10 @@ interface ewh_tracker_if;
   logic          [     Threads-1:0] snoop_refused_by;
   refuse_query_t [TrackerPorts-1:0] freed;
 endinterface
+
+// state update of the retire operation of one core, driven by hierarchical reference
+interface ewh_retire_if;
+  import ewh_pkg::*;
+
+  state_update_t update;
+endinterface

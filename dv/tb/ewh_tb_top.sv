@@ -20,6 +20,7 @@ module ewh_tb_top;
       .rst_n(sys.rst_n)
   );
   ewh_tracker_if tracker_if[Cores] ();
+  ewh_retire_if retire_if[Cores] ();
 
   always_ff @(posedge clk) begin
     if (sys.time_load) sys.time_base <= sys.time_value;
@@ -87,6 +88,7 @@ module ewh_tb_top;
     assign tracker_if[c].take = dut.u_age_fair.refuse_take_i;
     assign tracker_if[c].snoop_refused_by = dut.u_age_fair.snoop_refused_by_i;
     assign tracker_if[c].freed = dut.u_age_fair.refuse_release_i;
+    assign retire_if[c].update = dut.retire_update;
 `endif
   end
 
@@ -223,6 +225,10 @@ module ewh_tb_top;
     env.refusal.tracker[1] = tracker_if[1];
     env.refusal.tracker[2] = tracker_if[2];
     env.refusal.tracker[3] = tracker_if[3];
+    env.retire[0] = retire_if[0];
+    env.retire[1] = retire_if[1];
+    env.retire[2] = retire_if[2];
+    env.retire[3] = retire_if[3];
 `endif
 `ifdef EWH_BACKDOOR
 `ifndef EWH_GATE
