@@ -530,10 +530,11 @@ and is listed here beside the retirement findings.
        answered SnpRetry.
      - A retire of a recurring tag error that finds the W bit of a draining
        thread pins the way under its corrected control tag, also when the
-       table is full. The control copy then compares that way under the
-       pinned tag and does not count its check bits, so the stores drain,
-       and the next pass retires the way. The pin ends when the way is
-       invalidated or written with another tag.
+       table is full, and frees the kept entry, so that a tag scrub of
+       another way that the drain needs is not kept out. The control copy
+       compares that way under the pinned tag and does not count its check
+       bits, so the stores drain. The pin ends with the thread's W bit, and
+       the error found again then retires the way.
      - tag_array (unit, pinned_way and pins in the random cases); retire
        (unit, pins of the kept entry, none for a data retire or an
        uncorrectable control tag); retire_random_control_drain (reduced

@@ -2118,16 +2118,17 @@ cycle after the rewrite, and a way whose tag the scrub takes from the
 control copy is invalidated no later than l+15+3 × ``ReserveWait`` (l+27
 with the default ``ReserveWait``).
 
-A way with the W bit of a thread that is draining or at its commit point is
-pinned by that retire pass instead of invalidated, when its control copy is
-correctable (section Way retirement). For a pass granted in cycle g, which
-would invalidate the way in g+2, every control-copy lookup of the set that
-reads the tags in cycle g+2 or later finds the way under its corrected tag,
-and one that reads them in g+1 or earlier still finds the error. The store
-writes, fill installs, WriteClean copies and snoops of the set are thus
-bounded as above with cycle g+2 in place of the invalidation, and the
-committed stores drain. The way is invalidated by the first pass whose C2
-follows the release of the thread's W bits.
+These bounds do not hold for a way with the W bit of a thread that is
+draining or at its commit point. The retire pass pins such a way instead of
+invalidating it, when its control copy is correctable (section Way
+retirement). For a pass granted in cycle g, which would invalidate the way
+in g+2, every control-copy lookup of the set that reads the tags in cycle
+g+2 or later finds the way under its corrected tag, and one that reads them
+in g+1 or earlier still finds the error. The store writes, fill installs,
+WriteClean copies and snoops of the set are thus bounded as above with
+cycle g+2 in place of the invalidation, and the committed stores drain.
+After the release of the thread's W bits the error is found again, and the
+way is retired within one more scrub and one retire.
 
 Way retirement
 ~~~~~~~~~~~~~~
@@ -2211,18 +2212,28 @@ The retire operation acts on the state of the way as it finds it:
    * - M with no W bit
      - written back and invalidated
    * - W bit of a thread that is draining or at its commit point
-     - not retired yet, and the operation returns to the queue and is
-       tried again, because the committed stores still to drain need the
-       line. A tag retire whose control copy is correctable pins the way.
-       From that pass the control copy's lookups take the way's corrected
-       tag until the way is invalidated or written with another tag, so
-       the committed stores drain and snoops are answered as for a clean
-       tag. The next pass after the drain retires the way.
+     - not retired yet, because the committed stores still to drain need
+       the line. A tag retire whose control copy is correctable pins the
+       way and frees its entry. Any other retire returns to the queue and
+       is tried again.
 
-Only a retire from the entry kept for tag scrubs pins a way. One way is
-pinned at a time, a new pin replaces the old one, and reset clears it. A tag
-scrub of the pinned way writes the same tag, so the pin stays through a
-demoted retire.
+A pinned way is compared by the control copy's lookups under the corrected
+tag of the pinning pass, and its check bits do not count, as long as it
+holds the W bit of its thread. The committed stores therefore drain, and
+snoops of the set are answered as for a clean tag. The pin ends with the
+release of that thread's W bits after its drain, with an abort or with an
+invalidation of the way, and reset clears it. A tag scrub writes the same
+tag and leaves it in place. The stuck bit is then found again and the way is
+retired as above. The pinning pass frees the kept entry so that the tag
+scrub of another way, which the same drain may need, is not kept out. One
+way is pinned at a time and a new pin replaces the old one, so two stuck
+ways under one thread's committed stores take one more scrub and retire
+each time the drain moves from one to the other. A tag retire that finds
+such a way with an uncorrectable control copy goes back to the kept entry
+as a tag scrub, which takes the tag from a load port's copy, and the next
+recurrence pins the way. A control copy that stays uncorrectable (two stuck
+bits in it) is never pinned, and the drain of the committed stores to its
+way waits for ever.
 
 Every active transaction that is not at its commit point and has an R or W
 bit on the way aborts with ``CauseError`` in the cycle after the

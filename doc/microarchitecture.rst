@@ -163,12 +163,12 @@ through ``pin_o`` with the set, the way and the corrected tag. In the
 control port's C2 the pinned way of the pinned set is compared against the
 held tag by a second comparator, parallel to the raw one, and a multiplexer
 selected from flops takes that result. The way's error bit is masked, so it
-raises no ``tag_error`` and no report, and a victim in that way leaves
-under the held tag. The decoders still take the raw tag and check bits, so
-the corrected tags that the retire operation and the tag scrub read are
-unchanged. The pin is cleared when its way's next state is invalid, after a
-control update or an abort, and when a tag write gives the way another tag.
-The tag scrub's rewrite of the same tag leaves it in place.
+raises no ``tag_error`` and no report. The decoders still take the raw tag
+and check bits, so the corrected tags that the retire operation and the tag
+scrub read are unchanged. The pin also holds the thread whose W bit is on
+the way, and it is cleared when the next state of the way lacks that bit,
+after a release, an abort or an invalidation, and by an install into the
+way. A W line is never a victim, so a pinned way is never evicted.
 
 Each set has 7 tree-PLRU bits. Load hits and fill installs touch the way
 they use. For a fill the tree bits of the set are read at the C1 lookup and
@@ -661,19 +661,20 @@ The C2 decision, in order:
 Case                                          Outcome
 ============================================  ===========================
 the way is already in the table               done
+pin of a way kept for a draining thread       done, pin (below)
 no room in the table                          demoted, RETIRE_FULL
-write-back with an uncorrectable control tag  demoted
-W bit of a draining or committing thread      again
+write-back or kept W line, control tag lost   demoted
+W bit of a draining or committing thread      again (data entries only)
 otherwise                                     retired, done
 ============================================  ===========================
 
 A pass of the kept entry that finds the W bit of a draining or committing
-thread drives ``pin_o`` in its C2 with the set, the way and the corrected
-control tag, when that tag is correctable. The table's answer does not
-matter, because a demoted entry comes back as a tag scrub that writes the
-same tag. The outcome is unchanged, so the entry is tried again until the
-thread has drained, and the pass after the release of its W bits retires
-the way, whose invalidation clears the pin.
+thread drives ``pin_o`` in its C2 with the thread, the set, the way and the
+corrected control tag, when that tag is correctable, and its outcome is
+done whatever the table answers. The kept entry is then free for the tag
+scrubs of other ways that the drain may need. The release of the thread's
+W bits ends the pin, the stuck bit is reported again, and the queue turns
+the report into a retire as for any recurrence.
 
 A way whose three tag copies are lost comes from ewh_tag_scrub (``lost_o``)
 and is kept in a register of ewh_retire until the agent is free, ahead of

@@ -394,10 +394,11 @@ package ewh_pkg;
 
   // tag array: a way of the control copy compared under a tag held from a retire pass
   typedef struct packed {
-    logic valid;
-    set_t set;
-    way_t way;
-    tag_t tag;
+    logic    valid;
+    thread_t thread;
+    set_t    set;
+    way_t    way;
+    tag_t    tag;
   } tag_pin_t;
 
   // tag array: one line's state change from the control port

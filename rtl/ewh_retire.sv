@@ -230,30 +230,39 @@ module ewh_retire
 
   assign abort_line = {ctrl_tags_i[c2_q.way], c2_q.set};
 
+  // A way kept for a draining thread's stores is pinned under its corrected tag, so the
+  // control copy's lookups, the store writes among them, no longer stop at its stuck bit. The
+  // pass then frees the kept entry, because a retire waiting there for the drain would keep
+  // out the tag scrub of another way that the same drain may need. The pin ends with the
+  // thread's W bits, and the error that comes back then retires the way.
+  logic pin;
+
+  assign pin = c2_q.valid && !c2_q.lost && (c2_q.entry == index_t'(KeptEntry)) && kept_write &&
+      !ctrl_tags_lost_i[c2_q.way];
+
+  always_comb begin
+    pin_o = '0;
+    if (pin) begin
+      pin_o.valid  = 1'b1;
+      pin_o.thread = thread_t'(probe_i.write[1] && draining[1]);
+      pin_o.set    = c2_q.set;
+      pin_o.way    = c2_q.way;
+      pin_o.tag    = ctrl_tags_i[c2_q.way];
+    end
+  end
+
+  // A kept way whose control copy is uncorrectable goes back as a tag scrub, which rewrites it
+  // from a load port's copy, so that the next pass can pin it.
   scrub_outcome_e outcome;
 
   always_comb begin
     outcome = ScrubFree;
-    if (known_q) begin
+    if (known_q || pin) begin
       outcome = ScrubFree;
-    end else if (!room_q || (dirty && ctrl_tags_lost_i[c2_q.way])) begin
+    end else if (!room_q || ((dirty || kept_write) && ctrl_tags_lost_i[c2_q.way])) begin
       outcome = ScrubDemote;
     end else if (kept_write) begin
       outcome = ScrubAgain;
-    end
-  end
-
-  // A way kept for a draining thread's stores is pinned under its corrected tag, so the
-  // control copy's lookups, the store writes among them, no longer stop at its stuck bit.
-  // Table room does not matter, because the entry comes back either way.
-  always_comb begin
-    pin_o = '0;
-    if (c2_q.valid && !c2_q.lost && (c2_q.entry == index_t'(KeptEntry)) && kept_write &&
-        !ctrl_tags_lost_i[c2_q.way]) begin
-      pin_o.valid = 1'b1;
-      pin_o.set   = c2_q.set;
-      pin_o.way   = c2_q.way;
-      pin_o.tag   = ctrl_tags_i[c2_q.way];
     end
   end
 
@@ -423,6 +432,11 @@ module ewh_retire
                                    !table_enter_o && !ctrl_update_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pin_o.valid |-> {pin_o.tag, pin_o.set} == abort_line);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_o.valid |-> probe_i.write[pin_o.thread] && draining[pin_o.thread]);
+  // the kept entry never waits in the queue for a drain
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c2_q.valid && c2_q.entry == index_t'(KeptEntry) |-> outcome != ScrubAgain);
 
   // outputs merged by OR at the top are zero while not valid
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_o.valid || access_o == '0);

@@ -455,9 +455,9 @@ module ewh_tag_array
   end
 
   // held tag of one control-copy way
-  // The pin survives a tag write of the same tag, because the tag scrub rewrites the stuck
-  // codeword of a way that the retire could not take. It is dropped when the way goes invalid,
-  // also through an abort, or takes another tag.
+  // The pin lasts while the way holds the W bit of its thread, so it ends with the release of
+  // that thread's W bits after its drain, with an abort and with an invalidation, and it ends
+  // with an install. A tag scrub rewrites the same tag without a state write and keeps it.
   tag_pin_t pin_q;
   tag_pin_t pin_d;
   ways_t    pinned;
@@ -465,11 +465,11 @@ module ewh_tag_array
 
   always_comb begin
     pin_d = pin_i.valid ? pin_i : pin_q;
-    if (pin_d.valid && (lines_d[pin_d.set][pin_d.way].state == MesiI)) begin
+    if (pin_d.valid && !lines_d[pin_d.set][pin_d.way].write[pin_d.thread]) begin
       pin_d = '0;
     end
-    if (pin_d.valid && tag_write && (ctrl_update_i.set == pin_d.set) &&
-        (ctrl_update_i.way == pin_d.way) && (ctrl_update_i.tag != pin_d.tag)) begin
+    if (pin_d.valid && tag_write && ctrl_update_i.state_write &&
+        (ctrl_update_i.set == pin_d.set) && (ctrl_update_i.way == pin_d.way)) begin
       pin_d = '0;
     end
   end
@@ -668,7 +668,7 @@ module ewh_tag_array
       victim_o.state = row_live[CtrlPort][victim_way].state;
       victim_o.read  = row_live[CtrlPort][victim_way].read;
       if (row_live[CtrlPort][victim_way].state != MesiI) begin
-        victim_o.tag = pinned[victim_way] ? pin_q.tag : tags[CtrlPort][victim_way];
+        victim_o.tag = tags[CtrlPort][victim_way];
       end
     end
   end
@@ -756,9 +756,10 @@ module ewh_tag_array
   // a pin names a valid way, which has a W bit when the pin is made
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pin_i.valid |-> (lines_q[pin_i.set][pin_i.way].state != MesiI) &&
-                                   (lines_q[pin_i.set][pin_i.way].write != '0));
+                                   lines_q[pin_i.set][pin_i.way].write[pin_i.thread]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pin_q.valid |-> lines_q[pin_q.set][pin_q.way].state != MesiI);
+                   pin_q.valid |-> lines_q[pin_q.set][pin_q.way].state != MesiI &&
+                                   lines_q[pin_q.set][pin_q.way].write[pin_q.thread]);
 
   // the pinned way compares as its corrected tag would
   for (genvar way = 0; way < NumWays; way++) begin : g_pin_check

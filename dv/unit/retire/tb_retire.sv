@@ -185,13 +185,14 @@ module tb_retire;
   int unsigned kept_full;
   int unsigned kept_tag_lost_retired;
   int unsigned kept_tag_lost_demoted;
-  int unsigned kept_again;
 
   // pins of a way kept for a draining thread, and the passes that must not give one
   int unsigned pins_given;
   int unsigned pins_table_full;
   int unsigned pins_withheld_data;
   int unsigned pins_withheld_lost;
+  int unsigned pins_freed;
+  int unsigned kept_lost_demoted;
 
   // free write-back entries in the last cycle, which the room flag reports
   int unsigned last_free;
@@ -300,6 +301,7 @@ module tb_retire;
       bit invalid;
       bit dirty;
       bit kept;
+      bit pinning;
       bit retire;
       bit [Threads-1:0] late;
       bit [Threads-1:0] abortable;
@@ -322,6 +324,7 @@ module tb_retire;
       next.abort_line = tags_lost[c2.way] ? c2.line : next.line;
       retire = 0;
       next.lost = c2.lost;
+      pinning = !c2.lost && kept && c2.entry == KeptEntry && !tags_lost[c2.way];
       if (c2.lost) begin
         next.abort_line = c2.line;
         lost_ways++;
@@ -329,18 +332,23 @@ module tb_retire;
       end else if (known) begin
         next.outcome = ScrubFree;
         already++;
+      end else if (pinning) begin
+        // the pinning pass frees the kept entry, whatever the table says
+        next.outcome = ScrubFree;
+        pins_freed++;
       end else if (!room) begin
         next.outcome = ScrubDemote;
         demoted_room++;
         if (c2.entry == KeptEntry) kept_full++;
-      end else if (dirty && tags_lost[c2.way]) begin
+      end else if ((dirty || kept) && tags_lost[c2.way]) begin
         next.outcome = ScrubDemote;
         demoted_tag++;
         if (c2.entry == KeptEntry) kept_tag_lost_demoted++;
+        if (kept) kept_lost_demoted++;
       end else if (kept) begin
         next.outcome = ScrubAgain;
         again++;
-        if (c2.entry == KeptEntry) kept_again++;
+        if (c2.entry == KeptEntry) fail("the kept entry was kept again");
       end else begin
         next.outcome = ScrubFree;
         retire = 1;
@@ -362,7 +370,13 @@ module tb_retire;
         end else if (tags_lost[c2.way]) begin
           pins_withheld_lost++;
         end else begin
-          expect_pin = '{valid: 1'b1, set: c2.set, way: c2.way, tag: tags[c2.way]};
+          expect_pin = '{
+              valid: 1'b1,
+              thread: thread_t'(probe.write[1] && late[1]),
+              set: c2.set,
+              way: c2.way,
+              tag: tags[c2.way]
+          };
           pins_given++;
           if (!known && !room) pins_table_full++;
         end
@@ -570,13 +584,13 @@ module tb_retire;
     $display("covered: lost ways %0d, fatal %0d, room flag changes %0d", lost_ways, fatal_seen,
              room_changes);
     $display(
-        "covered kept entry: retired %0d, table full %0d, uncorrectable control tag retired with holders %0d, demoted %0d, again %0d",
-        kept_retired, kept_full, kept_tag_lost_retired, kept_tag_lost_demoted, kept_again);
-    $display("covered pins: given %0d, table full %0d, none for a data retire %0d, none for a lost tag %0d",
-             pins_given, pins_table_full, pins_withheld_data, pins_withheld_lost);
+        "covered kept entry: retired %0d, table full %0d, uncorrectable control tag retired with holders %0d, demoted %0d, demoted for a draining W line %0d",
+        kept_retired, kept_full, kept_tag_lost_retired, kept_tag_lost_demoted, kept_lost_demoted);
+    $display("covered pins: given %0d, table full %0d, entry freed %0d, none for a data retire %0d, none for a lost tag %0d",
+             pins_given, pins_table_full, pins_freed, pins_withheld_data, pins_withheld_lost);
     if (kept_retired == 0 || kept_full == 0 || kept_tag_lost_retired == 0 ||
-        kept_tag_lost_demoted == 0 || kept_again == 0 || room_changes == 0 || pins_given == 0 ||
-        pins_table_full == 0 || pins_withheld_data == 0 || pins_withheld_lost == 0) begin
+        kept_tag_lost_demoted == 0 || kept_lost_demoted == 0 || room_changes == 0 || pins_given == 0 ||
+        pins_table_full == 0 || pins_freed == 0 || pins_withheld_data == 0 || pins_withheld_lost == 0) begin
       $display("FAIL coverage: a pass of the kept entry or a room change was not reached");
       failed++;
     end else begin

@@ -541,8 +541,8 @@ module tb_tag_array;
       touched_way[index] = 0;
     end
 
-    // A new pin replaces the old one. A pin ends when its way goes invalid or is written with
-    // another tag, and stays through a write of its own tag.
+    // A new pin replaces the old one. A pin lasts while its way holds its thread's W bit and no
+    // install writes the way, and it stays through a tag write without a state write.
     pin_next = plan_pin.valid ? plan_pin : model_pin;
     if (plan_pin.valid) begin
       pins_made++;
@@ -550,12 +550,12 @@ module tb_tag_array;
     if (pin_next.valid) begin
       set = pin_next.set;
       way = int'(pin_next.way);
-      if (model_next[set][way].state == MesiI) begin
+      if (!model_next[set][way].write[pin_next.thread]) begin
         pin_next = '0;
         pins_dropped++;
       end else if (plan_update.valid && plan_update.tag_write && (plan_update.set == set) &&
                    (int'(plan_update.way) == way)) begin
-        if (plan_update.tag != pin_next.tag) begin
+        if (plan_update.state_write) begin
           pin_next = '0;
           pins_dropped++;
         end else begin
@@ -772,7 +772,13 @@ module tb_tag_array;
         end
       end
       if (count != 0) begin
-        plan_pin = '{valid: 1'b1, set: set, way: way_t'(way), tag: model[set][way].tag};
+        plan_pin = '{
+            valid: 1'b1,
+            thread: thread_t'(model[set][way].write[1]),
+            set: set,
+            way: way_t'(way),
+            tag: model[set][way].tag
+        };
       end
     end
     // retired ways, never all eight of a set
@@ -1418,8 +1424,8 @@ module tb_tag_array;
     end
   endtask
 
-  task automatic pin_way(set_t set, int unsigned way, tag_t tag);
-    plan_pin = '{valid: 1'b1, set: set, way: way_t'(way), tag: tag};
+  task automatic pin_way(set_t set, int unsigned way, tag_t tag, thread_t thread);
+    plan_pin = '{valid: 1'b1, thread: thread, set: set, way: way_t'(way), tag: tag};
     run_cycle();
   endtask
 
@@ -1466,7 +1472,7 @@ module tb_tag_array;
     plan_set[CtrlPort] = set;
     run_cycle();
     plan_tag[CtrlPort] = pool[3];
-    plan_pin = '{valid: 1'b1, set: set, way: 3'd3, tag: pool[3]};
+    plan_pin = '{valid: 1'b1, thread: 1'b0, set: set, way: 3'd3, tag: pool[3]};
     for (int port = 0; port < Ports; port++) begin
       plan_lookup[port] = 1'b1;
       plan_set[port] = set;
@@ -1499,22 +1505,20 @@ module tb_tag_array;
       reports[port].delete();
     end
 
-    // a fill's victim leaves under the pinned tag once the W bit is released
+    // the release of the thread's W bits ends the pin
     plan_release = 2'b01;
     run_cycle();
-    plan_mask = 8'h08;
-    plan_lookup[CtrlPort] = 1'b1;
-    plan_set[CtrlPort] = set;
-    run_cycle();
-    plan_mask = 8'h08;
-    plan_tag[CtrlPort] = pool[3];
-    run_cycle();
-    expect_control("victim lookup", 1'b1, 1'b0);
-    if (!seen_victim.valid || (seen_victim.way != 3'd3) || (seen_victim.tag != pool[3])) begin
-      fail($sformatf("victim way %0d tag %h, expected way 3 under %h", seen_victim.way,
-                     seen_victim.tag, pool[3]));
+    lookup(CtrlPort, set, pool[3]);
+    expect_control("after the release", 1'b0, 1'b1);
+    idle(2);
+    if (reports[CtrlPort].size() != 1) begin
+      fail("the error of the released way was not reported");
+    end
+    for (int port = 0; port < Ports; port++) begin
+      reports[port].delete();
     end
     bits_update(set, 3, 2'b00, 2'b01);
+    pin_way(set, 3, pool[3], 1'b0);
 
     // a check bit in error in another way still counts
     arm_injection(TagWidth + 1);
@@ -1529,7 +1533,7 @@ module tb_tag_array;
     reports[CtrlPort].delete();
     install(set, 6, pool[6], MesiE);
 
-    // the scrub's write of the same tag keeps the pin, another tag ends it
+    // the scrub's write of the same tag keeps the pin
     arm_injection(5);
     plan_update = '0;
     plan_update.valid = 1'b1;
@@ -1540,20 +1544,10 @@ module tb_tag_array;
     run_cycle();
     lookup(CtrlPort, set, pool[3]);
     expect_control("same tag written", 1'b1, 1'b0);
-    arm_injection(5);
-    plan_update = '0;
-    plan_update.valid = 1'b1;
-    plan_update.set = set;
-    plan_update.way = 3'd3;
-    plan_update.tag_write = 1'b1;
-    plan_update.tag = pool[9];
-    run_cycle();
-    lookup(CtrlPort, set, pool[9]);
-    expect_control("another tag written", 1'b0, 1'b1);
 
     // an invalidation ends the pin, so a new line under the same tag is checked again
     install_stuck(set, 3, 2'b01);
-    pin_way(set, 3, pool[3]);
+    pin_way(set, 3, pool[3], 1'b0);
     lookup(CtrlPort, set, pool[3]);
     expect_control("pinned again", 1'b1, 1'b0);
     plan_update = '0;
@@ -1570,7 +1564,7 @@ module tb_tag_array;
 
     // and so does an abort of the W holder
     install_stuck(set, 3, 2'b10);
-    pin_way(set, 3, pool[3]);
+    pin_way(set, 3, pool[3], 1'b1);
     lookup(CtrlPort, set, pool[3]);
     expect_control("pinned under thread 1", 1'b1, 1'b0);
     plan_abort = 2'b10;
@@ -1580,17 +1574,17 @@ module tb_tag_array;
     expect_control("after an abort", 1'b0, 1'b1);
 
     // a new pin replaces the old one
-    pin_way(set, 3, pool[3]);
+    pin_way(set, 3, pool[3], 1'b0);
     lookup(CtrlPort, set, pool[3]);
     expect_control("pinned before the replacement", 1'b1, 1'b0);
     install(other_set, 2, pool[2], MesiE);
     bits_update(other_set, 2, 2'b00, 2'b10);
-    pin_way(other_set, 2, pool[2]);
+    pin_way(other_set, 2, pool[2], 1'b1);
     lookup(CtrlPort, set, pool[3]);
     expect_control("after the replacement", 1'b0, 1'b1);
 
     // and reset clears it
-    pin_way(set, 3, pool[3]);
+    pin_way(set, 3, pool[3], 1'b0);
     lookup(CtrlPort, set, pool[3]);
     expect_control("pinned before reset", 1'b1, 1'b0);
     reset_dut(3);
