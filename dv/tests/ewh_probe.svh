@@ -45,5 +45,6 @@
       probe_tag_take[c] = gen_core[c].dut.scrub_tag_take;
       probe_tag_done[c] = gen_core[c].dut.scrub_tag_done;
       probe_scrub_install[c] = gen_core[c].dut.scrub_install;
+      probe_ecc_reports[c] = gen_core[c].dut.ecc_reports;
     end
   end
