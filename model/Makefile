@@ -9,8 +9,9 @@ RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
 
 .PHONY: all msg msg-requester msg-older pipe pipe-local pipe-remote pipe-kept-local \
         pipe-kept-remote pipe-kept-older pipe-scrub pipe-scrub-fault pipe-tagscrub \
-        pipe-tagscrub-remote pipe-tagscrub-fault pipe-retire pipe-copy-local pipe-copy-remote \
-        pipe-copy-fault clean
+        pipe-tagscrub-remote pipe-tagscrub-fault pipe-retire pipe-retire-drain \
+        pipe-retire-drain-remote pipe-retire-drain-lost pipe-retire-drain-fault \
+        pipe-copy-local pipe-copy-remote pipe-copy-fault clean
 .SECONDARY:
 
 all: msg pipe
@@ -25,7 +26,8 @@ msg-older: $(BUILD)/ewh_msg_older
 
 pipe: pipe-local pipe-remote pipe-kept-local pipe-kept-remote pipe-kept-older pipe-scrub \
       pipe-scrub-fault pipe-tagscrub pipe-tagscrub-remote pipe-tagscrub-fault pipe-retire \
-      pipe-copy-local pipe-copy-remote pipe-copy-fault
+      pipe-retire-drain pipe-retire-drain-remote pipe-retire-drain-lost \
+      pipe-retire-drain-fault pipe-copy-local pipe-copy-remote pipe-copy-fault
 
 pipe-local: $(BUILD)/ewh_pipe_local
 	@$(call check,ewh_pipe_local)
@@ -64,6 +66,22 @@ pipe-tagscrub-fault: $(BUILD)/ewh_pipe_tagscrub_fault
 pipe-retire: $(BUILD)/ewh_pipe_retire
 	@$(call check,ewh_pipe_retire)
 
+pipe-retire-drain: $(BUILD)/ewh_pipe_retire_drain
+	@$(call check,ewh_pipe_retire_drain)
+
+pipe-retire-drain-remote: $(BUILD)/ewh_pipe_retire_drain_remote
+	@$(call check,ewh_pipe_retire_drain_remote)
+
+# the drain run with a second bit in the stuck copy, which the pinned tag
+# does not cover
+pipe-retire-drain-lost: $(BUILD)/ewh_pipe_retire_drain_lost
+	@$(call check,ewh_pipe_retire_drain_lost)
+
+# the drain run without the pinned tag, which must stop at the check that
+# every committed drain ends
+pipe-retire-drain-fault: $(BUILD)/ewh_pipe_retire_drain_fault
+	@$(call check-fault,ewh_pipe_retire_drain_fault,liveness property "committed drains end" violated)
+
 pipe-copy-local: $(BUILD)/ewh_pipe_copy_local
 	@$(call check,ewh_pipe_copy_local)
 
@@ -86,69 +104,87 @@ $(BUILD)/ewh_msg_older.m: ewh_msg.m
 
 # local conflicts, or snoops beside transactional accesses, chosen by Scope,
 # then the policy, the kept lines, the interrupts, the data scrub, the tag
-# runs and the waiting WriteClean copies
+# runs, the waiting WriteClean copies and the committed drain
 pipe = sed -e 's/^  Scope: [0-9];$$/  Scope: $(1);/' -e 's/^  Older: [0-9];$$/  Older: $(2);/' \
   -e 's/^  Keep: [0-9];$$/  Keep: $(3);/' -e 's/^  Interrupts: [0-9];$$/  Interrupts: $(4);/' \
   -e 's/^  Scrub: [0-9];$$/  Scrub: $(5);/' -e 's/^  Tags: [0-9];$$/  Tags: $(6);/' \
-  -e 's/^  Pending: [0-9];$$/  Pending: $(7);/' $(8) $< > $@
+  -e 's/^  Pending: [0-9];$$/  Pending: $(7);/' -e 's/^  Drain: [0-9];$$/  Drain: $(8);/' \
+  $(9) $< > $@
 
 $(BUILD)/ewh_pipe_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,1,0,1,0,0,0)
+	$(call pipe,0,1,0,1,0,0,0,0)
 
 $(BUILD)/ewh_pipe_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,1,0,1,0,0,0)
+	$(call pipe,1,1,0,1,0,0,0,0)
 
 $(BUILD)/ewh_pipe_kept_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,1,1,0,0,0)
+	$(call pipe,0,0,1,1,0,0,0,0)
 
 $(BUILD)/ewh_pipe_kept_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,0,1,1,0,0,0)
+	$(call pipe,1,0,1,1,0,0,0,0)
 
 $(BUILD)/ewh_pipe_kept_older.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,1,1,0,0,0,0)
+	$(call pipe,0,1,1,0,0,0,0,0)
 
 $(BUILD)/ewh_pipe_scrub.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,1,1,0,0)
+	$(call pipe,0,0,0,1,1,0,0,0)
 
 $(BUILD)/ewh_pipe_scrub_fault.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,1,1,0,0,-e 's/^    interlock := installNow;$$/    interlock := false;/')
+	$(call pipe,0,0,0,1,1,0,0,0,-e 's/^    interlock := installNow;$$/    interlock := false;/')
 	grep -q '^    interlock := false;$$' $@
 
 $(BUILD)/ewh_pipe_tagscrub.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,0,0,1,0)
+	$(call pipe,0,0,0,0,0,1,0,0)
 
 $(BUILD)/ewh_pipe_tagscrub_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,0,0,1,0,1,0)
+	$(call pipe,1,0,0,1,0,1,0,0)
 
 $(BUILD)/ewh_pipe_tagscrub_fault.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,0,0,1,0,-e 's/^    tagInterlock := installNow;$$/    tagInterlock := false;/')
+	$(call pipe,0,0,0,0,0,1,0,0,-e 's/^    tagInterlock := installNow;$$/    tagInterlock := false;/')
 	grep -q '^    tagInterlock := false;$$' $@
 
 $(BUILD)/ewh_pipe_retire.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,0,0,2,0)
+	$(call pipe,0,0,0,0,0,2,0,0)
+
+$(BUILD)/ewh_pipe_retire_drain.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,2,0,1)
+
+$(BUILD)/ewh_pipe_retire_drain_remote.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,1,0,0,1,0,2,0,1)
+
+$(BUILD)/ewh_pipe_retire_drain_lost.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,2,0,2)
+
+$(BUILD)/ewh_pipe_retire_drain_fault.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,2,0,1,-e 's/^  Pinned: [0-9];$$/  Pinned: 0;/')
+	grep -q '^  Pinned: 0;$$' $@
 
 $(BUILD)/ewh_pipe_copy_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,1,0,0,1)
+	$(call pipe,0,0,0,1,0,0,1,0)
 
 $(BUILD)/ewh_pipe_copy_remote.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,0,0,1,0,0,1)
+	$(call pipe,1,0,0,1,0,0,1,0)
 
 $(BUILD)/ewh_pipe_copy_fault.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,1,0,0,1,0,0,1,-e 's/^    copyEnds := owned.*commitPoint.*;$$/    copyEnds := false;/')
+	$(call pipe,1,0,0,1,0,0,1,0,-e 's/^    copyEnds := owned.*commitPoint.*;$$/    copyEnds := false;/')
 	grep -q '^    copyEnds := false;$$' $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
@@ -201,5 +237,6 @@ clean:
 	rm -f $(foreach model,ewh_msg_requester ewh_msg_older ewh_pipe_local ewh_pipe_remote \
 	  ewh_pipe_kept_local ewh_pipe_kept_remote ewh_pipe_kept_older ewh_pipe_scrub \
 	  ewh_pipe_scrub_fault ewh_pipe_tagscrub ewh_pipe_tagscrub_remote ewh_pipe_tagscrub_fault \
-	  ewh_pipe_retire ewh_pipe_copy_local ewh_pipe_copy_remote ewh_pipe_copy_fault,\
+	  ewh_pipe_retire ewh_pipe_retire_drain ewh_pipe_retire_drain_remote \
+	  ewh_pipe_retire_drain_lost ewh_pipe_retire_drain_fault ewh_pipe_copy_local ewh_pipe_copy_remote ewh_pipe_copy_fault,\
 	  $(BUILD)/$(model) $(BUILD)/$(model).m $(BUILD)/$(model).c $(BUILD)/$(model).log)

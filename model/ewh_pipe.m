@@ -10,6 +10,8 @@ const
   Tags: 0;
   Turn: 0;
   Pending: 1;
+  Drain: 0;
+  Pinned: 1;
   ScrubBound: 11;
   RetireBound: 12;
 
@@ -33,6 +35,11 @@ type
   -- operation. Turn 1 lets a recurring report turn a demoted entry back
   -- into a retire. Pending 1 leaves the WriteClean copy of a dirty line
   -- waiting in its slot for a grant, where 0 makes it in the lookup's K2.
+  -- Drain 1 ends a committed drain only after its store is written and
+  -- presents a retire while a drain holds the way, with a stuck bit in the
+  -- control copy as the only tag error, the table's room fixed for the run
+  -- and no loads. Drain 2 also lets the stuck copy take a second bit. Pinned 0
+  -- leaves out the retire's pinned tag.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -176,6 +183,13 @@ type
                   WriteGrant, WriteC1, WriteC2, RetireC1, RetireC2, RetireC3};
   TagOutcome: enum {Retired, Again, Demoted};
 
+  -- the corrected control-copy tag that the retire pins for the way while a
+  -- committed drain holds it
+  PinnedTag: record
+    valid: boolean;
+    line: Line;
+  end;
+
   TagOp: record
     valid: boolean;
     stage: TagStage;
@@ -280,6 +294,15 @@ var
   remembered: boolean;
   retired: boolean;
   tagWaited: boolean;
+  pin: PinnedTag;
+
+  -- a stuck bit of the control copy, which every tag write of a valid way
+  -- leaves in error, and a retired-way table without room for the way
+  stuck: boolean;
+  tableFull: boolean;
+
+  -- the store of the thread's owned entry is still to be written
+  unwritten: array[Thread] of boolean;
 
   -- ghosts
   dirty: boolean;
@@ -305,6 +328,22 @@ begin
   else
     return !isundefined(c[k].raw) & c[k].raw = l;
   end;
+end;
+
+-- A control-port lookup of the pinned way compares with the pinned tag and
+-- counts no syndrome of the way. The decode of the copy itself is unchanged.
+function PinnedHit(p: PinnedTag; op: CtlOp): boolean;
+begin
+  if p.valid then
+    return p.line = op.line;
+  else
+    return op.tagHit;
+  end;
+end;
+
+function PinnedError(p: PinnedTag; op: CtlOp): boolean;
+begin
+  return Tags >= 1 & op.tagError & !p.valid;
 end;
 
 function Other(t: Thread): Thread;
@@ -587,6 +626,13 @@ begin
   return exists t: Thread do way.w[t] & tx[t] = Committed end;
 end;
 
+-- the W bit of a thread that is draining or at its commit point
+function KeptWrite(committing: array[Thread] of boolean): boolean;
+begin
+  return way.state != I &
+         exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end;
+end;
+
 function TagIn(s: TagStage): boolean;
 begin
   return tg.valid & tg.stage = s;
@@ -594,13 +640,13 @@ end;
 
 -- The queue presents its tag entry, which is granted in the cycle it is
 -- presented. A retire claims the line's macros, so it waits for the second
--- slot of a read-merge-write granted in the cycle before, and for a
--- committed drain of the way to end.
+-- slot of a read-merge-write granted in the cycle before. With Drain 0 it
+-- also waits for a committed drain of the way to end.
 function TagReady(): boolean;
 begin
   return Tags >= 1 & tagEntry.valid & !tagEntry.busy &
          (tagEntry.retire ->
-          (!DrainHolds() & !(k1.valid & !k1.snoop & !k1.own & k1.partial)));
+          ((Drain >= 1 | !DrainHolds()) & !(k1.valid & !k1.snoop & !k1.own & k1.partial)));
 end;
 
 -- the read grant, or the write pass granted in its request cycle
@@ -711,6 +757,8 @@ var
   writeBack: boolean;
   fillWaits: boolean;
   drainWait: boolean;
+  pinBefore: PinnedTag;
+  pinNow: boolean;
 begin
   txAccept := tx;
   before := tracker;
@@ -736,7 +784,10 @@ begin
   end;
   copiesBefore := copies;
   tagGrant := TagReady() & !ev.hold;
-  drainWait := Tags = 2 & tagEntry.valid & !tagEntry.busy & tagEntry.retire & DrainHolds();
+  drainWait := Tags = 2 & tagEntry.valid & tagEntry.retire & DrainHolds() &
+               (Drain >= 1 | !tagEntry.busy);
+  pinBefore := pin;
+  pinNow := false;
   tagReport := false;
   tagWrite := false;
   tagDone := false;
@@ -867,10 +918,19 @@ begin
       case RetireC2:
         activeW := exists t: Thread do way.w[t] & tx[t] = Active & !committing[t] end;
         writeBack := way.state = M & !activeW;
+
+        -- The corrected tag is pinned whatever the outcome, so that the
+        -- drain's store writes are not retried behind a retire that waits
+        -- for them.
+        pinNow := Pinned = 1 & KeptWrite(committing) & op.err != Lost;
+        if pinNow then
+          pin.valid := true;
+          pin.line := op.line;
+        end;
         if !op.room | (writeBack & op.err = Lost) then
           op.outcome := Demoted;
           writeBack := false;
-        elsif exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end then
+        elsif KeptWrite(committing) then
           op.outcome := Again;
           writeBack := false;
         elsif way.state = I then
@@ -938,13 +998,13 @@ begin
       snoopUnique := op.unique;
       snoopPresent := Present(op.line);
       if Tags >= 1 then
-        snoopPresent := op.tagHit & way.state != I;
+        snoopPresent := PinnedHit(pinBefore, op) & way.state != I;
       end;
       if fillNow then
         -- the fill takes the control port, and the snoop asks again
         snoopLine := false;
         Unpin(4, op.line, op.pinned);
-      elsif Tags >= 1 & op.tagError & way.state != I then
+      elsif PinnedError(pinBefore, op) & way.state != I then
         -- SnpRetry with no state change and no budget used
         snoopLine := false;
         Unpin(4, op.line, op.pinned);
@@ -1160,12 +1220,12 @@ begin
         -- dirty state the check could not see, and on a line kept from the
         -- thread
         Unpin(op.thread + 2, op.line, op.pinned);
-      elsif Tags >= 1 & op.tagError & way.state != I then
+      elsif PinnedError(pinBefore, op) & way.state != I then
         -- no state change and no data write, and the operation is retried
         Unpin(op.thread + 2, op.line, op.pinned);
         tagReport := true;
       else
-        hit := op.tagHit & way.state != I;
+        hit := PinnedHit(pinBefore, op) & way.state != I;
         if Tags >= 1 & hit != Present(op.line) then
           error "store looked up a wrong tag";
         end;
@@ -1223,6 +1283,7 @@ begin
           if hit & (way.state = E | way.state = M) then
             setW[op.thread] := true;
             owned[op.thread][op.line] := true;
+            unwritten[op.thread] := Drain >= 1;
             cleanCopy := way.state = M & !way.w[op.thread];
             LetGo(u, op.line, WonByLookup);
           else
@@ -1233,6 +1294,7 @@ begin
              (Pending = 0 | way.state = E | way.w[op.thread]) then
             setW[op.thread] := true;
             owned[op.thread][op.line] := true;
+            unwritten[op.thread] := Drain >= 1;
             cleanCopy := way.state = M & !way.w[op.thread];
             release[op.thread + 2][op.line] := true;
             LetGo(u, op.line, WonByLookup);
@@ -1297,6 +1359,7 @@ begin
       dirty := true;
     end;
     way.state := M;
+    unwritten[writeThread] := false;
     LetGo(Other(writeThread), writeLine, WonByStore);
     if Scrub = 1 then
       -- a merge corrects the row and writes an uncorrectable word poisoned
@@ -1382,7 +1445,7 @@ begin
     end;
   end;
   if retireNow then
-    if !flipSinceScrub then
+    if !flipSinceScrub & !stuck then
       error "way retired without an error after its tag scrub";
     end;
     retired := true;
@@ -1416,7 +1479,7 @@ begin
   end;
 
   -- fill install, victim chosen now
-  if fillNow & Tags >= 1 & copiesBefore[2].err != Good & way.state != I then
+  if fillNow & Tags >= 1 & copiesBefore[2].err != Good & way.state != I & !pinBefore.valid then
     -- no install, and the line waits in its fill buffer
     fillWaits := true;
     tagReport := true;
@@ -1499,6 +1562,7 @@ begin
            tx[m.thread] = Active & !meets then
           setW[m.thread] := true;
           owned[m.thread][ev.line] := true;
+          unwritten[m.thread] := Drain >= 1;
           LetGo(Other(m.thread), ev.line, WonByLookup);
         end;
         for t: Thread do
@@ -1540,6 +1604,7 @@ begin
         owned[t][l] := false;
       end;
       stale[t] := false;
+      unwritten[t] := false;
       tx[t] := Idle;
     end;
   end;
@@ -1759,7 +1824,7 @@ begin
         switch tg.stage
         case ReadC2, RetireC2:
           if tg.stage = RetireC2 then
-            tg.room := true;
+            tg.room := !tableFull;
           end;
           tg.err := installNow ? Good : copiesBefore[2].err;
           undefine tg.line;
@@ -1818,9 +1883,25 @@ begin
     end;
     tagWaited := ev.hold;
 
-    -- the errors of an invalid way no longer count
+    -- A stuck bit shows again in every tag written to a valid way.
+    if stuck & (tagWrite | installNow) & way.state != I then
+      copies[2].err := Flip;
+      flipSinceScrub := true;
+    end;
+
+    -- the pin ends at a tag write of its way, and below at its invalidation
+    if !pinNow & (tagWrite | installNow) then
+      undefine pin;
+      pin.valid := false;
+    end;
+
+    -- The errors of an invalid way no longer count. The block keeps the pin
+    -- of a way that an abort invalidates, which no lookup uses before the
+    -- install that ends it, so the model drops every pin of an invalid way.
     if way.state = I then
       TagsWritten();
+      undefine pin;
+      pin.valid := false;
     end;
   end;
 
@@ -2102,6 +2183,11 @@ begin
          end;
 end;
 
+-- With Drain 1 or 2 the table's room is fixed for the run, because a full
+-- table stays full and a retire that finds room finds it at every pass. The
+-- snoop run keeps room in the table, because with the table full a stuck bit
+-- of the control copy has every snoop of the set answered SnpRetry.
+ruleset full: boolean do
 startstate "reset"
 begin
   undefine way;
@@ -2164,6 +2250,14 @@ begin
   end;
   ClearSlot(copySlot);
   strayMark := false;
+  undefine pin;
+  pin.valid := false;
+  stuck := false;
+  tableFull := Drain >= 1 & Scope != 1 & full;
+  for t: Thread do
+    unwritten[t] := false;
+  end;
+end;
 end;
 
 -- Each cycle takes at most one new event, or a load beside a store of the
@@ -2195,7 +2289,7 @@ ruleset a: AbortIn do
     rule "load"
       a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !Overflows(t, l) &
       (other -> Scrub = 1) & (other | RowFree()) & (scrub -> (other & ScrubReady())) &
-      LoadReady()
+      LoadReady() & Drain = 0
     ==>
     var
       ev: Event;
@@ -2304,7 +2398,7 @@ ruleset a: AbortIn do
   -- of the same line meets it with C2 in the cycle of K2.
   ruleset t: Thread; l: Line; own: boolean; partial: boolean; hold: boolean do
     rule "load and store"
-      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) &
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) & Drain = 0 &
       CtlGrant(hold) &
       (Interrupts = 1 | !partial) & RowFree() &
       (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
@@ -2374,7 +2468,7 @@ ruleset a: AbortIn do
     end;
 
     rule "drain end"
-      a = 2 & tx[t] = Committed & !CtlBusy(t)
+      a = 2 & tx[t] = Committed & !CtlBusy(t) & !unwritten[t]
     ==>
     var
       ev: Event;
@@ -2408,12 +2502,13 @@ end;
 -- holds the tag and no tag operation is queued, except that in the tag
 -- scrub run load port 0's copy can lose its tag beside a lost control copy,
 -- which sends the pass on to load port 1's copy. The snoop run flips one
--- bit of the control copy only.
+-- bit of the control copy only, and the drain runs flip only a second bit
+-- of the stuck copy, with Drain 2.
 ruleset k: Copy; e: RowError; matches: boolean do
   rule "tag flip"
     Tags >= 1 & way.state != I & e != Good & copies[k].err != Lost &
     !(copies[k].err = Flip & e = Flip) & (matches -> (k = 0 & copies[k].err = Good)) &
-    (Scope = 1 -> (k = 2 & e = Flip)) &
+    (Scope = 1 -> (k = 2 & e = Flip)) & (Drain >= 1 -> (Drain = 2 & stuck & k = 2)) &
     (copies[k].err = Good ->
      ((!tagEntry.valid & forall j: Copy do copies[j].err = Good end) |
       (Tags = 1 & k = 0 & e = Lost & copies[2].err = Lost & copies[1].err = Good)))
@@ -2434,12 +2529,24 @@ ruleset k: Copy; e: RowError; matches: boolean do
   end;
 end;
 
+-- A stuck bit of the control copy, which a tag scrub's write leaves in error.
+-- It starts like a flip and stays with the way when its line changes.
+rule "stuck bit"
+  Drain >= 1 & !stuck & way.state != I & !tagEntry.valid &
+  forall j: Copy do copies[j].err = Good end
+==>
+begin
+  stuck := true;
+  copies[2].err := Flip;
+  flipSinceScrub := true;
+end;
+
 -- The table's answer registered in a retire's C1 can be that it has no
 -- room, because other ways fill it or the way is the last of its set. The
 -- answer is chosen for each retire, which also lets a later retire find
 -- room that the block's table would not give back.
 rule "table without room"
-  Tags = 2 & TagIn(RetireC2) & tg.room
+  Tags = 2 & Drain = 0 & TagIn(RetireC2) & tg.room
 ==>
 begin
   tg.room := false;
@@ -2544,13 +2651,14 @@ cover "full tracker"
   (c2[0].valid & c2[0].queried & !c2[0].allowed & c2[0].older);
 
 cover "load beside a store of the same line"
+  Drain >= 1 |
   c2[0].valid & k2.valid & !k2.snoop & k2.thread != c2[0].thread &
   k2.line = c2[0].line;
 
 -- A fill meets the other thread's R bit only as an upgrade of a line in S,
 -- and only snoops leave a line in S.
 cover "fill held for a registered abort"
-  Scope = 0 |
+  Scope = 0 | Drain >= 1 |
   exists l: Line do
     miss[l].valid & miss[l].target = TxStore & miss[l].current &
     tx[miss[l].thread] = Active & abortReg[Other(miss[l].thread)] &
@@ -2671,6 +2779,12 @@ cover "refetch after a scrub"
 invariant "retired way holds no line"
   retired -> way.state = I;
 
+invariant "pinned tag of the way's line"
+  (pin.valid & way.state != I) -> way.tag = pin.line;
+
+liveness "committed drains end"
+  Drain = 0 | forall t: Thread do tx[t] != Committed end;
+
 liveness "tag entries end"
   !tagEntry.valid;
 
@@ -2681,10 +2795,10 @@ liveness "snoops retried on a tag error complete"
   forall l: Line do !snoopRetry[l] end;
 
 cover "load replayed on a tag error"
-  Tags = 0 | Scope = 1 | (c2[0].valid & c2[0].tagError & way.state != I);
+  Tags = 0 | Scope = 1 | Drain >= 1 | (c2[0].valid & c2[0].tagError & way.state != I);
 
 cover "load beside a load copy that matches the other line"
-  Tags = 0 | Scope = 1 |
+  Tags = 0 | Scope = 1 | Drain >= 1 |
   (c2[0].valid & c2[0].tagError & c2[0].tagHit & way.state != I & way.tag != c2[0].line);
 
 cover "store drain retried on a tag error"
@@ -2721,20 +2835,22 @@ cover "install in the C1 cycle of a retire"
 cover "tag scrub written"
   Tags = 0 | (TagIn(WriteC2) & !tg.cancel & way.state != I);
 
+-- In the drain snoop run the stuck bit holds every fill of a valid way until
+-- the pin, and neither an interrupt nor a snoop invalidates the way.
 cover "tag scrub cancelled by an install"
-  Tags = 0 | (TagIn(WriteC2) & tg.cancel);
+  Tags = 0 | (Drain >= 1 & Scope = 1) | (TagIn(WriteC2) & tg.cancel);
 
 cover "tag read from load port 0's copy"
-  Tags = 0 | Scope = 1 | TagIn(Port0C2);
+  Tags = 0 | Scope = 1 | Drain = 1 | TagIn(Port0C2);
 
 cover "tag read from load port 1's copy"
   Tags != 1 | Scope = 1 | TagIn(Port1C2);
 
 cover "tag scrub of an invalid way"
-  Tags = 0 | (TagIn(ReadC2) & way.state = I);
+  Tags = 0 | (Drain >= 1 & Scope = 1) | (TagIn(ReadC2) & way.state = I);
 
 cover "load in C2 beside a tag write of its line"
-  Tags = 0 | (TagIn(WriteC2) & !tg.cancel & c2[0].valid & Present(c2[0].line));
+  Tags = 0 | Drain >= 1 | (TagIn(WriteC2) & !tg.cancel & c2[0].valid & Present(c2[0].line));
 
 cover "retire of a dirty line"
   Tags < 2 | (TagIn(RetireC2) & tg.err != Lost & dirty & !DrainHolds());
@@ -2752,10 +2868,10 @@ cover "retire waits for a committed drain"
   Tags < 2 | (tagEntry.valid & tagEntry.retire & DrainHolds());
 
 cover "retire demoted by a lost control copy"
-  Tags < 2 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
+  Tags < 2 | Drain = 1 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
 
 cover "retire demoted with no room in the table"
-  Tags < 2 | (TagIn(RetireC2) & !tg.room);
+  Tags < 2 | (Drain >= 1 & Scope = 1) | (TagIn(RetireC2) & !tg.room);
 
 cover "retire met by an install"
   Tags < 2 | (tg.valid & tg.retire & tagEntry.stale);
@@ -2765,3 +2881,16 @@ cover "tag pass held off by a reservation"
 
 cover "fill after the retire"
   Tags < 2 | (retired & exists l: Line do miss[l].valid end);
+
+cover "retire meets a committed store still to write"
+  Drain = 0 |
+  (TagIn(RetireC2) & tg.err != Lost &
+   exists t: Thread do way.w[t] & tx[t] = Committed & unwritten[t] end);
+
+cover "store write on a pinned tag"
+  Drain = 0 | Pinned = 0 |
+  (k2.valid & !k2.snoop & !k2.own & k2.tagError & pin.valid & way.state != I &
+   tx[k2.thread] = Committed);
+
+cover "pinned way retired"
+  Drain = 0 | Pinned = 0 | (TagIn(RetireC2) & tg.room & pin.valid & way.state != I & !DrainHolds());
