@@ -13,10 +13,11 @@ one cycle and applied in the next, and a winning load, drain operation or
 fill keeps its line from the thread it aborted until its retry has
 performed. One run adds bit errors in a row of the way and the data
 scrub, three add errors in the way's tag copies, the tag scrub and the
-retire operation, and three keep the WriteClean copy of a dirty line in
+retire operation, three follow a committed drain to a way whose control
+copy has a stuck bit, and three keep the WriteClean copy of a dirty line in
 its slot until the write-back buffer has room. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
-top-level test.
+top-level test, except Case PIPE-13, whose expected outcome is not settled.
 
 ``make model`` runs the models outside CI. It translates each model with
 rumur, compiles the verifier with ``cc -O2 -mcx16`` and runs it with a limit
@@ -24,150 +25,178 @@ of 300 seconds. A run fails on an error, a deadlock, a cover that is never
 reached, a failed liveness property, or the time limit. Generated C,
 verifiers and logs are written to ``build/model``.
 
-========================  ==============  ============================================
-Target                    Model           Checks
-========================  ==============  ============================================
-``make model``            both            runs ``msg`` and ``pipe``
-``msg-requester``         ``ewh_msg.m``   requester wins: single writer, data value,
-                                          no speculative data outside a cache,
-                                          deadlock
-``msg-older``             ``ewh_msg.m``   older wins: the same, with the refusal
-                                          budget, the immediate refusal, Cancel
-                                          and the commit of the oldest transaction
-``pipe-local``            ``ewh_pipe.m``  local conflicts: read set kept, no aborted
-                                          store in a valid line, write set held by
-                                          one cache, older wins on registered ages
-                                          and tracker answers, registered aborts,
-                                          committed reads current
-``pipe-remote``           ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                          writing thread, with the snoop's tracker
-                                          take one cycle after its decision
-``pipe-kept-local``       ``ewh_pipe.m``  local conflicts under requester wins with
-                                          kept lines: the checks of ``pipe-local``,
-                                          the aborted thread off its kept line, one
-                                          abort of a holder per winning operation,
-                                          and every kept line can end
-``pipe-kept-remote``      ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                          writing thread
-``pipe-kept-older``       ``ewh_pipe.m``  local conflicts under older wins with kept
-                                          lines and without interrupts
-``pipe-scrub``            ``ewh_pipe.m``  the data scrub beside installs, drain
-                                          writes, loads and aborts: no value read
-                                          before an install written back (DR-38),
-                                          no dirty or W line dropped, R and W
-                                          untouched except by the drop of a clean
-                                          line, whose active R holders alone
-                                          abort, and the checks of ``pipe-local``
-``pipe-scrub-fault``      ``ewh_pipe.m``  ``pipe-scrub`` without the install's
-                                          cancel of a scrub, which must stop at the
-                                          DR-38 check
-``pipe-tagscrub``         ``ewh_pipe.m``  tag errors in the three copies beside
-                                          loads, drain operations and installs: no
-                                          answer from a wrong tag, no tag written
-                                          back over an install (DR-38), every
-                                          retried load and every tag entry ends,
-                                          the entry's bound, and the checks of
-                                          ``pipe-local``
-``pipe-tagscrub-remote``  ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                          writing thread, with SnpRetry on a tag
-                                          error
-``pipe-tagscrub-fault``   ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
-                                          cancel of a tag scrub, which must stop at
-                                          the DR-38 check
-``pipe-retire``           ``ewh_pipe.m``  a recurring tag error retires the way
-                                          through the kept entry: no flush under a
-                                          wrong tag, no committed or speculative
-                                          data lost or written back, holders
-                                          aborted, a demoted retire scrubbed within
-                                          the bound, the retired way never holds a
-                                          line again, and the checks of
-                                          ``pipe-tagscrub``
-``pipe-copy-local``       ``ewh_pipe.m``  local conflicts under requester wins with
-                                          waiting copies: no W bit outside a
-                                          running or draining transaction, no mark
-                                          of a freed entry, and the checks of
-                                          ``pipe-local``
-``pipe-copy-remote``      ``ewh_pipe.m``  the same for snoops beside a reading and a
-                                          writing thread
-``pipe-copy-fault``       ``ewh_pipe.m``  ``pipe-copy-remote`` with a waiting copy
-                                          ended only by an abort, which must stop
-                                          at the check of W bits
-========================  ==============  ============================================
+============================  ==============  ============================================
+Target                        Model           Checks
+============================  ==============  ============================================
+``make model``                both            runs ``msg`` and ``pipe``
+``msg-requester``             ``ewh_msg.m``   requester wins: single writer, data value,
+                                              no speculative data outside a cache,
+                                              deadlock
+``msg-older``                 ``ewh_msg.m``   older wins: the same, with the refusal
+                                              budget, the immediate refusal, Cancel
+                                              and the commit of the oldest transaction
+``pipe-local``                ``ewh_pipe.m``  local conflicts: read set kept, no aborted
+                                              store in a valid line, write set held by
+                                              one cache, older wins on registered ages
+                                              and tracker answers, registered aborts,
+                                              committed reads current
+``pipe-remote``               ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                              writing thread, with the snoop's tracker
+                                              take one cycle after its decision
+``pipe-kept-local``           ``ewh_pipe.m``  local conflicts under requester wins with
+                                              kept lines: the checks of ``pipe-local``,
+                                              the aborted thread off its kept line, one
+                                              abort of a holder per winning operation,
+                                              and every kept line can end
+``pipe-kept-remote``          ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                              writing thread
+``pipe-kept-older``           ``ewh_pipe.m``  local conflicts under older wins with kept
+                                              lines and without interrupts
+``pipe-scrub``                ``ewh_pipe.m``  the data scrub beside installs, drain
+                                              writes, loads and aborts: no value read
+                                              before an install written back (DR-38),
+                                              no dirty or W line dropped, R and W
+                                              untouched except by the drop of a clean
+                                              line, whose active R holders alone
+                                              abort, and the checks of ``pipe-local``
+``pipe-scrub-fault``          ``ewh_pipe.m``  ``pipe-scrub`` without the install's
+                                              cancel of a scrub, which must stop at the
+                                              DR-38 check
+``pipe-tagscrub``             ``ewh_pipe.m``  tag errors in the three copies beside
+                                              loads, drain operations and installs: no
+                                              answer from a wrong tag, no tag written
+                                              back over an install (DR-38), every
+                                              retried load and every tag entry ends,
+                                              the entry's bound, and the checks of
+                                              ``pipe-local``
+``pipe-tagscrub-remote``      ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                              writing thread, with SnpRetry on a tag
+                                              error
+``pipe-tagscrub-fault``       ``ewh_pipe.m``  ``pipe-tagscrub`` without the install's
+                                              cancel of a tag scrub, which must stop at
+                                              the DR-38 check
+``pipe-retire``               ``ewh_pipe.m``  a recurring tag error retires the way
+                                              through the kept entry: no flush under a
+                                              wrong tag, no committed or speculative
+                                              data lost or written back, holders
+                                              aborted, a demoted retire scrubbed within
+                                              the bound, the retired way never holds a
+                                              line again, and the checks of
+                                              ``pipe-tagscrub``
+``pipe-retire-drain``         ``ewh_pipe.m``  a stuck bit of the control copy under a
+                                              committed store still to be written, with
+                                              the pinned tag: every committed drain
+                                              ends, the pinned tag is the way's, and
+                                              the checks of ``pipe-retire``
+``pipe-retire-drain-remote``  ``ewh_pipe.m``  the same for snoops beside a writing
+                                              thread, with every snoop retried on the
+                                              tag error answered otherwise in the end
+``pipe-retire-drain-lost``    ``ewh_pipe.m``  ``pipe-retire-drain`` with a second bit
+                                              in the stuck copy, which fails (Case
+                                              PIPE-13)
+``pipe-retire-drain-fault``   ``ewh_pipe.m``  ``pipe-retire-drain`` without the pinned
+                                              tag, which must stop at the check that
+                                              every committed drain ends
+``pipe-copy-local``           ``ewh_pipe.m``  local conflicts under requester wins with
+                                              waiting copies: no W bit outside a
+                                              running or draining transaction, no mark
+                                              of a freed entry, and the checks of
+                                              ``pipe-local``
+``pipe-copy-remote``          ``ewh_pipe.m``  the same for snoops beside a reading and a
+                                              writing thread
+``pipe-copy-fault``           ``ewh_pipe.m``  ``pipe-copy-remote`` with a waiting copy
+                                              ended only by an abort, which must stop
+                                              at the check of W bits
+============================  ==============  ============================================
 
 The targets are in ``model/Makefile`` (``make -C model msg``), which takes
 the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
 verifier threads in ``THREADS`` (2 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
 model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub``,
-``Tags`` and ``Pending`` in the pipeline model), and the Makefile sets them
-in a copy placed in the build folder. The planted faults of
+``Tags``, ``Pending`` and ``Drain`` in the pipeline model), and the Makefile
+sets them in a copy placed in the build folder. The planted faults of
 ``pipe-scrub-fault``, ``pipe-tagscrub-fault`` and ``pipe-copy-fault`` are
-each one line of such a copy changed by ``sed``, and the target passes only
-if the run stops at the named error.
+each one line of such a copy changed by ``sed``, and
+``pipe-retire-drain-fault`` sets the constant ``Pinned`` to 0 in the same
+way. A fault target passes only if the run stops at the named error.
 
 Results
 -------
 
 The figures below are from ``make model`` (two verifier threads, limit
 300 seconds), run beside other jobs on the 8-core build machine at a
-one-minute load average of 4 to 22. The time is wall-clock time, and for
-the runs with kept lines it includes the liveness check.
+one-minute load average of 10 to 20. The time is wall-clock time, and for
+the runs with liveness properties it includes the liveness check.
 
-========================  ==============================================  ==========  ===========  ======  ======
-Run                       Configuration                                   States      Rules fired  Time    Result
-========================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``         three caches, two lines, 5 steps                234,767     950,581      14 s    passed
-``msg-older``             as above, budget 2, tracker of one entry,       1,001,752   3,591,377    99 s    passed
-                          progress bound 6
-``pipe-local``            one set, one way, two lines, two threads, one   725,402     7,270,931    148 s   passed
-                          load pipe, tracker of one entry, no snoops,
-                          loads of thread 0, plain stores of thread 1,
-                          registered aborts, load beside a store,
-                          ownership miss from K3, no kept lines
-``pipe-remote``           as above with snoops and no interrupts, loads   819,093     7,750,469    205 s   passed
-                          of thread 0 and stores of thread 1, late
-                          tracker take, back-to-back snoops
-``pipe-kept-local``       as ``pipe-local`` under requester wins, with    260,276     2,575,248    95 s    passed
-                          kept lines
-``pipe-kept-remote``      as ``pipe-remote`` under requester wins, with   104,545     764,677      24 s    passed
-                          kept lines
-``pipe-kept-older``       as ``pipe-local`` with kept lines, no           740,646     4,780,505    153 s   passed
-                          interrupts other than the capacity abort, no
-                          partial chunks
-``pipe-scrub``            as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   230 s   passed
-                          with one row's bit flips and the data scrub,
-                          transactions of thread 0 only
-``pipe-scrub-fault``      as ``pipe-scrub`` without the install's         106,110     763,441      10 s    fault
-                          cancel                                                                           found
-``pipe-tagscrub``         as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    178 s   passed
-                          interrupts, with flips in the three tag
-                          copies and the tag scrub
-``pipe-tagscrub-remote``  as ``pipe-remote`` under requester wins,        902,220     6,734,457    254 s   passed
-                          with single-bit flips in the control copy
-                          and the tag scrub
-``pipe-tagscrub-fault``   as ``pipe-tagscrub`` without the install's      170,122     823,131      13 s    fault
-                          cancel                                                                           found
-``pipe-retire``           as ``pipe-tagscrub`` with the retire            996,916     6,230,013    213 s   passed
-                          operation, one copy in error at a time, the
-                          table's answer and a tag pass held off one
-                          cycle
-``pipe-copy-local``       as ``pipe-local`` under requester wins, with    258,509     2,588,218    39 s    passed
-                          the copy slot
-``pipe-copy-remote``      as ``pipe-remote`` under requester wins, with   125,716     930,190      15 s    passed
-                          the copy slot
-``pipe-copy-fault``       as ``pipe-copy-remote`` with a slot ended only  109,605     732,531      13 s    fault
-                          by an abort                                                                      found
-========================  ==============================================  ==========  ===========  ======  ======
+============================  ==============================================  ==========  ===========  ======  ======
+Run                           Configuration                                   States      Rules fired  Time    Result
+============================  ==============================================  ==========  ===========  ======  ======
+``msg-requester``             three caches, two lines, 5 steps                234,767     950,581      17 s    passed
+``msg-older``                 as above, budget 2, tracker of one entry,       1,001,752   3,591,377    70 s    passed
+                              progress bound 6
+``pipe-local``                one set, one way, two lines, two threads, one   725,402     7,270,931    156 s   passed
+                              load pipe, tracker of one entry, no snoops,
+                              loads of thread 0, plain stores of thread 1,
+                              registered aborts, load beside a store,
+                              ownership miss from K3, no kept lines
+``pipe-remote``               as above with snoops and no interrupts, loads   819,093     7,750,469    185 s   passed
+                              of thread 0 and stores of thread 1, late
+                              tracker take, back-to-back snoops
+``pipe-kept-local``           as ``pipe-local`` under requester wins, with    260,276     2,575,248    93 s    passed
+                              kept lines
+``pipe-kept-remote``          as ``pipe-remote`` under requester wins, with   104,545     764,677      25 s    passed
+                              kept lines
+``pipe-kept-older``           as ``pipe-local`` with kept lines, no           740,646     4,780,505    199 s   passed
+                              interrupts other than the capacity abort, no
+                              partial chunks
+``pipe-scrub``                as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   300 s   passed
+                              with one row's bit flips and the data scrub,
+                              transactions of thread 0 only
+``pipe-scrub-fault``          as ``pipe-scrub`` without the install's         112,182     797,983      13 s    fault
+                              cancel                                                                           found
+``pipe-tagscrub``             as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    214 s   passed
+                              interrupts, with flips in the three tag
+                              copies and the tag scrub
+``pipe-tagscrub-remote``      as ``pipe-remote`` under requester wins,        902,220     6,734,457    294 s   passed
+                              with single-bit flips in the control copy
+                              and the tag scrub
+``pipe-tagscrub-fault``       as ``pipe-tagscrub`` without the install's      180,125     903,054      21 s    fault
+                              cancel                                                                           found
+``pipe-retire``               as ``pipe-tagscrub`` with the retire            1,319,485   8,119,335    354 s   over
+                              operation and the pinned tag, one copy in                                        limit
+                              error at a time, the table's answer and a tag
+                              pass held off one cycle
+``pipe-retire-drain``         as ``pipe-retire`` without loads, with drains   18,489      63,828       3 s     passed
+                              that end after their store write, a stuck bit
+                              as the only tag error, and the table's room
+                              fixed for the run
+``pipe-retire-drain-remote``  as ``pipe-tagscrub-remote`` with the retire     53,316      264,840      12 s    passed
+                              operation, without loads, with the drains and
+                              the stuck bit of ``pipe-retire-drain`` and
+                              room in the table
+``pipe-retire-drain-lost``    as ``pipe-retire-drain`` with a second bit in   64,029      227,536      11 s    failed
+                              the stuck copy
+``pipe-retire-drain-fault``   as ``pipe-retire-drain`` without the pinned     14,297      51,332       3 s     fault
+                              tag                                                                              found
+``pipe-copy-local``           as ``pipe-local`` under requester wins, with    258,509     2,588,218    45 s    passed
+                              the copy slot
+``pipe-copy-remote``          as ``pipe-remote`` under requester wins, with   125,716     930,190      17 s    passed
+                              the copy slot
+``pipe-copy-fault``           as ``pipe-copy-remote`` with a slot ended only  115,730     783,501      15 s    fault
+                              by an abort                                                                      found
+============================  ==============================================  ==========  ===========  ======  ======
 
-Every run ends with no error, every cover reached and the liveness check
-met, and the three fault runs stop at their planted faults. The first pass
-of ``make model``, at a load average of 12 to 22, stopped when
-``pipe-scrub`` reached the time limit. The runs from ``pipe-scrub`` on were
-then made again through ``make -C model -k`` at a load average of 4 to 12,
-and the two passes took 1,445 and 1,447 seconds, compilation included. The
-earlier runs keep their state counts with the copy in the lookup's K2, and
-the fault runs stop at a count that depends on the timing of the verifier
-threads.
+Every other run ends with no error, every cover reached and the liveness
+check met, and the four fault runs stop at their planted faults.
+``pipe-retire-drain-lost`` stops at the liveness checks "committed drains
+end" and "tag entries end" (Case PIPE-13). ``pipe-retire`` reached the time
+limit in ``make model``, and its figures above are from a run with a limit
+of 900 seconds, which ended with no error. The pinned tag adds about a
+third to its states. Beside it, at a load average of 17 to 20, the run
+without the pin took 271 seconds for 996,916 states. The pass of ``make
+model`` took 1,798 seconds, compilation included, and the fault runs stop
+at a count that depends on the timing of the verifier threads.
 
 Message model
 -------------
@@ -1487,7 +1516,9 @@ no room in the table                             demoted
 M with no W bit of an active transaction and     demoted
 an uncorrectable control copy
 W bit of a draining thread or of one at its      again, after the drain
-commit point                                     ends
+commit point                                     ends in ``pipe-retire``
+                                                 and at once in the drain
+                                                 runs
 invalid                                          retired
 otherwise                                        written back when in M with
                                                  no W bit of an active
@@ -1515,6 +1546,47 @@ cycle in which the entry is presented, so the read grant or the retire's
 grant waits one cycle and an ownership lookup or a drain write takes the
 control port in its place.
 
+Committed drains
+~~~~~~~~~~~~~~~~
+
+In the other runs a committed drain may end in any cycle, and in
+``pipe-retire`` a retire that meets it waits until it has ended. The drain
+runs
+(``pipe-retire-drain``, ``pipe-retire-drain-remote`` and
+``pipe-retire-drain-lost``) follow the drain as the block makes it. A
+thread's owned entry holds a store until a store of that thread is written
+into its line, and the committed drain ends only after that write. The
+retire is presented while the drain holds the way, and a pass that meets
+the W bit of a draining thread goes back to the kept entry, which presents
+it again at once.
+
+The control copy of the way can take a stuck bit, which starts like a flip
+and shows again in every tag written to a valid way, by a tag scrub or by
+an install. The tag scrub's rewrite therefore leaves the error in place,
+and the next report of the way is taken as a retire. The stuck bit is the
+only tag error of the drain runs, except that in ``pipe-retire-drain-lost``
+the stuck copy can take a second bit, which leaves it uncorrectable until
+the next rewrite. Whether the retired-way table has room is chosen once for
+each run, because a full table stays full and a retire that finds room
+finds it at every pass. ``pipe-retire-drain`` and
+``pipe-retire-drain-lost`` are local runs without loads, in which thread 0
+makes transactions and thread 1 plain stores. ``pipe-retire-drain-remote``
+is the snoop run without loads, in which thread 1's transactions drain to
+the way with the stuck bit, and the table always has room.
+
+A retire pass whose C2 finds the W bit of a draining thread, or of one at
+its commit point, pins the corrected tag of the control copy for the way
+when that copy is correctable, whatever the outcome of the pass. From the
+next cycle every control-port lookup of the way (store write, ownership
+lookup, WriteClean copy, snoop and fill install) compares with the pinned
+tag and counts no syndrome of the way. The loads and the tag scrub read the
+copies as before. The pin ends when a tag is written to the way, by a tag
+scrub or an install, or when a state update of the control port
+invalidates it (the retire, a snoop or the data scrub). The drain's store
+write therefore finds its line, the drain ends, and the next pass retires
+the way and ends the pin. ``pipe-retire`` takes the pin as well, for a
+thread that reaches its commit point while a retire is in flight.
+
 Rules taken
 ~~~~~~~~~~~
 
@@ -1529,11 +1601,22 @@ Rules taken
    earlier form of the design turned it back into a retire, and its loop
    is Case PIPE-11 (``Turn`` set to 1). A waiting tag scrub of a
    remembered way is always a demoted one in the model.
-4. A retire that meets the W bit of a draining thread is presented again
-   only after the drain has ended. The block presents it at once and finds
-   the same W bit until then. The way cannot change in that time other
-   than by the drain's own writes, because a fill never evicts a way with a
-   W bit and a snoop of the line is answered SnpRetry.
+4. In ``pipe-retire`` a retire that meets the W bit of a draining thread
+   is presented again only after the drain has ended, and the drain may
+   end before its stores are written. The block presents the retire at
+   once and finds the same W bit until then. The way cannot change in that
+   time other than by the drain's own writes, because a fill never evicts a
+   way with a W bit and a snoop of the line is answered SnpRetry. Together
+   the two readings hide a drain whose store write waits for the retire
+   (Case PIPE-12), so the drain runs take neither.
+5. The pin is taken in the retire's C2 and used from the next cycle. A pass
+   demoted for want of room in the table also pins the tag, and the write
+   of the tag scrub that follows ends the pin. The store write can be made
+   between the two, and each recurrence pins the tag again.
+6. The flash invalidate of an abort is not a state update of the control
+   port and leaves the pin in the block. The way is then invalid, so no
+   lookup counts it, and the next install ends the pin. The model drops the
+   pin of an invalid way at once, which no lookup can tell apart.
 
 Left out
 ~~~~~~~~
@@ -1563,7 +1646,25 @@ Left out
   verifier threads, load average about 17).
 * The lines that fills install into the other ways after a retire. Their W
   bits, data and state are not followed, and snoops are not run beside a
-  retire.
+  retire except in ``pipe-retire-drain-remote``.
+* Loads and every tag error other than the stuck bit in the drain runs. A
+  load reads only its own copy, which these runs leave clean, and neither
+  the control-port lookups nor the pin read a load port's copy. With loads,
+  an earlier form of ``pipe-retire-drain`` explored 206,777 states in 67 seconds and
+  ``pipe-retire-drain-lost`` 593,007 states in 268 seconds. The snoop run
+  with loads and both answers of the table was stopped after 820,000
+  states and 180 seconds with states still queued (two verifier threads,
+  load average about 25).
+* A full table in ``pipe-retire-drain-remote``. With the table full the way
+  is scrubbed again at each recurrence and never retired, so the stuck bit
+  has every snoop of the set answered SnpRetry for good. An earlier form of
+  the run with a full table stopped at the liveness check of snoops retried on a tag error after 189,234
+  states.
+* Two stuck bits in one copy, and a second way of the set. While the kept
+  entry holds a retire, a tag error of another way is counted but not
+  queued (specification, chapter Interface, section Scrubbing). A committed
+  store to a set in which a second way has a control-copy error is
+  therefore not followed.
 
 Properties
 ~~~~~~~~~~
@@ -1592,10 +1693,15 @@ retired way holds no line               invariant   The retired way stays invali
 tag entry not done within the bound     assertion   The entry is freed within 11 cycles of
                                                     its report in ``pipe-tagscrub`` and 12
                                                     in ``pipe-retire``, leaving out the
-                                                    cycles in which a retire waits for a
-                                                    committed drain and those in which a
-                                                    pass is held off.
+                                                    cycles in which a retire waits for or
+                                                    meets a committed drain and those in
+                                                    which a pass is held off.
 tag entries end                         liveness    Every tag entry can end.
+committed drains end                    liveness    From every state a state can be
+                                                    reached in which no thread is in its
+                                                    committed drain (drain runs).
+pinned tag of the way's line            invariant   A pinned tag names the line of its
+                                                    way while the way is valid.
 loads retried on a tag error complete   liveness    A thread whose load was replayed on a
                                                     tag error can complete a load.
 snoops retried on a tag error complete  liveness    A line whose snoop was answered
@@ -1621,7 +1727,11 @@ scenarios                               cover       Each is reached: a load repl
                                                     one demoted with no room in the table,
                                                     one beside an install in its C1, one
                                                     met by an install, a pass held off,
-                                                    and a fill after a retire.
+                                                    and a fill after a retire. In the
+                                                    drain runs, a retire that meets a
+                                                    committed store still to be written,
+                                                    a store write on a pinned tag and a
+                                                    pinned way retired.
 ======================================  ==========  ========================================
 
 The bounds follow from the stages. A report in cycle r is granted in r+1,
@@ -1629,8 +1739,8 @@ and the write comes in r+6, or 3 cycles later for each load-port copy read,
 so the entry is freed by r+12. A retire demoted in its C3 at r+4 is granted
 again as a scrub in r+5 with one load-port copy to read, and writes by r+13.
 A cycle in which a pass is held off adds one to each of these and is not
-counted. The liveness properties hold when the loads, snoops and fills are sent
-again, which the model leaves to its inputs. A count of the replays of one
+counted. The liveness properties hold when the loads, snoops, fills and
+store writes are sent again, which the model leaves to its inputs. A count of the replays of one
 load is not bounded in ``pipe-tagscrub``, because the flip rule can put a new
 error into the way after every scrub, so the bound is checked on the entry
 only.
@@ -1646,13 +1756,18 @@ the scrub's read grant comes in the cycle in which a fill installs line A.
 The scrub reads A's tag, and B is installed again in the C1 cycle of the
 scrub's write pass. The write pass then writes A's tag over B, and the run
 stops at the check "tag scrub wrote back a tag read before an install".
-The other faults were run on copies that are not kept.
+``pipe-retire-drain-fault`` is ``pipe-retire-drain`` with ``Pinned`` set to
+0, the design before the pinned tag. Its trace is Case PIPE-12, and the
+run stops at the liveness checks "committed drains end" and "tag entries
+end". The other faults were run on copies that are not kept.
 
 =======================================  ======================================  ==========
 Fault                                    Check that fires                        States
 =======================================  ======================================  ==========
 no cancel of a tag scrub by an install   tag scrub wrote back a tag read         see Results
 (``pipe-tagscrub-fault``)                before an install
+no pinned tag                            committed drains end, tag entries end   see Results
+(``pipe-retire-drain-fault``)
 no bypass of an install in the retire's  retire flushed a line installed after   398,726
 C1, in ``pipe-retire``                   its tag read
 a load's tag error ignored in C2, in     load missed a line that is present      4,617
@@ -1712,6 +1827,61 @@ Tag scrub and Way retirement), with ``Turn`` set to 1 in a copy of
   taken as a retire. The specification and the block now follow this
   rule: a recurring report that meets a waiting tag scrub of its way is
   merged, and the scrub runs.
+
+Case PIPE-12, a retire and a committed drain that wait for each other.
+Found with ``pipe-retire-drain-fault``, which is the design of the retire
+before the pinned tag. The directed top-level test is
+``tag_stuck_control_drain``.
+
+* Initial state: line A in the way. The control copy has a stuck bit, a
+  tag scrub of the way has completed, and the stuck bit has come back with
+  the scrub's write.
+* Thread 0's transaction takes A (E with W0). It commits while its store
+  to A is still in the store buffer.
+* The store write's lookup finds the tag error, and the write is retried
+  with no state change. Its report recurs on a scrubbed way and is taken
+  into the kept entry as a retire.
+* The retire's C2 finds the W bit of the draining thread 0, and the pass
+  goes back to the entry.
+* From then on every store write is retried on the tag error and every
+  retire pass finds W0 again. Thread 0 never leaves its drain, the
+  committed store is never written, and in the block every snoop of A is
+  answered SnpRetry. The run stops at the liveness checks "committed
+  drains end" and "tag entries end".
+* Expected: the retire pass pins the corrected tag of the control copy.
+  The next store write compares with the pinned tag, finds A and is
+  written, the drain ends, and the next pass retires the way and ends the
+  pin. With the table full the pass is demoted but still pins the tag, so
+  the store write can be made before the tag scrub's write ends the pin.
+
+Case PIPE-13, an uncorrectable control copy under a committed drain.
+Found with ``pipe-retire-drain-lost`` against the design with the pinned
+tag. It has no directed test, because the outcome that the design should
+have is not settled.
+
+* Initial state: line A in the way, a completed tag scrub of the way in the
+  history, and a stuck bit in the control copy.
+* Thread 0's transaction takes A with a ReadUnique fill (E with W0) and
+  commits while its store to A is still in the store buffer. A second bit
+  then flips in the control copy, which is now uncorrectable.
+* The store write's lookup finds the tag error and is retried, and its
+  report is taken into the kept entry as a retire.
+* The retire's C2 finds A in E with the W bit of the draining thread. The
+  line is not written back, so the uncorrectable control copy does not
+  demote the pass, and the outcome is again. No tag is pinned, because the
+  control copy is uncorrectable.
+* Nothing rewrites the control copy while the kept entry holds the retire,
+  so the store write and the retire wait for each other as in Case
+  PIPE-12. The run stops at "committed drains end" and "tag entries end".
+  The same steps need no stuck bit, because a double-bit soft error of the
+  control copy in a way that the history holds would also be taken as a
+  retire. The run does not follow that case.
+* A copy of the run in which a retire that meets the W bit of a draining
+  thread with an uncorrectable control copy is demoted, as a retire that
+  must write back is, passes (65,163 states). Its tag scrub takes the tag
+  from load port 0's copy and clears the second bit, and the next retire
+  pins the tag. Two stuck bits in the control copy, which the model does
+  not follow, would still keep the drain waiting.
 
 Copy runs
 ---------
