@@ -72,8 +72,8 @@ pipe-retire-drain: $(BUILD)/ewh_pipe_retire_drain
 pipe-retire-drain-remote: $(BUILD)/ewh_pipe_retire_drain_remote
 	@$(call check,ewh_pipe_retire_drain_remote)
 
-# the drain run with a second bit in the stuck copy, which the pinned tag
-# does not cover
+# the drain run with a second bit in the stuck copy, which the tag scrub
+# clears before the pin
 pipe-retire-drain-lost: $(BUILD)/ewh_pipe_retire_drain_lost
 	@$(call check,ewh_pipe_retire_drain_lost)
 
@@ -153,9 +153,12 @@ $(BUILD)/ewh_pipe_tagscrub_fault.m: ewh_pipe.m
 	$(call pipe,0,0,0,0,0,1,0,0,-e 's/^    tagInterlock := installNow;$$/    tagInterlock := false;/')
 	grep -q '^    tagInterlock := false;$$' $@
 
+# without the pinned tag, which the drain runs check, to stay within the
+# limit
 $(BUILD)/ewh_pipe_retire.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
-	$(call pipe,0,0,0,0,0,2,0,0)
+	$(call pipe,0,0,0,0,0,2,0,0,-e 's/^  Pinned: [0-9];$$/  Pinned: 0;/')
+	grep -q '^  Pinned: 0;$$' $@
 
 $(BUILD)/ewh_pipe_retire_drain.m: ewh_pipe.m
 	@mkdir -p $(BUILD)

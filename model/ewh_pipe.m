@@ -39,7 +39,8 @@ type
   -- presents a retire while a drain holds the way, with a stuck bit in the
   -- control copy as the only tag error, the table's room fixed for the run
   -- and no loads. Drain 2 also lets the stuck copy take a second bit. Pinned 0
-  -- leaves out the retire's pinned tag.
+  -- leaves out the retire's pinned tag, and the pass that would pin it is
+  -- freed all the same.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -181,12 +182,13 @@ type
 
   TagStage: enum {ReadC1, ReadC2, Hold0, Port0C1, Port0C2, Hold1, Port1C1, Port1C2,
                   WriteGrant, WriteC1, WriteC2, RetireC1, RetireC2, RetireC3};
-  TagOutcome: enum {Retired, Again, Demoted};
+  TagOutcome: enum {Retired, Done, Demoted};
 
-  -- the corrected control-copy tag that the retire pins for the way while a
-  -- committed drain holds it
+  -- the corrected control-copy tag that the retire pins for the way, and the
+  -- draining thread whose W bit keeps it
   PinnedTag: record
     valid: boolean;
+    thread: Thread;
     line: Line;
   end;
 
@@ -303,6 +305,9 @@ var
 
   -- the store of the thread's owned entry is still to be written
   unwritten: array[Thread] of boolean;
+
+  -- a pin has ended with the release of its thread's W bit
+  released: boolean;
 
   -- ghosts
   dirty: boolean;
@@ -633,6 +638,19 @@ begin
          exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end;
 end;
 
+function KeptThread(committing: array[Thread] of boolean): Thread;
+var
+  found: Thread;
+begin
+  undefine found;
+  for t: Thread do
+    if way.w[t] & (tx[t] = Committed | committing[t]) then
+      found := t;
+    end;
+  end;
+  return found;
+end;
+
 function TagIn(s: TagStage): boolean;
 begin
   return tg.valid & tg.stage = s;
@@ -758,7 +776,6 @@ var
   fillWaits: boolean;
   drainWait: boolean;
   pinBefore: PinnedTag;
-  pinNow: boolean;
 begin
   txAccept := tx;
   before := tracker;
@@ -784,10 +801,9 @@ begin
   end;
   copiesBefore := copies;
   tagGrant := TagReady() & !ev.hold;
-  drainWait := Tags = 2 & tagEntry.valid & tagEntry.retire & DrainHolds() &
-               (Drain >= 1 | !tagEntry.busy);
+  drainWait := Tags = 2 & Drain = 0 & tagEntry.valid & !tagEntry.busy & tagEntry.retire &
+               DrainHolds();
   pinBefore := pin;
-  pinNow := false;
   tagReport := false;
   tagWrite := false;
   tagDone := false;
@@ -919,19 +935,20 @@ begin
         activeW := exists t: Thread do way.w[t] & tx[t] = Active & !committing[t] end;
         writeBack := way.state = M & !activeW;
 
-        -- The corrected tag is pinned whatever the outcome, so that the
-        -- drain's store writes are not retried behind a retire that waits
-        -- for them.
-        pinNow := Pinned = 1 & KeptWrite(committing) & op.err != Lost;
-        if pinNow then
-          pin.valid := true;
-          pin.line := op.line;
-        end;
-        if !op.room | (writeBack & op.err = Lost) then
-          op.outcome := Demoted;
+        -- A draining W bit pins the corrected tag and frees the entry,
+        -- whatever the table answers, so that the drain's store write is
+        -- not retried on the error. An uncorrectable copy has no tag to pin
+        -- and goes to the tag scrub first.
+        if KeptWrite(committing) & op.err != Lost then
+          op.outcome := Done;
           writeBack := false;
-        elsif KeptWrite(committing) then
-          op.outcome := Again;
+          if Pinned = 1 then
+            pin.valid := true;
+            pin.thread := KeptThread(committing);
+            pin.line := op.line;
+          end;
+        elsif !op.room | ((writeBack | KeptWrite(committing)) & op.err = Lost) then
+          op.outcome := Demoted;
           writeBack := false;
         elsif way.state = I then
           op.outcome := Retired;
@@ -1773,12 +1790,8 @@ begin
           ClearTagEntry(tagEntry);
         elsif tg.retire then
           switch tg.outcome
-          case Retired:
+          case Retired, Done:
             ClearTagEntry(tagEntry);
-          case Again:
-            tagEntry.busy := false;
-            tagEntry.age := 0;
-            drainWait := true;
           case Demoted:
             tagEntry.busy := false;
             tagEntry.retire := false;
@@ -1859,8 +1872,7 @@ begin
     end;
 
     -- The age counts every cycle except those in which a retire waits for a
-    -- committed drain or a pass is held off, and starts again from the
-    -- outcome of a retire that met a drain.
+    -- committed drain or a pass is held off.
     if tagEntry.valid & !drainWait & !ev.hold then
       if tagEntry.age = (Tags = 2 ? RetireBound : ScrubBound) then
         error "tag entry not done within the bound";
@@ -1889,19 +1901,17 @@ begin
       flipSinceScrub := true;
     end;
 
-    -- the pin ends at a tag write of its way, and below at its invalidation
-    if !pinNow & (tagWrite | installNow) then
+    -- The pin ends with its thread's W bit or at an install. A tag scrub
+    -- writes the same tag and leaves it.
+    if pin.valid & (installNow | !way.w[pin.thread]) then
+      released := released | !installNow;
       undefine pin;
       pin.valid := false;
     end;
 
-    -- The errors of an invalid way no longer count. The block keeps the pin
-    -- of a way that an abort invalidates, which no lookup uses before the
-    -- install that ends it, so the model drops every pin of an invalid way.
+    -- the errors of an invalid way no longer count
     if way.state = I then
       TagsWritten();
-      undefine pin;
-      pin.valid := false;
     end;
   end;
 
@@ -2257,6 +2267,7 @@ begin
   for t: Thread do
     unwritten[t] := false;
   end;
+  released := false;
 end;
 end;
 
@@ -2782,6 +2793,9 @@ invariant "retired way holds no line"
 invariant "pinned tag of the way's line"
   (pin.valid & way.state != I) -> way.tag = pin.line;
 
+invariant "pin held by a committed drain"
+  pin.valid -> (way.state != I & way.w[pin.thread] & tx[pin.thread] = Committed);
+
 liveness "committed drains end"
   Drain = 0 | forall t: Thread do tx[t] != Committed end;
 
@@ -2873,8 +2887,10 @@ cover "retire demoted by a lost control copy"
 cover "retire demoted with no room in the table"
   Tags < 2 | (Drain >= 1 & Scope = 1) | (TagIn(RetireC2) & !tg.room);
 
+-- In the drain snoop run the stuck bit holds every fill of a valid way, and
+-- only the retire invalidates the way.
 cover "retire met by an install"
-  Tags < 2 | (tg.valid & tg.retire & tagEntry.stale);
+  Tags < 2 | (Drain >= 1 & Scope = 1) | (tg.valid & tg.retire & tagEntry.stale);
 
 cover "tag pass held off by a reservation"
   Tags < 2 | (tagWaited & TagReady());
@@ -2892,5 +2908,12 @@ cover "store write on a pinned tag"
   (k2.valid & !k2.snoop & !k2.own & k2.tagError & pin.valid & way.state != I &
    tx[k2.thread] = Committed);
 
-cover "pinned way retired"
-  Drain = 0 | Pinned = 0 | (TagIn(RetireC2) & tg.room & pin.valid & way.state != I & !DrainHolds());
+cover "pass pinned with no room in the table"
+  Drain = 0 | Pinned = 0 | Scope = 1 |
+  (TagIn(RetireC2) & !tg.room & tg.err != Lost & DrainHolds());
+
+cover "retire demoted on a committed drain with a lost control copy"
+  Drain != 2 | (TagIn(RetireC2) & tg.err = Lost & DrainHolds());
+
+cover "way retired after its pin"
+  Drain = 0 | Pinned = 0 | (retired & released);
