@@ -17,7 +17,7 @@ retire operation, three follow a committed drain to a way whose control
 copy has a stuck bit, and three keep the WriteClean copy of a dirty line in
 its slot until the write-back buffer has room. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
 protocol and Conflicts). Each counterexample below is also a directed
-top-level test, except Case PIPE-13, whose expected outcome is not settled.
+top-level test, except Case PIPE-13, which has none.
 
 ``make model`` runs the models outside CI. It translates each model with
 rumur, compiles the verifier with ``cc -O2 -mcx16`` and runs it with a limit
@@ -76,24 +76,26 @@ Target                        Model           Checks
                                               cancel of a tag scrub, which must stop at
                                               the DR-38 check
 ``pipe-retire``               ``ewh_pipe.m``  a recurring tag error retires the way
-                                              through the kept entry: no flush under a
-                                              wrong tag, no committed or speculative
-                                              data lost or written back, holders
-                                              aborted, a demoted retire scrubbed within
-                                              the bound, the retired way never holds a
-                                              line again, and the checks of
-                                              ``pipe-tagscrub``
+                                              through the kept entry, without the
+                                              pinned tag: no flush under a wrong tag,
+                                              no committed or speculative data lost or
+                                              written back, holders aborted, a demoted
+                                              retire scrubbed within the bound, the
+                                              retired way never holds a line again,
+                                              and the checks of ``pipe-tagscrub``
 ``pipe-retire-drain``         ``ewh_pipe.m``  a stuck bit of the control copy under a
                                               committed store still to be written, with
                                               the pinned tag: every committed drain
-                                              ends, the pinned tag is the way's, and
-                                              the checks of ``pipe-retire``
+                                              ends, the pin is the way's and is held
+                                              by a committed drain, and the checks of
+                                              ``pipe-retire``
 ``pipe-retire-drain-remote``  ``ewh_pipe.m``  the same for snoops beside a writing
-                                              thread, with every snoop retried on the
-                                              tag error answered otherwise in the end
+                                              thread, with room in the table and every
+                                              snoop retried on the tag error answered
+                                              otherwise in the end
 ``pipe-retire-drain-lost``    ``ewh_pipe.m``  ``pipe-retire-drain`` with a second bit
-                                              in the stuck copy, which fails (Case
-                                              PIPE-13)
+                                              in the stuck copy, which the tag scrub
+                                              clears before the pin (Case PIPE-13)
 ``pipe-retire-drain-fault``   ``ewh_pipe.m``  ``pipe-retire-drain`` without the pinned
                                               tag, which must stop at the check that
                                               every committed drain ends
@@ -119,84 +121,81 @@ sets them in a copy placed in the build folder. The planted faults of
 ``pipe-scrub-fault``, ``pipe-tagscrub-fault`` and ``pipe-copy-fault`` are
 each one line of such a copy changed by ``sed``, and
 ``pipe-retire-drain-fault`` sets the constant ``Pinned`` to 0 in the same
-way. A fault target passes only if the run stops at the named error.
+way, as ``pipe-retire`` does to stay within the limit. A fault target
+passes only if the run stops at the named error.
 
 Results
 -------
 
-The figures below are from ``make model`` (two verifier threads, limit
-300 seconds), run beside other jobs on the 8-core build machine at a
-one-minute load average of 10 to 20. The time is wall-clock time, and for
-the runs with liveness properties it includes the liveness check.
+The figures below are from ``make model`` (two runs at a time, two
+verifier threads each, limit 300 seconds), run beside other jobs on the
+8-core build machine at a one-minute load average of 5 to 14. The time is
+wall-clock time, and for the runs with liveness properties it includes the
+liveness check.
 
 ============================  ==============================================  ==========  ===========  ======  ======
 Run                           Configuration                                   States      Rules fired  Time    Result
 ============================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``             three caches, two lines, 5 steps                234,767     950,581      17 s    passed
-``msg-older``                 as above, budget 2, tracker of one entry,       1,001,752   3,591,377    70 s    passed
+``msg-requester``             three caches, two lines, 5 steps                234,767     950,581      13 s    passed
+``msg-older``                 as above, budget 2, tracker of one entry,       1,001,752   3,591,377    61 s    passed
                               progress bound 6
-``pipe-local``                one set, one way, two lines, two threads, one   725,402     7,270,931    156 s   passed
+``pipe-local``                one set, one way, two lines, two threads, one   725,402     7,270,931    100 s   passed
                               load pipe, tracker of one entry, no snoops,
                               loads of thread 0, plain stores of thread 1,
                               registered aborts, load beside a store,
                               ownership miss from K3, no kept lines
-``pipe-remote``               as above with snoops and no interrupts, loads   819,093     7,750,469    185 s   passed
+``pipe-remote``               as above with snoops and no interrupts, loads   819,093     7,750,469    112 s   passed
                               of thread 0 and stores of thread 1, late
                               tracker take, back-to-back snoops
-``pipe-kept-local``           as ``pipe-local`` under requester wins, with    260,276     2,575,248    93 s    passed
+``pipe-kept-local``           as ``pipe-local`` under requester wins, with    260,276     2,575,248    60 s    passed
                               kept lines
-``pipe-kept-remote``          as ``pipe-remote`` under requester wins, with   104,545     764,677      25 s    passed
+``pipe-kept-remote``          as ``pipe-remote`` under requester wins, with   104,545     764,677      20 s    passed
                               kept lines
-``pipe-kept-older``           as ``pipe-local`` with kept lines, no           740,646     4,780,505    199 s   passed
+``pipe-kept-older``           as ``pipe-local`` with kept lines, no           740,646     4,780,505    130 s   passed
                               interrupts other than the capacity abort, no
                               partial chunks
-``pipe-scrub``                as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   300 s   passed
+``pipe-scrub``                as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   202 s   passed
                               with one row's bit flips and the data scrub,
                               transactions of thread 0 only
-``pipe-scrub-fault``          as ``pipe-scrub`` without the install's         112,182     797,983      13 s    fault
+``pipe-scrub-fault``          as ``pipe-scrub`` without the install's         135,896     1,069,027    12 s    fault
                               cancel                                                                           found
-``pipe-tagscrub``             as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    214 s   passed
+``pipe-tagscrub``             as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    153 s   passed
                               interrupts, with flips in the three tag
                               copies and the tag scrub
-``pipe-tagscrub-remote``      as ``pipe-remote`` under requester wins,        902,220     6,734,457    294 s   passed
+``pipe-tagscrub-remote``      as ``pipe-remote`` under requester wins,        902,220     6,734,457    217 s   passed
                               with single-bit flips in the control copy
                               and the tag scrub
-``pipe-tagscrub-fault``       as ``pipe-tagscrub`` without the install's      180,125     903,054      21 s    fault
+``pipe-tagscrub-fault``       as ``pipe-tagscrub`` without the install's      140,533     685,220      10 s    fault
                               cancel                                                                           found
-``pipe-retire``               as ``pipe-tagscrub`` with the retire            1,319,485   8,119,335    354 s   over
-                              operation and the pinned tag, one copy in                                        limit
-                              error at a time, the table's answer and a tag
-                              pass held off one cycle
-``pipe-retire-drain``         as ``pipe-retire`` without loads, with drains   18,489      63,828       3 s     passed
-                              that end after their store write, a stuck bit
-                              as the only tag error, and the table's room
-                              fixed for the run
-``pipe-retire-drain-remote``  as ``pipe-tagscrub-remote`` with the retire     53,316      264,840      12 s    passed
-                              operation, without loads, with the drains and
-                              the stuck bit of ``pipe-retire-drain`` and
-                              room in the table
-``pipe-retire-drain-lost``    as ``pipe-retire-drain`` with a second bit in   64,029      227,536      11 s    failed
+``pipe-retire``               as ``pipe-tagscrub`` with the retire            995,829     6,225,529    196 s   passed
+                              operation without the pinned tag, one copy
+                              in error at a time, the table's answer and a
+                              tag pass held off one cycle
+``pipe-retire-drain``         as ``pipe-retire`` with the pinned tag and      13,512      49,836       2 s     passed
+                              without loads, with drains that end after
+                              their store write, a stuck bit as the only
+                              tag error, and the table's room fixed for
+                              the run
+``pipe-retire-drain-remote``  as ``pipe-tagscrub-remote`` with the retire     52,584      265,394      11 s    passed
+                              operation and the pinned tag, without loads,
+                              with the drains and the stuck bit of
+                              ``pipe-retire-drain`` and room in the table
+``pipe-retire-drain-lost``    as ``pipe-retire-drain`` with a second bit in   30,332      117,565      5 s     passed
                               the stuck copy
-``pipe-retire-drain-fault``   as ``pipe-retire-drain`` without the pinned     14,297      51,332       3 s     fault
+``pipe-retire-drain-fault``   as ``pipe-retire-drain`` without the pinned     12,119      44,453       1 s     fault
                               tag                                                                              found
-``pipe-copy-local``           as ``pipe-local`` under requester wins, with    258,509     2,588,218    45 s    passed
+``pipe-copy-local``           as ``pipe-local`` under requester wins, with    258,509     2,588,218    31 s    passed
                               the copy slot
-``pipe-copy-remote``          as ``pipe-remote`` under requester wins, with   125,716     930,190      17 s    passed
+``pipe-copy-remote``          as ``pipe-remote`` under requester wins, with   125,716     930,190      12 s    passed
                               the copy slot
-``pipe-copy-fault``           as ``pipe-copy-remote`` with a slot ended only  115,730     783,501      15 s    fault
+``pipe-copy-fault``           as ``pipe-copy-remote`` with a slot ended only  108,193     730,255      11 s    fault
                               by an abort                                                                      found
 ============================  ==============================================  ==========  ===========  ======  ======
 
-Every other run ends with no error, every cover reached and the liveness
-check met, and the four fault runs stop at their planted faults.
-``pipe-retire-drain-lost`` stops at the liveness checks "committed drains
-end" and "tag entries end" (Case PIPE-13). ``pipe-retire`` reached the time
-limit in ``make model``, and its figures above are from a run with a limit
-of 900 seconds, which ended with no error. The pinned tag adds about a
-third to its states. Beside it, at a load average of 17 to 20, the run
-without the pin took 271 seconds for 996,916 states. The pass of ``make
-model`` took 1,798 seconds, compilation included, and the fault runs stop
-at a count that depends on the timing of the verifier threads.
+Every run ends with no error, every cover reached and the liveness check
+met, and the four fault runs stop at their planted faults. The pass of
+``make -j2 model`` took 1,265 seconds, compilation included, and the fault
+runs stop at a count that depends on the timing of the verifier threads.
 
 Message model
 -------------
@@ -1512,13 +1511,13 @@ answer in C1 and decides in C2, in this order:
 ===============================================  ==========================
 State of the way in C2                           Retire
 ===============================================  ==========================
+W bit of a draining thread or of one at its      tag pinned and entry freed
+commit point, correctable control copy           (done)
 no room in the table                             demoted
+W bit of a draining thread or of one at its      demoted
+commit point, uncorrectable control copy
 M with no W bit of an active transaction and     demoted
 an uncorrectable control copy
-W bit of a draining thread or of one at its      again, after the drain
-commit point                                     ends in ``pipe-retire``
-                                                 and at once in the drain
-                                                 runs
 invalid                                          retired
 otherwise                                        written back when in M with
                                                  no W bit of an active
@@ -1550,15 +1549,12 @@ Committed drains
 ~~~~~~~~~~~~~~~~
 
 In the other runs a committed drain may end in any cycle, and in
-``pipe-retire`` a retire that meets it waits until it has ended. The drain
-runs
-(``pipe-retire-drain``, ``pipe-retire-drain-remote`` and
+``pipe-retire`` a retire is presented only once the drain has ended. The
+drain runs (``pipe-retire-drain``, ``pipe-retire-drain-remote`` and
 ``pipe-retire-drain-lost``) follow the drain as the block makes it. A
 thread's owned entry holds a store until a store of that thread is written
 into its line, and the committed drain ends only after that write. The
-retire is presented while the drain holds the way, and a pass that meets
-the W bit of a draining thread goes back to the kept entry, which presents
-it again at once.
+retire is presented while the drain holds the way.
 
 The control copy of the way can take a stuck bit, which starts like a flip
 and shows again in every tag written to a valid way, by a tag scrub or by
@@ -1575,17 +1571,26 @@ is the snoop run without loads, in which thread 1's transactions drain to
 the way with the stuck bit, and the table always has room.
 
 A retire pass whose C2 finds the W bit of a draining thread, or of one at
-its commit point, pins the corrected tag of the control copy for the way
-when that copy is correctable, whatever the outcome of the pass. From the
-next cycle every control-port lookup of the way (store write, ownership
-lookup, WriteClean copy, snoop and fill install) compares with the pinned
-tag and counts no syndrome of the way. The loads and the tag scrub read the
-copies as before. The pin ends when a tag is written to the way, by a tag
-scrub or an install, or when a state update of the control port
-invalidates it (the retire, a snoop or the data scrub). The drain's store
-write therefore finds its line, the drain ends, and the next pass retires
-the way and ends the pin. ``pipe-retire`` takes the pin as well, for a
-thread that reaches its commit point while a retire is in flight.
+its commit point, with a correctable control copy pins the way for that
+thread with the corrected tag of the control copy. The pass is then done
+and frees the kept entry, whatever the table answers, and the history
+keeps the earlier tag scrub of the way. From the next cycle every
+control-port lookup of the way (store write, ownership lookup, WriteClean
+copy, snoop and fill install) compares with the pinned tag and counts no
+syndrome of the way. The loads and the tag scrub read the copies as
+before. The pin ends when the way no longer holds the W bit of its thread
+(the end of the drain, an abort or an invalidation) and at an install into
+the way. A tag scrub writes the same tag and leaves the pin, and a new pin
+replaces the old one. The drain's store write therefore finds its line and
+the drain ends. The stuck bit is then found again by the control-port
+lookups, and the retire that their report starts finds no draining W bit
+and retires the way when the table has room.
+
+With an uncorrectable control copy the pass has no tag to pin and is
+demoted. Its tag scrub takes the tag from load port 0's copy and writes
+all three copies, which leaves only the stuck bit, so the next recurrence
+pins the way. The kept entry is therefore never presented again with the
+same retire.
 
 Rules taken
 ~~~~~~~~~~~
@@ -1601,22 +1606,15 @@ Rules taken
    earlier form of the design turned it back into a retire, and its loop
    is Case PIPE-11 (``Turn`` set to 1). A waiting tag scrub of a
    remembered way is always a demoted one in the model.
-4. In ``pipe-retire`` a retire that meets the W bit of a draining thread
-   is presented again only after the drain has ended, and the drain may
-   end before its stores are written. The block presents the retire at
-   once and finds the same W bit until then. The way cannot change in that
-   time other than by the drain's own writes, because a fill never evicts a
-   way with a W bit and a snoop of the line is answered SnpRetry. Together
-   the two readings hide a drain whose store write waits for the retire
-   (Case PIPE-12), so the drain runs take neither.
-5. The pin is taken in the retire's C2 and used from the next cycle. A pass
-   demoted for want of room in the table also pins the tag, and the write
-   of the tag scrub that follows ends the pin. The store write can be made
-   between the two, and each recurrence pins the tag again.
-6. The flash invalidate of an abort is not a state update of the control
-   port and leaves the pin in the block. The way is then invalid, so no
-   lookup counts it, and the next install ends the pin. The model drops the
-   pin of an invalid way at once, which no lookup can tell apart.
+4. In ``pipe-retire`` a retire is presented only after a committed drain
+   of the way has ended, and the drain may end before its stores are
+   written. A retire granted before the commit point can still meet the
+   drain in its C2. Together the two readings hide a drain whose store
+   write waits for the retire (Case PIPE-12), so the drain runs take
+   neither.
+5. The pin is taken in the retire's C2 and used from the next cycle. It is
+   cleared at the end of the cycle in which its thread's W bit goes, so a
+   lookup in K2 in that cycle still uses it.
 
 Left out
 ~~~~~~~~
@@ -1655,16 +1653,22 @@ Left out
   with loads and both answers of the table was stopped after 820,000
   states and 180 seconds with states still queued (two verifier threads,
   load average about 25).
-* A full table in ``pipe-retire-drain-remote``. With the table full the way
-  is scrubbed again at each recurrence and never retired, so the stuck bit
-  has every snoop of the set answered SnpRetry for good. An earlier form of
-  the run with a full table stopped at the liveness check of snoops retried on a tag error after 189,234
-  states.
-* Two stuck bits in one copy, and a second way of the set. While the kept
-  entry holds a retire, a tag error of another way is counted but not
-  queued (specification, chapter Interface, section Scrubbing). A committed
-  store to a set in which a second way has a control-copy error is
-  therefore not followed.
+* The pinned tag in ``pipe-retire``, which sets ``Pinned`` to 0. With the
+  first design of the pin it explored 1,319,485 states in 354 seconds. A
+  pass that meets the W
+  bit of a thread at its commit point is freed there without a pin, so the
+  control-port lookups of the way go on finding its error until the next
+  recurrence. The drain runs check the pin and its end.
+* A tag scrub while a pin holds. The pin hides the error from the control
+  port, so only a load's report could start one, and the drain runs have
+  no loads. That its write leaves the pin is therefore not checked.
+* A full table in ``pipe-retire-drain-remote``, the run that checks that
+  retried snoops are answered, because the specification scrubs a way
+  that cannot enter the table again at each recurrence, so with a stuck
+  bit every snoop of the set is answered SnpRetry for good.
+* Two stuck bits in one copy, and a second way of the set. The pinning
+  pass frees the kept entry, so a tag error of another way can be queued
+  while the drain holds the pinned way, but only one way is followed.
 
 Properties
 ~~~~~~~~~~
@@ -1692,16 +1696,20 @@ tag lost in every copy                  assertion   A scrub finds the tag in one
 retired way holds no line               invariant   The retired way stays invalid.
 tag entry not done within the bound     assertion   The entry is freed within 11 cycles of
                                                     its report in ``pipe-tagscrub`` and 12
-                                                    in ``pipe-retire``, leaving out the
-                                                    cycles in which a retire waits for or
-                                                    meets a committed drain and those in
-                                                    which a pass is held off.
+                                                    in ``pipe-retire`` and the drain runs,
+                                                    leaving out the cycles in which a
+                                                    retire waits for a committed drain in
+                                                    ``pipe-retire`` and those in which a
+                                                    pass is held off.
 tag entries end                         liveness    Every tag entry can end.
 committed drains end                    liveness    From every state a state can be
                                                     reached in which no thread is in its
                                                     committed drain (drain runs).
 pinned tag of the way's line            invariant   A pinned tag names the line of its
                                                     way while the way is valid.
+pin held by a committed drain           invariant   A pin names a valid way that holds the
+                                                    W bit of its thread, which is in its
+                                                    committed drain.
 loads retried on a tag error complete   liveness    A thread whose load was replayed on a
                                                     tag error can complete a load.
 snoops retried on a tag error complete  liveness    A line whose snoop was answered
@@ -1730,8 +1738,12 @@ scenarios                               cover       Each is reached: a load repl
                                                     and a fill after a retire. In the
                                                     drain runs, a retire that meets a
                                                     committed store still to be written,
-                                                    a store write on a pinned tag and a
-                                                    pinned way retired.
+                                                    a store write on a pinned tag, a pass
+                                                    pinned with no room in the table
+                                                    (local runs), a way retired after its
+                                                    pin, and in ``pipe-retire-drain-lost``
+                                                    a pass demoted on a committed drain
+                                                    with an uncorrectable control copy.
 ======================================  ==========  ========================================
 
 The bounds follow from the stages. A report in cycle r is granted in r+1,
@@ -1757,16 +1769,18 @@ The scrub reads A's tag, and B is installed again in the C1 cycle of the
 scrub's write pass. The write pass then writes A's tag over B, and the run
 stops at the check "tag scrub wrote back a tag read before an install".
 ``pipe-retire-drain-fault`` is ``pipe-retire-drain`` with ``Pinned`` set to
-0, the design before the pinned tag. Its trace is Case PIPE-12, and the
-run stops at the liveness checks "committed drains end" and "tag entries
-end". The other faults were run on copies that are not kept.
+0, so the pass that meets the drain frees the entry without a pin. Its
+trace is Case PIPE-12 with that outcome. Each store write is retried on
+the stuck bit, its report starts a new retire and the pass is freed again,
+so the run stops at the liveness check "committed drains end". The other
+faults were run on copies that are not kept.
 
 =======================================  ======================================  ==========
 Fault                                    Check that fires                        States
 =======================================  ======================================  ==========
 no cancel of a tag scrub by an install   tag scrub wrote back a tag read         see Results
 (``pipe-tagscrub-fault``)                before an install
-no pinned tag                            committed drains end, tag entries end   see Results
+no pinned tag                            committed drains end                    see Results
 (``pipe-retire-drain-fault``)
 no bypass of an install in the retire's  retire flushed a line installed after   398,726
 C1, in ``pipe-retire``                   its tag read
@@ -1829,8 +1843,8 @@ Tag scrub and Way retirement), with ``Turn`` set to 1 in a copy of
   merged, and the scrub runs.
 
 Case PIPE-12, a retire and a committed drain that wait for each other.
-Found with ``pipe-retire-drain-fault``, which is the design of the retire
-before the pinned tag. The directed top-level test is
+Found with an earlier form of ``pipe-retire-drain-fault``, which was the
+design of the retire before the pinned tag. The directed top-level test is
 ``tag_stuck_control_drain``.
 
 * Initial state: line A in the way. The control copy has a stuck bit, a
@@ -1848,16 +1862,16 @@ before the pinned tag. The directed top-level test is
   committed store is never written, and in the block every snoop of A is
   answered SnpRetry. The run stops at the liveness checks "committed
   drains end" and "tag entries end".
-* Expected: the retire pass pins the corrected tag of the control copy.
-  The next store write compares with the pinned tag, finds A and is
-  written, the drain ends, and the next pass retires the way and ends the
-  pin. With the table full the pass is demoted but still pins the tag, so
-  the store write can be made before the tag scrub's write ends the pin.
+* Expected: the retire pass pins the way for thread 0 under the corrected
+  tag of the control copy and frees the kept entry, with or without room
+  in the table. The next store write compares with the pinned tag, finds A
+  and is written, and the drain ends and releases W0, which ends the pin.
+  The next store or lookup of A finds the stuck bit again, and the retire
+  that its report starts finds no draining W bit and retires the way.
 
 Case PIPE-13, an uncorrectable control copy under a committed drain.
-Found with ``pipe-retire-drain-lost`` against the design with the pinned
-tag. It has no directed test, because the outcome that the design should
-have is not settled.
+Found with ``pipe-retire-drain-lost`` against the first design of the
+pinned tag. The run now passes, and the case has no directed test.
 
 * Initial state: line A in the way, a completed tag scrub of the way in the
   history, and a stuck bit in the control copy.
@@ -1868,20 +1882,19 @@ have is not settled.
   report is taken into the kept entry as a retire.
 * The retire's C2 finds A in E with the W bit of the draining thread. The
   line is not written back, so the uncorrectable control copy does not
-  demote the pass, and the outcome is again. No tag is pinned, because the
-  control copy is uncorrectable.
+  demote the pass, and it goes back to the kept entry. No tag is pinned,
+  because the control copy is uncorrectable.
 * Nothing rewrites the control copy while the kept entry holds the retire,
   so the store write and the retire wait for each other as in Case
   PIPE-12. The run stops at "committed drains end" and "tag entries end".
   The same steps need no stuck bit, because a double-bit soft error of the
-  control copy in a way that the history holds would also be taken as a
-  retire. The run does not follow that case.
-* A copy of the run in which a retire that meets the W bit of a draining
-  thread with an uncorrectable control copy is demoted, as a retire that
-  must write back is, passes (65,163 states). Its tag scrub takes the tag
-  from load port 0's copy and clears the second bit, and the next retire
-  pins the tag. Two stuck bits in the control copy, which the model does
-  not follow, would still keep the drain waiting.
+  control copy in a way that the history holds is also taken as a retire.
+* Expected: the pass is demoted, which is now the specification's rule.
+  Its tag scrub takes A's tag from load port 0's copy and writes all three
+  copies, which leaves the control copy with the stuck bit alone. The next
+  recurrence pins the way and the drain ends as in Case PIPE-12. Two stuck
+  bits leave the control copy uncorrectable after every scrub, and the
+  specification leaves that drain waiting. The model does not follow it.
 
 Copy runs
 ---------
