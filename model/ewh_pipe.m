@@ -10,6 +10,8 @@ const
   Tags: 0;
   Turn: 0;
   Pending: 1;
+  Drain: 0;
+  Pinned: 1;
   ScrubBound: 11;
   RetireBound: 12;
 
@@ -33,6 +35,12 @@ type
   -- operation. Turn 1 lets a recurring report turn a demoted entry back
   -- into a retire. Pending 1 leaves the WriteClean copy of a dirty line
   -- waiting in its slot for a grant, where 0 makes it in the lookup's K2.
+  -- Drain 1 ends a committed drain only after its store is written and
+  -- presents a retire while a drain holds the way, with a stuck bit in the
+  -- control copy as the only tag error, the table's room fixed for the run
+  -- and no loads. Drain 2 also lets the stuck copy take a second bit. Pinned 0
+  -- leaves out the retire's pinned tag, and the pass that would pin it is
+  -- freed all the same.
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -174,7 +182,15 @@ type
 
   TagStage: enum {ReadC1, ReadC2, Hold0, Port0C1, Port0C2, Hold1, Port1C1, Port1C2,
                   WriteGrant, WriteC1, WriteC2, RetireC1, RetireC2, RetireC3};
-  TagOutcome: enum {Retired, Again, Demoted};
+  TagOutcome: enum {Retired, Done, Demoted};
+
+  -- the corrected control-copy tag that the retire pins for the way, and the
+  -- draining thread whose W bit keeps it
+  PinnedTag: record
+    valid: boolean;
+    thread: Thread;
+    line: Line;
+  end;
 
   TagOp: record
     valid: boolean;
@@ -280,6 +296,18 @@ var
   remembered: boolean;
   retired: boolean;
   tagWaited: boolean;
+  pin: PinnedTag;
+
+  -- a stuck bit of the control copy, which every tag write of a valid way
+  -- leaves in error, and a retired-way table without room for the way
+  stuck: boolean;
+  tableFull: boolean;
+
+  -- the store of the thread's owned entry is still to be written
+  unwritten: array[Thread] of boolean;
+
+  -- a pin has ended with the release of its thread's W bit
+  released: boolean;
 
   -- ghosts
   dirty: boolean;
@@ -305,6 +333,22 @@ begin
   else
     return !isundefined(c[k].raw) & c[k].raw = l;
   end;
+end;
+
+-- A control-port lookup of the pinned way compares with the pinned tag and
+-- counts no syndrome of the way. The decode of the copy itself is unchanged.
+function PinnedHit(p: PinnedTag; op: CtlOp): boolean;
+begin
+  if p.valid then
+    return p.line = op.line;
+  else
+    return op.tagHit;
+  end;
+end;
+
+function PinnedError(p: PinnedTag; op: CtlOp): boolean;
+begin
+  return Tags >= 1 & op.tagError & !p.valid;
 end;
 
 function Other(t: Thread): Thread;
@@ -587,6 +631,26 @@ begin
   return exists t: Thread do way.w[t] & tx[t] = Committed end;
 end;
 
+-- the W bit of a thread that is draining or at its commit point
+function KeptWrite(committing: array[Thread] of boolean): boolean;
+begin
+  return way.state != I &
+         exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end;
+end;
+
+function KeptThread(committing: array[Thread] of boolean): Thread;
+var
+  found: Thread;
+begin
+  undefine found;
+  for t: Thread do
+    if way.w[t] & (tx[t] = Committed | committing[t]) then
+      found := t;
+    end;
+  end;
+  return found;
+end;
+
 function TagIn(s: TagStage): boolean;
 begin
   return tg.valid & tg.stage = s;
@@ -594,13 +658,13 @@ end;
 
 -- The queue presents its tag entry, which is granted in the cycle it is
 -- presented. A retire claims the line's macros, so it waits for the second
--- slot of a read-merge-write granted in the cycle before, and for a
--- committed drain of the way to end.
+-- slot of a read-merge-write granted in the cycle before. With Drain 0 it
+-- also waits for a committed drain of the way to end.
 function TagReady(): boolean;
 begin
   return Tags >= 1 & tagEntry.valid & !tagEntry.busy &
          (tagEntry.retire ->
-          (!DrainHolds() & !(k1.valid & !k1.snoop & !k1.own & k1.partial)));
+          ((Drain >= 1 | !DrainHolds()) & !(k1.valid & !k1.snoop & !k1.own & k1.partial)));
 end;
 
 -- the read grant, or the write pass granted in its request cycle
@@ -711,6 +775,7 @@ var
   writeBack: boolean;
   fillWaits: boolean;
   drainWait: boolean;
+  pinBefore: PinnedTag;
 begin
   txAccept := tx;
   before := tracker;
@@ -736,7 +801,9 @@ begin
   end;
   copiesBefore := copies;
   tagGrant := TagReady() & !ev.hold;
-  drainWait := Tags = 2 & tagEntry.valid & !tagEntry.busy & tagEntry.retire & DrainHolds();
+  drainWait := Tags = 2 & Drain = 0 & tagEntry.valid & !tagEntry.busy & tagEntry.retire &
+               DrainHolds();
+  pinBefore := pin;
   tagReport := false;
   tagWrite := false;
   tagDone := false;
@@ -867,11 +934,21 @@ begin
       case RetireC2:
         activeW := exists t: Thread do way.w[t] & tx[t] = Active & !committing[t] end;
         writeBack := way.state = M & !activeW;
-        if !op.room | (writeBack & op.err = Lost) then
-          op.outcome := Demoted;
+
+        -- A draining W bit pins the corrected tag and frees the entry,
+        -- whatever the table answers, so that the drain's store write is
+        -- not retried on the error. An uncorrectable copy has no tag to pin
+        -- and goes to the tag scrub first.
+        if KeptWrite(committing) & op.err != Lost then
+          op.outcome := Done;
           writeBack := false;
-        elsif exists t: Thread do way.w[t] & (tx[t] = Committed | committing[t]) end then
-          op.outcome := Again;
+          if Pinned = 1 then
+            pin.valid := true;
+            pin.thread := KeptThread(committing);
+            pin.line := op.line;
+          end;
+        elsif !op.room | ((writeBack | KeptWrite(committing)) & op.err = Lost) then
+          op.outcome := Demoted;
           writeBack := false;
         elsif way.state = I then
           op.outcome := Retired;
@@ -938,13 +1015,13 @@ begin
       snoopUnique := op.unique;
       snoopPresent := Present(op.line);
       if Tags >= 1 then
-        snoopPresent := op.tagHit & way.state != I;
+        snoopPresent := PinnedHit(pinBefore, op) & way.state != I;
       end;
       if fillNow then
         -- the fill takes the control port, and the snoop asks again
         snoopLine := false;
         Unpin(4, op.line, op.pinned);
-      elsif Tags >= 1 & op.tagError & way.state != I then
+      elsif PinnedError(pinBefore, op) & way.state != I then
         -- SnpRetry with no state change and no budget used
         snoopLine := false;
         Unpin(4, op.line, op.pinned);
@@ -1160,12 +1237,12 @@ begin
         -- dirty state the check could not see, and on a line kept from the
         -- thread
         Unpin(op.thread + 2, op.line, op.pinned);
-      elsif Tags >= 1 & op.tagError & way.state != I then
+      elsif PinnedError(pinBefore, op) & way.state != I then
         -- no state change and no data write, and the operation is retried
         Unpin(op.thread + 2, op.line, op.pinned);
         tagReport := true;
       else
-        hit := op.tagHit & way.state != I;
+        hit := PinnedHit(pinBefore, op) & way.state != I;
         if Tags >= 1 & hit != Present(op.line) then
           error "store looked up a wrong tag";
         end;
@@ -1223,6 +1300,7 @@ begin
           if hit & (way.state = E | way.state = M) then
             setW[op.thread] := true;
             owned[op.thread][op.line] := true;
+            unwritten[op.thread] := Drain >= 1;
             cleanCopy := way.state = M & !way.w[op.thread];
             LetGo(u, op.line, WonByLookup);
           else
@@ -1233,6 +1311,7 @@ begin
              (Pending = 0 | way.state = E | way.w[op.thread]) then
             setW[op.thread] := true;
             owned[op.thread][op.line] := true;
+            unwritten[op.thread] := Drain >= 1;
             cleanCopy := way.state = M & !way.w[op.thread];
             release[op.thread + 2][op.line] := true;
             LetGo(u, op.line, WonByLookup);
@@ -1297,6 +1376,7 @@ begin
       dirty := true;
     end;
     way.state := M;
+    unwritten[writeThread] := false;
     LetGo(Other(writeThread), writeLine, WonByStore);
     if Scrub = 1 then
       -- a merge corrects the row and writes an uncorrectable word poisoned
@@ -1382,7 +1462,7 @@ begin
     end;
   end;
   if retireNow then
-    if !flipSinceScrub then
+    if !flipSinceScrub & !stuck then
       error "way retired without an error after its tag scrub";
     end;
     retired := true;
@@ -1416,7 +1496,7 @@ begin
   end;
 
   -- fill install, victim chosen now
-  if fillNow & Tags >= 1 & copiesBefore[2].err != Good & way.state != I then
+  if fillNow & Tags >= 1 & copiesBefore[2].err != Good & way.state != I & !pinBefore.valid then
     -- no install, and the line waits in its fill buffer
     fillWaits := true;
     tagReport := true;
@@ -1499,6 +1579,7 @@ begin
            tx[m.thread] = Active & !meets then
           setW[m.thread] := true;
           owned[m.thread][ev.line] := true;
+          unwritten[m.thread] := Drain >= 1;
           LetGo(Other(m.thread), ev.line, WonByLookup);
         end;
         for t: Thread do
@@ -1540,6 +1621,7 @@ begin
         owned[t][l] := false;
       end;
       stale[t] := false;
+      unwritten[t] := false;
       tx[t] := Idle;
     end;
   end;
@@ -1708,12 +1790,8 @@ begin
           ClearTagEntry(tagEntry);
         elsif tg.retire then
           switch tg.outcome
-          case Retired:
+          case Retired, Done:
             ClearTagEntry(tagEntry);
-          case Again:
-            tagEntry.busy := false;
-            tagEntry.age := 0;
-            drainWait := true;
           case Demoted:
             tagEntry.busy := false;
             tagEntry.retire := false;
@@ -1759,7 +1837,7 @@ begin
         switch tg.stage
         case ReadC2, RetireC2:
           if tg.stage = RetireC2 then
-            tg.room := true;
+            tg.room := !tableFull;
           end;
           tg.err := installNow ? Good : copiesBefore[2].err;
           undefine tg.line;
@@ -1794,8 +1872,7 @@ begin
     end;
 
     -- The age counts every cycle except those in which a retire waits for a
-    -- committed drain or a pass is held off, and starts again from the
-    -- outcome of a retire that met a drain.
+    -- committed drain or a pass is held off.
     if tagEntry.valid & !drainWait & !ev.hold then
       if tagEntry.age = (Tags = 2 ? RetireBound : ScrubBound) then
         error "tag entry not done within the bound";
@@ -1817,6 +1894,20 @@ begin
       tagEntry.stale := true;
     end;
     tagWaited := ev.hold;
+
+    -- A stuck bit shows again in every tag written to a valid way.
+    if stuck & (tagWrite | installNow) & way.state != I then
+      copies[2].err := Flip;
+      flipSinceScrub := true;
+    end;
+
+    -- The pin ends with its thread's W bit or at an install. A tag scrub
+    -- writes the same tag and leaves it.
+    if pin.valid & (installNow | !way.w[pin.thread]) then
+      released := released | !installNow;
+      undefine pin;
+      pin.valid := false;
+    end;
 
     -- the errors of an invalid way no longer count
     if way.state = I then
@@ -2102,6 +2193,11 @@ begin
          end;
 end;
 
+-- With Drain 1 or 2 the table's room is fixed for the run, because a full
+-- table stays full and a retire that finds room finds it at every pass. The
+-- snoop run keeps room in the table, because with the table full a stuck bit
+-- of the control copy has every snoop of the set answered SnpRetry.
+ruleset full: boolean do
 startstate "reset"
 begin
   undefine way;
@@ -2164,6 +2260,15 @@ begin
   end;
   ClearSlot(copySlot);
   strayMark := false;
+  undefine pin;
+  pin.valid := false;
+  stuck := false;
+  tableFull := Drain >= 1 & Scope != 1 & full;
+  for t: Thread do
+    unwritten[t] := false;
+  end;
+  released := false;
+end;
 end;
 
 -- Each cycle takes at most one new event, or a load beside a store of the
@@ -2195,7 +2300,7 @@ ruleset a: AbortIn do
     rule "load"
       a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !Overflows(t, l) &
       (other -> Scrub = 1) & (other | RowFree()) & (scrub -> (other & ScrubReady())) &
-      LoadReady()
+      LoadReady() & Drain = 0
     ==>
     var
       ev: Event;
@@ -2304,7 +2409,7 @@ ruleset a: AbortIn do
   -- of the same line meets it with C2 in the cycle of K2.
   ruleset t: Thread; l: Line; own: boolean; partial: boolean; hold: boolean do
     rule "load and store"
-      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) &
+      a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) & Drain = 0 &
       CtlGrant(hold) &
       (Interrupts = 1 | !partial) & RowFree() &
       (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
@@ -2374,7 +2479,7 @@ ruleset a: AbortIn do
     end;
 
     rule "drain end"
-      a = 2 & tx[t] = Committed & !CtlBusy(t)
+      a = 2 & tx[t] = Committed & !CtlBusy(t) & !unwritten[t]
     ==>
     var
       ev: Event;
@@ -2408,12 +2513,13 @@ end;
 -- holds the tag and no tag operation is queued, except that in the tag
 -- scrub run load port 0's copy can lose its tag beside a lost control copy,
 -- which sends the pass on to load port 1's copy. The snoop run flips one
--- bit of the control copy only.
+-- bit of the control copy only, and the drain runs flip only a second bit
+-- of the stuck copy, with Drain 2.
 ruleset k: Copy; e: RowError; matches: boolean do
   rule "tag flip"
     Tags >= 1 & way.state != I & e != Good & copies[k].err != Lost &
     !(copies[k].err = Flip & e = Flip) & (matches -> (k = 0 & copies[k].err = Good)) &
-    (Scope = 1 -> (k = 2 & e = Flip)) &
+    (Scope = 1 -> (k = 2 & e = Flip)) & (Drain >= 1 -> (Drain = 2 & stuck & k = 2)) &
     (copies[k].err = Good ->
      ((!tagEntry.valid & forall j: Copy do copies[j].err = Good end) |
       (Tags = 1 & k = 0 & e = Lost & copies[2].err = Lost & copies[1].err = Good)))
@@ -2434,12 +2540,24 @@ ruleset k: Copy; e: RowError; matches: boolean do
   end;
 end;
 
+-- A stuck bit of the control copy, which a tag scrub's write leaves in error.
+-- It starts like a flip and stays with the way when its line changes.
+rule "stuck bit"
+  Drain >= 1 & !stuck & way.state != I & !tagEntry.valid &
+  forall j: Copy do copies[j].err = Good end
+==>
+begin
+  stuck := true;
+  copies[2].err := Flip;
+  flipSinceScrub := true;
+end;
+
 -- The table's answer registered in a retire's C1 can be that it has no
 -- room, because other ways fill it or the way is the last of its set. The
 -- answer is chosen for each retire, which also lets a later retire find
 -- room that the block's table would not give back.
 rule "table without room"
-  Tags = 2 & TagIn(RetireC2) & tg.room
+  Tags = 2 & Drain = 0 & TagIn(RetireC2) & tg.room
 ==>
 begin
   tg.room := false;
@@ -2544,13 +2662,14 @@ cover "full tracker"
   (c2[0].valid & c2[0].queried & !c2[0].allowed & c2[0].older);
 
 cover "load beside a store of the same line"
+  Drain >= 1 |
   c2[0].valid & k2.valid & !k2.snoop & k2.thread != c2[0].thread &
   k2.line = c2[0].line;
 
 -- A fill meets the other thread's R bit only as an upgrade of a line in S,
 -- and only snoops leave a line in S.
 cover "fill held for a registered abort"
-  Scope = 0 |
+  Scope = 0 | Drain >= 1 |
   exists l: Line do
     miss[l].valid & miss[l].target = TxStore & miss[l].current &
     tx[miss[l].thread] = Active & abortReg[Other(miss[l].thread)] &
@@ -2671,6 +2790,15 @@ cover "refetch after a scrub"
 invariant "retired way holds no line"
   retired -> way.state = I;
 
+invariant "pinned tag of the way's line"
+  (pin.valid & way.state != I) -> way.tag = pin.line;
+
+invariant "pin held by a committed drain"
+  pin.valid -> (way.state != I & way.w[pin.thread] & tx[pin.thread] = Committed);
+
+liveness "committed drains end"
+  Drain = 0 | forall t: Thread do tx[t] != Committed end;
+
 liveness "tag entries end"
   !tagEntry.valid;
 
@@ -2681,10 +2809,10 @@ liveness "snoops retried on a tag error complete"
   forall l: Line do !snoopRetry[l] end;
 
 cover "load replayed on a tag error"
-  Tags = 0 | Scope = 1 | (c2[0].valid & c2[0].tagError & way.state != I);
+  Tags = 0 | Scope = 1 | Drain >= 1 | (c2[0].valid & c2[0].tagError & way.state != I);
 
 cover "load beside a load copy that matches the other line"
-  Tags = 0 | Scope = 1 |
+  Tags = 0 | Scope = 1 | Drain >= 1 |
   (c2[0].valid & c2[0].tagError & c2[0].tagHit & way.state != I & way.tag != c2[0].line);
 
 cover "store drain retried on a tag error"
@@ -2721,20 +2849,22 @@ cover "install in the C1 cycle of a retire"
 cover "tag scrub written"
   Tags = 0 | (TagIn(WriteC2) & !tg.cancel & way.state != I);
 
+-- In the drain snoop run the stuck bit holds every fill of a valid way until
+-- the pin, and neither an interrupt nor a snoop invalidates the way.
 cover "tag scrub cancelled by an install"
-  Tags = 0 | (TagIn(WriteC2) & tg.cancel);
+  Tags = 0 | (Drain >= 1 & Scope = 1) | (TagIn(WriteC2) & tg.cancel);
 
 cover "tag read from load port 0's copy"
-  Tags = 0 | Scope = 1 | TagIn(Port0C2);
+  Tags = 0 | Scope = 1 | Drain = 1 | TagIn(Port0C2);
 
 cover "tag read from load port 1's copy"
   Tags != 1 | Scope = 1 | TagIn(Port1C2);
 
 cover "tag scrub of an invalid way"
-  Tags = 0 | (TagIn(ReadC2) & way.state = I);
+  Tags = 0 | (Drain >= 1 & Scope = 1) | (TagIn(ReadC2) & way.state = I);
 
 cover "load in C2 beside a tag write of its line"
-  Tags = 0 | (TagIn(WriteC2) & !tg.cancel & c2[0].valid & Present(c2[0].line));
+  Tags = 0 | Drain >= 1 | (TagIn(WriteC2) & !tg.cancel & c2[0].valid & Present(c2[0].line));
 
 cover "retire of a dirty line"
   Tags < 2 | (TagIn(RetireC2) & tg.err != Lost & dirty & !DrainHolds());
@@ -2752,16 +2882,38 @@ cover "retire waits for a committed drain"
   Tags < 2 | (tagEntry.valid & tagEntry.retire & DrainHolds());
 
 cover "retire demoted by a lost control copy"
-  Tags < 2 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
+  Tags < 2 | Drain = 1 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
 
 cover "retire demoted with no room in the table"
-  Tags < 2 | (TagIn(RetireC2) & !tg.room);
+  Tags < 2 | (Drain >= 1 & Scope = 1) | (TagIn(RetireC2) & !tg.room);
 
+-- In the drain snoop run the stuck bit holds every fill of a valid way, and
+-- only the retire invalidates the way.
 cover "retire met by an install"
-  Tags < 2 | (tg.valid & tg.retire & tagEntry.stale);
+  Tags < 2 | (Drain >= 1 & Scope = 1) | (tg.valid & tg.retire & tagEntry.stale);
 
 cover "tag pass held off by a reservation"
   Tags < 2 | (tagWaited & TagReady());
 
 cover "fill after the retire"
   Tags < 2 | (retired & exists l: Line do miss[l].valid end);
+
+cover "retire meets a committed store still to write"
+  Drain = 0 |
+  (TagIn(RetireC2) & tg.err != Lost &
+   exists t: Thread do way.w[t] & tx[t] = Committed & unwritten[t] end);
+
+cover "store write on a pinned tag"
+  Drain = 0 | Pinned = 0 |
+  (k2.valid & !k2.snoop & !k2.own & k2.tagError & pin.valid & way.state != I &
+   tx[k2.thread] = Committed);
+
+cover "pass pinned with no room in the table"
+  Drain = 0 | Pinned = 0 | Scope = 1 |
+  (TagIn(RetireC2) & !tg.room & tg.err != Lost & DrainHolds());
+
+cover "retire demoted on a committed drain with a lost control copy"
+  Drain != 2 | (TagIn(RetireC2) & tg.err = Lost & DrainHolds());
+
+cover "way retired after its pin"
+  Drain = 0 | Pinned = 0 | (retired & released);
