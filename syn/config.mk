@@ -69,6 +69,11 @@ ifeq ($(DESIGN_NAME),ewh_store_buffer)
   export CORE_UTILIZATION ?= 28
   export PLACE_DENSITY ?= 0.45
 endif
+# at 40 % the detailed placer of clock tree synthesis found no site for a dummy clock load of the
+# reduced ewh_tag_array (DPL-0036)
+ifeq ($(DESIGN_NAME),ewh_tag_array)
+  export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
