@@ -2005,11 +2005,14 @@ Tag checks
 ~~~~~~~~~~
 
 Each lookup port decodes the tag of every way of its set in C2, beside the
-raw compare. A way counts only when its state is not invalid. The port
-reports the lowest such way with a nonzero syndrome, one report per port and
-cycle, in the cycle after C2 (``ecc_report_t`` with ``tag`` set, ``copy``
-the port, ``set``, ``way``, the syndrome in ``syndrome[6:0]``, and
-``line_known`` set with the line address of the lookup).
+raw compare. A way counts only when its state is not invalid. The control
+copy also leaves out a pinned way (section Way retirement), which it
+compares under the corrected tag held for it instead of the stored one.
+The port reports the lowest such way with a nonzero syndrome, one report
+per port and cycle, in the cycle after C2 (``ecc_report_t`` with ``tag``
+set, ``copy`` the port, ``set``, ``way``, the syndrome in
+``syndrome[6:0]``, and ``line_known`` set with the line address of the
+lookup).
 
 A lookup that finds a tag error in any counted way of its set is not used,
 because the way in error may be the one that holds the line
@@ -2115,6 +2118,18 @@ cycle after the rewrite, and a way whose tag the scrub takes from the
 control copy is invalidated no later than l+15+3 × ``ReserveWait`` (l+27
 with the default ``ReserveWait``).
 
+These bounds do not hold for a way with the W bit of a thread that is
+draining or at its commit point. The retire pass pins such a way instead of
+invalidating it, when its control copy is correctable (section Way
+retirement). For a pass granted in cycle g, which would invalidate the way
+in g+2, every control-copy lookup of the set that reads the tags in cycle
+g+2 or later finds the way under its corrected tag, and one that reads them
+in g+1 or earlier still finds the error. The store writes, fill installs,
+WriteClean copies and snoops of the set are thus bounded as above with
+cycle g+2 in place of the invalidation, and the committed stores drain.
+After the release of the thread's W bits the error is found again, and the
+way is retired within one more scrub and one retire.
+
 Way retirement
 ~~~~~~~~~~~~~~
 
@@ -2197,8 +2212,28 @@ The retire operation acts on the state of the way as it finds it:
    * - M with no W bit
      - written back and invalidated
    * - W bit of a thread that is draining or at its commit point
-     - not retired yet; the operation returns to the queue and is tried
-       again, because the committed stores still to drain need the line
+     - not retired yet, because the committed stores still to drain need
+       the line. A tag retire whose control copy is correctable pins the
+       way and frees its entry. Any other retire returns to the queue and
+       is tried again.
+
+A pinned way is compared by the control copy's lookups under the corrected
+tag of the pinning pass, and its check bits do not count, as long as it
+holds the W bit of its thread. The committed stores therefore drain, and
+snoops of the set are answered as for a clean tag. The pin ends with the
+release of that thread's W bits after its drain, with an abort or with an
+invalidation of the way, and reset clears it. A tag scrub writes the same
+tag and leaves it in place. The stuck bit is then found again and the way is
+retired as above. The pinning pass frees the kept entry so that the tag
+scrub of another way, which the same drain may need, is not kept out. One
+way is pinned at a time and a new pin replaces the old one, so two stuck
+ways under one thread's committed stores take one more scrub and retire
+each time the drain moves from one to the other. A tag retire that finds
+such a way with an uncorrectable control copy goes back to the kept entry
+as a tag scrub, which takes the tag from a load port's copy, and the next
+recurrence pins the way. A control copy that stays uncorrectable (two stuck
+bits in it) is never pinned, and the drain of the committed stores to its
+way waits for ever.
 
 Every active transaction that is not at its commit point and has an R or W
 bit on the way aborts with ``CauseError`` in the cycle after the

@@ -158,6 +158,18 @@ report (``report_o``, in the order load port 0, load port 1, control) is
 registered and leaves the array in the cycle after C2. The raw tags still
 drive the compare, so the decoders add no logic to the hit path.
 
+The control port holds one pinned way (``pin_q``), which ewh_retire sets
+through ``pin_o`` with the set, the way and the corrected tag. In the
+control port's C2 the pinned way of the pinned set is compared against the
+held tag by a second comparator, parallel to the raw one, and a multiplexer
+selected from flops takes that result. The way's error bit is masked, so it
+raises no ``tag_error`` and no report. The decoders still take the raw tag
+and check bits, so the corrected tags that the retire operation and the tag
+scrub read are unchanged. The pin also holds the thread whose W bit is on
+the way, and it is cleared when the next state of the way lacks that bit,
+after a release, an abort or an invalidation, and by an install into the
+way. A W line is never a victim, so a pinned way is never evicted.
+
 Each set has 7 tree-PLRU bits. Load hits and fill installs touch the way
 they use. For a fill the tree bits of the set are read at the C1 lookup and
 the touches of that cycle are applied in C2. The fill path gives the mask of
@@ -636,7 +648,8 @@ C1 (t+1)   set lookup on the control tag copy; the table is asked for room
 C2 (t+2)   state, R and W bits of the way from the state flops, corrected
            tag of the control copy; decision, state
            update to I with every R and W bit cleared, table entry, and the
-           read of the line from the four macros when it is written back
+           read of the line from the four macros when it is written back,
+           or the pin of a way kept for a draining thread
 C3 (t+3)   the eight words corrected, each uncorrectable word poisoned, and
            the WriteBack pushed on port 0 of the write-back buffer; aborts
            of the holders; the outcome goes to the queue
@@ -648,11 +661,20 @@ The C2 decision, in order:
 Case                                          Outcome
 ============================================  ===========================
 the way is already in the table               done
+pin of a way kept for a draining thread       done, pin (below)
 no room in the table                          demoted, RETIRE_FULL
-write-back with an uncorrectable control tag  demoted
-W bit of a draining or committing thread      again
+write-back or kept W line, control tag lost   demoted
+W bit of a draining or committing thread      again (data entries only)
 otherwise                                     retired, done
 ============================================  ===========================
+
+A pass of the kept entry that finds the W bit of a draining or committing
+thread drives ``pin_o`` in its C2 with the thread, the set, the way and the
+corrected control tag, when that tag is correctable, and its outcome is
+done whatever the table answers. The kept entry is then free for the tag
+scrubs of other ways that the drain may need. The release of the thread's
+W bits ends the pin, the stuck bit is reported again, and the queue turns
+the report into a retire as for any recurrence.
 
 A way whose three tag copies are lost comes from ewh_tag_scrub (``lost_o``)
 and is kept in a register of ewh_retire until the agent is free, ahead of

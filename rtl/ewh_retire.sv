@@ -4,7 +4,8 @@ module ewh_retire
     parameter ewh_cfg_t Cfg = DefaultCfg,
     localparam int unsigned NumThreads = Threads,
     localparam int unsigned NumWays = Ways,
-    localparam int unsigned EntryWidth = ScrubEntryWidth
+    localparam int unsigned EntryWidth = ScrubEntryWidth,
+    localparam int unsigned KeptEntry = ScrubDataEntries
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -34,6 +35,7 @@ module ewh_retire
     output set_t                    ctrl_set_o,
     input  tag_t      [NumWays-1:0] ctrl_tags_i,
     input  logic      [NumWays-1:0] ctrl_tags_lost_i,
+    output tag_pin_t                pin_o,
 
     output set_t                            probe_set_o,
     output way_t                            probe_way_o,
@@ -228,13 +230,36 @@ module ewh_retire
 
   assign abort_line = {ctrl_tags_i[c2_q.way], c2_q.set};
 
+  // A way kept for a draining thread's stores is pinned under its corrected tag, so the
+  // control copy's lookups, the store writes among them, no longer stop at its stuck bit. The
+  // pass then frees the kept entry, because a retire waiting there for the drain would keep
+  // out the tag scrub of another way that the same drain may need. The pin ends with the
+  // thread's W bits, and the error that comes back then retires the way.
+  logic pin;
+
+  assign pin = c2_q.valid && !c2_q.lost && (c2_q.entry == index_t'(KeptEntry)) && kept_write &&
+      !ctrl_tags_lost_i[c2_q.way];
+
+  always_comb begin
+    pin_o = '0;
+    if (pin) begin
+      pin_o.valid  = 1'b1;
+      pin_o.thread = thread_t'(probe_i.write[1] && draining[1]);
+      pin_o.set    = c2_q.set;
+      pin_o.way    = c2_q.way;
+      pin_o.tag    = ctrl_tags_i[c2_q.way];
+    end
+  end
+
+  // A kept way whose control copy is uncorrectable goes back as a tag scrub, which rewrites it
+  // from a load port's copy, so that the next pass can pin it.
   scrub_outcome_e outcome;
 
   always_comb begin
     outcome = ScrubFree;
-    if (known_q) begin
+    if (known_q || pin) begin
       outcome = ScrubFree;
-    end else if (!room_q || (dirty && ctrl_tags_lost_i[c2_q.way])) begin
+    end else if (!room_q || ((dirty || kept_write) && ctrl_tags_lost_i[c2_q.way])) begin
       outcome = ScrubDemote;
     end else if (kept_write) begin
       outcome = ScrubAgain;
@@ -400,6 +425,18 @@ module ewh_retire
 
   // a way retired with committed stores still to drain would lose them
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_enter_o |-> !kept_write);
+
+  // a pinned way stays in place with the W bit of a draining thread
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_o.valid |-> !invalid && ((probe_i.write & draining) != '0) &&
+                                   !table_enter_o && !ctrl_update_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_o.valid |-> {pin_o.tag, pin_o.set} == abort_line);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pin_o.valid |-> probe_i.write[pin_o.thread] && draining[pin_o.thread]);
+  // the kept entry never waits in the queue for a drain
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c2_q.valid && c2_q.entry == index_t'(KeptEntry) |-> outcome != ScrubAgain);
 
   // outputs merged by OR at the top are zero while not valid
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_o.valid || access_o == '0);

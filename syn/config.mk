@@ -50,7 +50,7 @@ endif
 ifeq ($(DESIGN_NAME),ewh_scrub)
   export CORE_UTILIZATION ?= 12
 endif
-# ewh_retire has 4,073 ports, more than the 2,308 pin positions on the edge of a die at 40 %
+# ewh_retire has 4,111 ports, more than the 2,308 pin positions on the edge of a die at 40 %
 ifeq ($(DESIGN_NAME),ewh_retire)
   export CORE_UTILIZATION ?= 10
 endif
@@ -68,6 +68,11 @@ endif
 ifeq ($(DESIGN_NAME),ewh_store_buffer)
   export CORE_UTILIZATION ?= 28
   export PLACE_DENSITY ?= 0.45
+endif
+# at 40 % the detailed placer of clock tree synthesis found no site for a dummy clock load of the
+# reduced ewh_tag_array (DPL-0036)
+ifeq ($(DESIGN_NAME),ewh_tag_array)
+  export CORE_UTILIZATION ?= 30
 endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
