@@ -741,6 +741,24 @@ predate the command register of ewh_tx_mgr.
        buffering, 59d3ed7
      - -36.1 (30 failing endpoints)
      - make synth
+   * - ewh_l1d cells after synthesis, with the pinned control-copy way,
+       0a25519
+     - 469,201
+     - make synth
+   * - ewh_l1d cell area after synthesis, 0a25519
+     - 88,397.7
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 0a25519
+     - 1 h 0 min 19 s and 1.92 GB, beside a CI run and layouts
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       0a25519
+     - -15,931.0 (8,702 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 0a25519
+     - -32.0 (29 failing endpoints)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -1101,6 +1119,33 @@ have no layout of 8b88ab9.
      - 6.2 and 11.4
      - 0 and 0
      - met, 40 min (make layouts)
+   * - ewh_mshr, reduced
+     - d5669f7
+     - 55,347
+     - 7,225
+     - 18.5 and 970.9
+     - 17.2 and 5.2
+     - 0 and 0
+     - met at 40 % utilization, 3 h 47 min, detailed routing 1 h 56 min at
+       19.9 GB peak (make layouts)
+   * - ewh_retire
+     - 0a25519
+     - 10,909
+     - 1,374
+     - 466.4 and 1,244.3
+     - 13.0 and 6.3
+     - 0 and 0
+     - met at 10 % utilization, 43 min, 9.3 GB peak (make layouts)
+
+The reduced ewh_mshr was laid out again on d5669f7, whose RTL of the MSHR
+file is that of 0a25519, and met every target. Its detailed routing took
+four iterations and 19.9 GB, so it needs most of the machine's memory.
+ewh_retire, changed by the pinned control-copy way, met every
+target on 0a25519. The rows of d5669f7 and 0a25519 were read by make layouts
+over the work folders ``/work/build/pnr_mshr``, ``/work/build/pnr_retire``
+and ``/work/build/pnr_tag2``. The layouts of earlier rows were read from
+work folders of earlier machines, which are not kept, so make layouts lists
+those units under their README rows.
 
 The rows of 09c09ea and 8b88ab9, and the units-of-ewh_l1d list of the
 README, were read by one make layouts run over the work folders below,
@@ -1381,6 +1426,15 @@ make synth leaves 30 failing endpoints after pre-placement buffering, the
 worst at -36.1, with 465,525 cells (ewh_drain 21,501). They lie on the same
 path, ending at the transaction flops of ewh_age_fair (3) and the
 ownership-request flops of the two store buffers (14 and 13).
+
+Commit 0a25519 adds the pinned control-copy way of a retire that waits for a
+drain. The pin is a flop register in ewh_tag_array, and its compare runs
+beside the raw tag compare of the control port and selects its result, so
+it adds no logic to the failing path. Its make synth leaves 29 failing
+endpoints after pre-placement buffering, the worst at -32.0, with 469,201
+cells (ewh_tag_array 105,531, ewh_retire 10,894). They lie on the same path,
+ending at the transaction flops of ewh_age_fair (3) and the ownership-request
+flops of the two store buffers (13 and 13).
 
 The first layout of ewh_drain on 0de986b stopped in IO placement at 40%
 utilization (6,005 ports against 3,220 pin positions), so syn/config.mk gives

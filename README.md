@@ -62,7 +62,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 
 ## Measured results
 
-Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (211 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of c46a7cd, and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness run was repeated on 8b88ab9 and stopped after its first six tests, because the others could not end in the time available. Those six (the five every-counter runs with the retry predictor at budget 16 and the one at budget 1,024 with seed 61) gave the same figures as on 8896978. The other make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from the suite of the .ci/run of 3f5700e (216 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of b8cb3f7 and of c46a7cd, and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness run was repeated on 8b88ab9 and stopped after its first six tests, because the others could not end in the time available. Those six (the five every-counter runs with the retry predictor at budget 16 and the one at budget 1,024 with seed 61) gave the same figures as on 8896978. The other make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry, the drop of a miss response taken in its thread's abort cycle and the pinned control-copy way. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -90,16 +90,16 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 8896978 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
-| cells after synthesis, with error protection, the data and tag scrubs and way retirement (tag array 101,644, MSHR 78,227, drain 21,501, store buffers 32,499 and 32,630, load pipes 28,145) | none | 465,525 | make synth (59d3ed7) |
+| cells after synthesis, with error protection, the data and tag scrubs, way retirement and the pinned control-copy way (tag array 105,531, MSHR 78,607, drain 21,319, store buffers 32,499 and 32,630, load pipes 28,145) | none | 469,201 | make synth (0a25519) |
 | unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), whose RTL of these units is that of 8b88ab9, and ewh_tx_mgr, ewh_apb_regs and ewh_lsu (18% utilization, pins one track apart) met on 8b88ab9 (WC setup +847.9, +496.9 and +429.2 ps, WC hold +16.8, +6.2 and +6.6 ps). ewh_signature, ewh_age_fair and ewh_snoop met on c026056 (WC setup +1,152.6, +1,111.1 and +489.9 ps, WC hold +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization), and their RTL is unchanged, but those layouts are not in the work folders that make layouts reads. The ewh_store_buffer and reduced ewh_tag_array and ewh_mshr layouts of 8b88ab9 stopped before a routed result, and the other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
-| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on d25ac41: 377,744 cells with 47 macros after a synthesis of 26 min 34 s at 1.6 GB peak, reset check 1 min 35 s at 4.2 GB | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
+| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on d25ac41: 377,744 cells with 47 macros after a synthesis of 26 min 34 s at 1.6 GB peak, reset check 1 min 35 s at 4.2 GB. The RTL has changed since in ewh_tag_array and ewh_retire (the pinned control-copy way), and neither netlist check was run on it | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
 | reduced netlist passes one top-level test | smoke passes | passed on the netlist of d25ac41 (377,744 cells), 214 checks in 293 cycles, every step in the same cycle as on the RTL; Icarus compile 3 min 18 s and run 5 min 18 s on a loaded machine. A copy of the d25ac41 netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 checks of its port 0 load data. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1, and make -C syn gate-smoke-rtl REDUCED=1 |
-| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -36.1 ps over 30 failing endpoints, missed (known issues); -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (59d3ed7) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.3% and 98.5% (774 of 787, 1,019 of 1,034) | make coverage, in the .ci/run of b91ba8e |
-| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of b91ba8e |
-| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of b91ba8e |
-| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 16 runs on the model of this tree: the 13 checks pass and the planted-fault runs of the data scrub's and the tag scrub's install cancel and of a WriteClean copy slot ended only by an abort stop at their checks. The longest are pipe-tagscrub-remote (902,220 states, 254 s) and pipe-scrub (1,325,174 states, 230 s), with two verifier threads at a load average of 4 to 22. In the first pass of that make model, pipe-scrub reached the 300 s limit at a load average of 12 to 22, and the runs from pipe-scrub on were run again. Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs carry the tag copies, the tag scrub and the retire operation, without interrupts in the local runs, and pipe-retire has the retire of a recurring tag error through the kept entry. Three runs (pipe-copy-local, pipe-copy-remote, pipe-copy-fault) carry the pending WriteClean copy slot | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 77 rows: 75 run, of which 71 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold, and M56 with the line that raised the error abort of a poisoned fill replay when the response register was loaded | make mutants (dv/mutants/run.sh), in the .ci/run of b91ba8e |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -32.0 ps over 29 failing endpoints, missed (known issues); -36.1 ps over 30 on 59d3ed7, -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (0a25519) |
+| RTL line and branch coverage (Verilator points) | 90% | 98.4% and 98.5% (779 of 792, 1,030 of 1,046) | make coverage, in the .ci/run of 3f5700e |
+| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of 3f5700e |
+| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 3f5700e |
+| Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 20 runs on the model of this tree: the 16 checks pass and the planted-fault runs of the data scrub's and the tag scrub's install cancel, of a WriteClean copy slot ended only by an abort and of the retire without the pinned control-copy way stop at their checks. The longest are pipe-tagscrub-remote (902,220 states, 217 s), pipe-scrub (1,325,174 states, 202 s) and pipe-retire (995,829 states, 196 s), with two verifier threads at a load average of 4.6 to 13.7. pipe-retire leaves out the pin, which took it past five minutes, and the four pipe-retire-drain runs carry it, with committed drains that end only after their store write and a stuck bit in the control copy (doc/models.rst). Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs (pipe-copy-local, pipe-copy-remote, pipe-copy-fault) carry the pending WriteClean copy slot | make model |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 77 rows: 75 run, of which 71 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold, and M56 with the line that raised the error abort of a poisoned fill replay when the response register was loaded | make mutants (dv/mutants/run.sh), in the .ci/run of 3f5700e |
 
 ## Documents
 
@@ -130,7 +130,7 @@ Figures of the top-level tests come from the suite of the .ci/run of b8cb3f7 (21
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals. A test named in dv/tests/known_failures.txt is reported as KNOWN only when every ERROR line it prints matches the expected error given there. Any other failure of it is FAIL, and a listed test that passes is reported as passing.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `taskset -c 2-7 bash .ci/run` on a clean clone of b91ba8e passed (1,159 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 4,648 s (77 minutes), while a second .ci/run ran on cores 0 and 1 and a layout of ewh_drain reached 13 GB. Its stages ended at about: lint and elaboration 1 minute, the proofs and the configuration sweep 6, the suite on the coverage model 17 (211 passed), the reduced build 21, the unit testbenches 25, the coverage report 44 and the mutant rows 77, where the seven top-level rows took up to 17 minutes each. `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7, whose checks are those of b91ba8e, ran beside it and failed after 8,803 s (147 minutes), above the 90-minute aim and the 120-minute limit (known issues): mutant row M03, the first top-level row, reached its 30-minute limit while its top-level model was still being built, and every other check passed (1,158 passed). Its suite ended at 44 minutes, the unit testbenches at 59 and the coverage report at 101. On six cores the same row built and was killed in 725 s. `bash .ci/run` on a clean clone of d6e803e, on six cores beside a layout of ewh_lsu at 13.7 GB, passed (1,159 passed, 0 failed, 4 known failures: the cover bin of a queued tag scrub dropped by an install and the three random seeds under Known issues) in about 101 minutes. No run on an otherwise idle machine was timed.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `bash .ci/run` on a clean clone of 3f5700e, on eight cores beside a layout of the reduced ewh_tag_array that reached 16.7 GB and a make synth, passed (1,173 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 6,233 s (104 minutes). `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7 failed after 8,803 s (147 minutes), above the 90-minute aim and the 120-minute limit (known issues), while a second .ci/run used the other six cores: mutant row M03, the first top-level row, reached its 30-minute limit while its top-level model was still being built, and every other check passed (1,158 passed). Its suite ended at 44 minutes, the unit testbenches at 59 and the coverage report at 101. On six cores the same row built and was killed in 725 s. No run on an otherwise idle machine was timed.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
@@ -148,7 +148,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. make fairness on the RTL of this tree gave the same figures at every seed. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). dv/tests/known_failures.txt accepts only the commit-floor and conflict-abort errors from these runs, so any other error fails make fairness. |
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
 | fairness_all_requester_wins fails its commit floor and cycle limit | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee. At seed 61 no thread committed a transaction in the 200,000-cycle window (1,499 to 2,619 conflict aborts per thread), so the run fails the 200-commit floor that every fairness run checks. Because its programs never finish, it ends at its 600,000-cycle limit and its counters are not checked. It is a run of make fairness, outside CI, and dv/tests/known_failures.txt accepts only those two errors from it. |
-| Timing at 320 MHz is missed before placement | make synth on 59d3ed7 leaves 30 failing endpoints after pre-placement buffering (-36.1 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. make synth on 09c09ea, before the end of a WriteClean copy slot with its entry and the drop of a miss response taken in its thread's abort cycle, left 34 on the same path (-42.6 ps), and the same path had +14.3 ps on 8896978, so the loss since then has not been traced to one change (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
+| Timing at 320 MHz is missed before placement | make synth on 0a25519 leaves 29 failing endpoints after pre-placement buffering (-32.0 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. The same path failed by -36.1 ps on 59d3ed7 and by -42.6 ps on 09c09ea and had +14.3 ps on 8896978, and the loss since then has not been traced to one change (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
 | Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 9 meet every layout target in the layouts that make layouts reads, 3 more met it on c026056 with the RTL they have now (Measured results), and the other 8 have no finished layout on this RTL. Each of them has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
 | The netlist has run one directed program only | make -C syn gate-smoke runs the gate-level smoke program (syn/gate_smoke_tb.sv) on the reduced netlist of make synth REDUCED=1 under Icarus, from X. It drives thread 0 of one ewh_l1d with a scripted home node and covers misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On the netlist of d25ac41 it passes its 214 checks, and every step begins in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). A copy of that netlist with two data bits of the port 0 load response swapped failed 6 checks of its port 0 load data. No error is injected, so the error paths, poison, the scrubs and way retirement are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). The pending WriteClean copy slot is in the three copy runs only, which leave out older wins and kept lines (they reached the 300 s limit at about 400,000 states), and the other pipeline runs make the copy in the ownership lookup itself (doc/models.rst). |
