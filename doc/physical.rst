@@ -1136,12 +1136,25 @@ have no layout of 8b88ab9.
      - 13.0 and 6.3
      - 0 and 0
      - met at 10 % utilization, 43 min, 9.3 GB peak (make layouts)
+   * - ewh_tag_array, reduced
+     - 0a25519
+     - 37,041
+     - 8,790
+     - 115.5 and 981.5
+     - 28.7 and 23.6
+     - 0 and 0
+     - met at 30 % utilization, detailed routing 1 h 50 min at 17.4 GB
+       peak (make layouts)
 
 The reduced ewh_mshr was laid out again on d5669f7, whose RTL of the MSHR
 file is that of 0a25519, and met every target. Its detailed routing took
 four iterations and 19.9 GB, so it needs most of the machine's memory.
-ewh_retire, changed by the pinned control-copy way, met every
-target on 0a25519. The rows of d5669f7 and 0a25519 were read by make layouts
+ewh_retire and the reduced ewh_tag_array, both changed by the pinned
+control-copy way, met every target on 0a25519. syn/config.mk lays the
+reduced ewh_tag_array out at 30 % utilization, where clock tree synthesis
+placed every dummy load. Its first detailed routing was killed by the
+kernel's out-of-memory handler at 16.6 GB, beside a CI run, and the flow was
+resumed from global routing. The rows of d5669f7 and 0a25519 were read by make layouts
 over the work folders ``/work/build/pnr_mshr``, ``/work/build/pnr_retire``
 and ``/work/build/pnr_tag2``. The layouts of earlier rows were read from
 work folders of earlier machines, which are not kept, so make layouts lists
@@ -1614,7 +1627,22 @@ test builds and a layout.
        58, eviction 74, refill 95, snoop 113, commit 151, abort 197,
        counters 262, quiet 277, end 293). The Icarus compile took 3 min
        18 s at 4.2 GB and the run 5 min 18 s at 1.5 GB.
-   * - the same, on a copy of that netlist with one connection changed by sed
+   * - ``make -C syn synth REDUCED=1``
+     - ewh_l1d reduced, 379,900 cells, commit 0a25519
+     - 31 min 34 s and 1.60 GB peak, beside a layout. Worst setup slack at
+       WC +188.2 after pre-placement buffering with no failing endpoint.
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1``
+     - the same
+     - passed: every output other than the six payloads known after reset,
+       and no payload field X while its valid is high
+   * - ``make -C syn gate-smoke-rtl REDUCED=1`` and
+       ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1``
+     - the reduced RTL of 0a25519, and its netlist
+     - both passed, 214 checks in 293 cycles, every step in the same cycle
+       as on d25ac41. The Icarus compile took 56 s at 4.2 GB and the run
+       1 min 47 s at 1.5 GB.
+   * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1`` on a copy of
+       the netlist of d25ac41 with one connection changed by sed
      - bits 10 and 11 of port 0's load response (data bits 8 and 9)
        swapped at the outputs of the load pipe's response flops
      - failed with 6 errors, each in the data of a load on port 0 (this

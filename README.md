@@ -91,9 +91,9 @@ Figures of the top-level tests come from the suite of the .ci/run of 3f5700e (21
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
 | cells after synthesis, with error protection, the data and tag scrubs, way retirement and the pinned control-copy way (tag array 105,531, MSHR 78,607, drain 21,319, store buffers 32,499 and 32,630, load pipes 28,145) | none | 469,201 | make synth (0a25519) |
-| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue, ewh_scrub (12% utilization) and ewh_retire (10%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5, +46.0 and +314.4 ps, WC hold +32.0, +23.9, +30.3, +17.9, +29.0 and +12.2 ps), whose RTL of these units is that of 8b88ab9, and ewh_tx_mgr, ewh_apb_regs and ewh_lsu (18% utilization, pins one track apart) met on 8b88ab9 (WC setup +847.9, +496.9 and +429.2 ps, WC hold +16.8, +6.2 and +6.6 ps). ewh_signature, ewh_age_fair and ewh_snoop met on c026056 (WC setup +1,152.6, +1,111.1 and +489.9 ps, WC hold +17.2, +19.0 and +29.5 ps, ewh_snoop at 28% utilization), and their RTL is unchanged, but those layouts are not in the work folders that make layouts reads. The ewh_store_buffer and reduced ewh_tag_array and ewh_mshr layouts of 8b88ab9 stopped before a routed result, and the other units have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
-| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on d25ac41: 377,744 cells with 47 macros after a synthesis of 26 min 34 s at 1.6 GB peak, reset check 1 min 35 s at 4.2 GB. The RTL has changed since in ewh_tag_array and ewh_retire (the pinned control-copy way), and neither netlist check was run on it | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
-| reduced netlist passes one top-level test | smoke passes | passed on the netlist of d25ac41 (377,744 cells), 214 checks in 293 cycles, every step in the same cycle as on the RTL; Icarus compile 3 min 18 s and run 5 min 18 s on a loaded machine. A copy of the d25ac41 netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 checks of its port 0 load data. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1, and make -C syn gate-smoke-rtl REDUCED=1 |
+| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | the reduced ewh_tag_array (30% utilization) and ewh_retire (10%) met on 0a25519 (WC setup +115.5 and +466.4 ps, WC hold +28.7 and +13.0 ps), and the reduced ewh_mshr met on d5669f7, whose RTL of that unit is that of 0a25519 (WC setup +18.5 ps, WC hold +17.2 ps); these are the layouts that make layouts reads. ewh_retry_pred, ewh_tag_scrub, ewh_retire_table, ewh_scrub_queue and ewh_scrub (12%) met on 09c09ea (WC setup +1,322.4, +1,353.8, +1,037.6, +809.5 and +46.0 ps, WC hold +32.0, +23.9, +30.3, +17.9 and +29.0 ps), ewh_tx_mgr, ewh_apb_regs and ewh_lsu (18%, pins one track apart) met on 8b88ab9 (WC setup +847.9, +496.9 and +429.2 ps, WC hold +16.8, +6.2 and +6.6 ps), and ewh_signature, ewh_age_fair and ewh_snoop (28%) met on c026056 (WC setup +1,152.6, +1,111.1 and +489.9 ps, WC hold +17.2, +19.0 and +29.5 ps). The RTL of each of these units is unchanged since, but their layouts are not in the work folders that make layouts reads. ewh_drain and ewh_store_buffer are misses after two and five attempts, and ewh_wb_buffer and ewh_fabric have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
+| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on 0a25519: 379,900 cells after a synthesis of 31 min 34 s at 1.6 GB peak, with no failing endpoint after pre-placement buffering (+188.2 ps) | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
+| reduced netlist passes one top-level test | smoke passes | passed on the netlist of 0a25519 (379,900 cells), 214 checks in 293 cycles; Icarus compile 56 s at 4.2 GB and run 1 min 47 s, beside a layout. A copy of the d25ac41 netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 checks of its port 0 load data. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1, and make -C syn gate-smoke-rtl REDUCED=1 |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -32.0 ps over 29 failing endpoints, missed (known issues); -36.1 ps over 30 on 59d3ed7, -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (0a25519) |
 | RTL line and branch coverage (Verilator points) | 90% | 98.4% and 98.5% (779 of 792, 1,030 of 1,046) | make coverage, in the .ci/run of 3f5700e |
 | test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of 3f5700e |
@@ -149,8 +149,8 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
 | fairness_all_requester_wins fails its commit floor and cycle limit | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee. At seed 61 no thread committed a transaction in the 200,000-cycle window (1,499 to 2,619 conflict aborts per thread), so the run fails the 200-commit floor that every fairness run checks. Because its programs never finish, it ends at its 600,000-cycle limit and its counters are not checked. It is a run of make fairness, outside CI, and dv/tests/known_failures.txt accepts only those two errors from it. |
 | Timing at 320 MHz is missed before placement | make synth on 0a25519 leaves 29 failing endpoints after pre-placement buffering (-32.0 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. The same path failed by -36.1 ps on 59d3ed7 and by -42.6 ps on 09c09ea and had +14.3 ps on 8896978, and the loss since then has not been traced to one change (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
-| Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 9 meet every layout target in the layouts that make layouts reads, 3 more met it on c026056 with the RTL they have now (Measured results), and the other 8 have no finished layout on this RTL. Each of them has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
-| The netlist has run one directed program only | make -C syn gate-smoke runs the gate-level smoke program (syn/gate_smoke_tb.sv) on the reduced netlist of make synth REDUCED=1 under Icarus, from X. It drives thread 0 of one ewh_l1d with a scripted home node and covers misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On the netlist of d25ac41 it passes its 214 checks, and every step begins in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). A copy of that netlist with two data bits of the port 0 load response swapped failed 6 checks of its port 0 load data. No error is injected, so the error paths, poison, the scrubs and way retirement are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
+| Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 3 meet every layout target in the layouts that make layouts reads (the reduced ewh_tag_array and ewh_mshr and ewh_retire), 11 more met it on earlier commits with the RTL they have now (Measured results), ewh_rst_sync and ewh_data_array are not laid out alone, ewh_drain and ewh_store_buffer are misses, and ewh_wb_buffer and ewh_fabric have no finished layout. Each unit without a layout in those folders has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
+| The netlist has run one directed program only | make -C syn gate-smoke runs the gate-level smoke program (syn/gate_smoke_tb.sv) on the reduced netlist of make synth REDUCED=1 under Icarus, from X. It drives thread 0 of one ewh_l1d with a scripted home node and covers misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On the netlists of d25ac41 and 0a25519 it passes its 214 checks, and every step begins in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). A copy of that netlist with two data bits of the port 0 load response swapped failed 6 checks of its port 0 load data. No error is injected, so the error paths, poison, the scrubs and way retirement are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). The pending WriteClean copy slot is in the three copy runs only, which leave out older wins and kept lines (they reached the 300 s limit at about 400,000 states), and the other pipeline runs make the copy in the ownership lookup itself (doc/models.rst). |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
 | Mutant M60 is waived | M60 (drawn on the error-protection lines) sets the reset value of update_check_q in ewh_tag_array to ones. The register is read only for a lookup that matches the registered tag write, and update_tag_write_q is low in the first cycle after reset, so the value never reaches an output and no test can kill the row. eqy, with the RAM wrappers as black boxes and abc pdr per partition, proved 277 of its 278 partitions and did not decide the line-state bank lines_q within the 30-minute limit of one row, so the row is waived (dv/mutants/waived.txt). |
@@ -167,7 +167,6 @@ make layouts reads this table. Every unit that ewh_l1d instantiates directly mus
 | --- | --- |
 | ewh_rst_sync | Two flops, too small for a layout of their own. |
 | ewh_data_array | It contains the 16 data and 16 check macros and only the error-injection gating of their write data, so its layout would be a macro placement, which belongs to a floorplan of the whole block. |
-| ewh_tag_array | At full size it is above the 40,000-cell limit of a unit layout (101,641 cells on 3ef4600), so it is laid out from the reduced build. The reduced layout of 8b88ab9 (35,841 cells, 40% utilization) stopped in clock tree synthesis, where the detailed placer found no site for one dummy clock load (error DPL-0036). Setup slack at WC was +391.9 ps after detailed placement. |
 | ewh_drain | A miss after two layouts of this RTL (0de986b). The first stopped in IO placement at 40% utilization with 6,005 ports, and the second ran at 11%. Setup slack at WC was -56.3 ps after clock tree synthesis and -60.8 ps after global routing, on the input-to-output path from macro_rdata_i through the read-merge-write's decode and encode to access_o, and the run was stopped in the first detailed-routing iteration (3,817 router violations at 80%, 13 GB) to keep the memory for two CI runs, so it has no routed result. |
 | ewh_store_buffer | A miss after five attempts. The third and fourth, at 28% utilization, routed globally with no overflow and +4.9 ps of setup slack at WC (f120b70), and their detailed router was killed for memory at 10.0 and 8.9 GB. The fifth, of 8b88ab9 (32,644 cells, with the registered output), routed globally with no overflow and +0.9 ps at WC, left 11,222 violations after the first detailed-routing iteration and was stopped in the second at 12.4 GB to keep the memory for another layout. |
 | ewh_wb_buffer | Its only layout, of f900bf8 with the input delays taken from the ideal clock, stopped in clock tree synthesis at the limit of hold buffers. It has not been laid out with the input delays taken from the reference flop. |
