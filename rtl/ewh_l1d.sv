@@ -146,6 +146,25 @@ module ewh_l1d
   logic [LoadPorts:0] tag_scrub_lost;
   logic [LoadPorts:0] tag_scrub_present;
   logic [LoadPorts-1:0] tag_scrub_block;
+  logic tag_scrub_busy;
+  logic [LoadPorts-1:0] retire_block;
+  logic [LoadPorts-1:0] retire_steal;
+  set_t retire_steal_set;
+  logic retire_load_read;
+  way_t retire_load_way;
+
+  // Stolen load-port lookups of the tag scrub and of the retire operation. The retire takes
+  // none while the tag scrub has an operation, and the tag scrub reads no copy in the retire's
+  // C2, so the two never meet.
+  logic [LoadPorts-1:0] load_block;
+  logic [LoadPorts-1:0] copy_steal;
+  set_t copy_steal_set;
+  way_t copy_read_way;
+
+  assign load_block = tag_scrub_block | retire_block;
+  assign copy_steal = tag_scrub_steal | retire_steal;
+  assign copy_steal_set = (retire_steal != '0) ? retire_steal_set : tag_scrub_set;
+  assign copy_read_way = retire_load_read ? retire_load_way : tag_scrub_way;
 
   // retired-way table
   logic [Ways-1:0] retired;
@@ -348,7 +367,7 @@ module ewh_l1d
       .time_i(time_i),
       .load_req_valid_i(load_req_valid_i),
       .load_req_ready_o(load_req_ready_o),
-      .load_block_i(tag_scrub_block),
+      .load_block_i(load_block),
       .load_req_i(load_req_i),
       .load_rsp_valid_o(load_rsp_valid_o),
       .load_rsp_o(load_rsp_o),
@@ -428,10 +447,10 @@ module ewh_l1d
       .probe_set_i(scrub_probe_set),
       .probe_way_i(scrub_probe_way),
       .probe_o(scrub_probe),
-      .scrub_steal_i(tag_scrub_steal),
-      .scrub_set_i(tag_scrub_set),
+      .scrub_steal_i(copy_steal),
+      .scrub_set_i(copy_steal_set),
       .scrub_quiet_i(tag_scrub_quiet),
-      .scrub_way_i(tag_scrub_way),
+      .scrub_way_i(copy_read_way),
       .scrub_tag_o(tag_scrub_tag),
       .scrub_lost_o(tag_scrub_lost),
       .scrub_present_o(tag_scrub_present),
@@ -842,7 +861,8 @@ module ewh_l1d
   // The data scrub and the retire operation share the scrub agent, and each is offered the
   // queue's op only while neither has a pass in flight.
   assign data_op = (scrub_op.kind == ScrubData && !scrub_op_busy && !retire_busy) ? scrub_op : '0;
-  assign retire_op = (scrub_op.kind == ScrubRetire && !scrub_op_busy) ? scrub_op : '0;
+  assign retire_op = (scrub_op.kind == ScrubRetire && !scrub_op_busy && !tag_scrub_busy) ?
+      scrub_op : '0;
   assign scrub_take = data_take || retire_take;
   assign scrub_done = data_done | retire_done;
 
@@ -876,6 +896,7 @@ module ewh_l1d
       .op_i(scrub_tag),
       .take_o(scrub_tag_take),
       .done_o(scrub_tag_done),
+      .busy_o(tag_scrub_busy),
       .lost_o(scrub_tag_lost),
       .ctrl_req_o(tag_scrub_req),
       .ctrl_gnt_i(ctrl_gnt[AgentScrub] && tag_scrub_first),
@@ -915,6 +936,13 @@ module ewh_l1d
       .ctrl_tags_i(ctrl_tags),
       .ctrl_tags_lost_i(ctrl_tags_lost),
       .pin_o(tag_pin),
+      .load_block_o(retire_block),
+      .steal_o(retire_steal),
+      .steal_set_o(retire_steal_set),
+      .load_read_o(retire_load_read),
+      .load_way_o(retire_load_way),
+      .load_tags_i(tag_scrub_tag[LoadPorts-1:0]),
+      .load_tags_lost_i(tag_scrub_lost[LoadPorts-1:0]),
       .probe_set_o(retire_probe_set),
       .probe_way_o(retire_probe_way),
       .probe_i(scrub_probe),
@@ -1158,6 +1186,10 @@ module ewh_l1d
       {agent_update[2].valid, agent_update[1].valid, agent_update[0].valid}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(ctrl_gnt));
+
+  // the tag scrub and the retire operation never take the load ports' copies together
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   retire_steal != '0 |-> tag_scrub_steal == '0 && !tag_scrub_busy);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@ module ewh_retire
     parameter ewh_cfg_t Cfg = DefaultCfg,
     localparam int unsigned NumThreads = Threads,
     localparam int unsigned NumWays = Ways,
+    localparam int unsigned LoadPorts = 2,
     localparam int unsigned EntryWidth = ScrubEntryWidth,
     localparam int unsigned KeptEntry = ScrubDataEntries
 ) (
@@ -36,6 +37,14 @@ module ewh_retire
     input  tag_t      [NumWays-1:0] ctrl_tags_i,
     input  logic      [NumWays-1:0] ctrl_tags_lost_i,
     output tag_pin_t                pin_o,
+
+    output logic [LoadPorts-1:0] load_block_o,
+    output logic [LoadPorts-1:0] steal_o,
+    output set_t                 steal_set_o,
+    output logic                 load_read_o,
+    output way_t                 load_way_o,
+    input  tag_t [LoadPorts-1:0] load_tags_i,
+    input  logic [LoadPorts-1:0] load_tags_lost_i,
 
     output set_t                            probe_set_o,
     output way_t                            probe_way_o,
@@ -135,11 +144,19 @@ module ewh_retire
   assign lost_request = lost_q.valid && !busy && !others_busy_i;
   assign busy_o = busy || lost_q.valid;
 
+  // A queued retire blocks the load ports for a cycle before it asks, so that its C1 can take
+  // their lookups of the set. A way whose control copy is uncorrectable then still has its tag.
+  logic ask;
+  logic block_q;
+
+  assign ask = op_i.valid && op_i.kind == ScrubRetire && !busy && wb_room && !lost_q.valid;
+  assign load_block_o = {LoadPorts{block_q}};
+
   always_comb begin
     ctrl_req_o = '0;
     if (lost_request) begin
       ctrl_req_o.valid = 1'b1;
-    end else if (op_i.valid && op_i.kind == ScrubRetire && !busy && wb_room && !lost_q.valid) begin
+    end else if (ask && block_q) begin
       ctrl_req_o.valid = 1'b1;
       ctrl_req_o.tag_port = 1'b1;
       ctrl_req_o.macros_first = line_macros(op_i.set);
@@ -147,6 +164,14 @@ module ewh_retire
   end
 
   assign take_o = ctrl_gnt_i && !lost_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= 1'b0;
+    end else begin
+      block_q <= ask && !take_o;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,6 +193,8 @@ module ewh_retire
   // C1 tag read of the set
   assign ctrl_lookup_o = c1_q.valid && !c1_q.lost;
   assign ctrl_set_o = ctrl_lookup_o ? c1_q.set : '0;
+  assign steal_o = {LoadPorts{ctrl_lookup_o}};
+  assign steal_set_o = ctrl_set_o;
 
   // The table is asked in C1 and its answer registered, because only this operation makes
   // entries and one operation is in flight. The entry is made in C2 with the same set and way.
@@ -196,7 +223,7 @@ module ewh_retire
     end
   end
 
-  // C2 decision on the state flops of the way and the corrected tag of the control copy
+  // C2 decision on the state flops of the way and its corrected tag
   threads_t draining;
   threads_t abortable;
   threads_t holders;
@@ -222,13 +249,31 @@ module ewh_retire
   assign holders = (probe_i.read | probe_i.write) & abortable;
   assign kept_write = !invalid && (probe_i.write & draining) != '0;
   assign dirty = !invalid && probe_i.state == MesiM && (probe_i.write & abortable) == '0;
-  assign retire = c2_q.valid && !c2_q.lost && !known_q && room_q && !kept_write &&
-      !(dirty && ctrl_tags_lost_i[c2_q.way]);
 
-  // the line leaves under the corrected tag of the control copy
+  // the control copy's tag, else a load port's
+  tag_t tag;
+  logic tag_lost;
+
+  assign load_read_o = c2_q.valid && !c2_q.lost;
+  assign load_way_o  = load_read_o ? c2_q.way : '0;
+
+  always_comb begin
+    tag = ctrl_tags_i[c2_q.way];
+    tag_lost = ctrl_tags_lost_i[c2_q.way];
+    for (int port = 0; port < LoadPorts; port++) begin
+      if (tag_lost && !load_tags_lost_i[port]) begin
+        tag = load_tags_i[port];
+        tag_lost = 1'b0;
+      end
+    end
+  end
+
+  assign retire = c2_q.valid && !c2_q.lost && !known_q && room_q && !kept_write &&
+      !(dirty && tag_lost);
+
   line_addr_t abort_line;
 
-  assign abort_line = {ctrl_tags_i[c2_q.way], c2_q.set};
+  assign abort_line = {tag, c2_q.set};
 
   // A way kept for a draining thread's stores is pinned under its corrected tag, so the
   // control copy's lookups, the store writes among them, no longer stop at its stuck bit. The
@@ -238,7 +283,7 @@ module ewh_retire
   logic pin;
 
   assign pin = c2_q.valid && !c2_q.lost && (c2_q.entry == index_t'(KeptEntry)) && kept_write &&
-      !ctrl_tags_lost_i[c2_q.way];
+      !tag_lost;
 
   always_comb begin
     pin_o = '0;
@@ -247,19 +292,19 @@ module ewh_retire
       pin_o.thread = thread_t'(probe_i.write[1] && draining[1]);
       pin_o.set    = c2_q.set;
       pin_o.way    = c2_q.way;
-      pin_o.tag    = ctrl_tags_i[c2_q.way];
+      pin_o.tag    = tag;
     end
   end
 
-  // A kept way whose control copy is uncorrectable goes back as a tag scrub, which rewrites it
-  // from a load port's copy, so that the next pass can pin it.
+  // A way that must keep its line but lost its tag in all three copies goes back as a tag scrub,
+  // which reports it lost.
   scrub_outcome_e outcome;
 
   always_comb begin
     outcome = ScrubFree;
     if (known_q || pin) begin
       outcome = ScrubFree;
-    end else if (!room_q || ((dirty || kept_write) && ctrl_tags_lost_i[c2_q.way])) begin
+    end else if (!room_q || ((dirty || kept_write) && tag_lost)) begin
       outcome = ScrubDemote;
     end else if (kept_write) begin
       outcome = ScrubAgain;
@@ -389,7 +434,7 @@ module ewh_retire
         if ((retire || lost_way) && holders[thread]) begin
           abort_q[thread].valid <= 1'b1;
           abort_q[thread].cause <= CauseError;
-          abort_q[thread].line <= (lost_way || ctrl_tags_lost_i[c2_q.way]) ? c2_q.line : abort_line;
+          abort_q[thread].line <= (lost_way || tag_lost) ? c2_q.line : abort_line;
           abort_q[thread].epoch <= tx_state_i[thread].epoch;
         end
       end
@@ -402,6 +447,11 @@ module ewh_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> ctrl_req_o.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_gnt_i |-> !busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push_valid_o |-> wb_push_ready_i);
+
+  // a stolen lookup follows a cycle of low ready on both load ports
+  assert property (@(posedge clk_i) disable iff (!rst_ni) steal_o != '0 |-> $past(block_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_req_o.valid && !lost_request |-> block_q);
 
   // a queued retire asks only with room in the write-back buffer, which the queue saw a cycle
   // before as the room flag

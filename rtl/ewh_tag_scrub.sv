@@ -16,6 +16,7 @@ module ewh_tag_scrub
     // verilator lint_on UNUSEDSIGNAL
     output logic      take_o,
     output logic      done_o,
+    output logic      busy_o,
     output scrub_op_t lost_o,
 
     output ctrl_req_t     ctrl_req_o,
@@ -243,6 +244,7 @@ module ewh_tag_scrub
 
   // the queue frees the entry a cycle after the write
   assign done_o = done_q;
+  assign busy_o = op_q.valid;
   assign lost_o = lost_q;
 
 `ifndef SYNTHESIS
