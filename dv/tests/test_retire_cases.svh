@@ -251,10 +251,9 @@ class test_retire_twice extends ewh_retire_test;
   endtask
 endclass
 
-// A dirty line whose control tag copy is uncorrectable when a stuck row recurs. The retire is
-// not made, the row is scrubbed instead and the line stays in M. A fill of another line of the
-// set then meets the tag error, whose scrub takes the tag from load port 0's copy, and the next
-// recurrence retires the way and writes the line back under its tag.
+// A dirty line whose control tag copy is uncorrectable when a stuck row recurs. The retire
+// takes the tag from load port 0's copy, writes the line back under it with every word corrected
+// and retires the way at the first recurrence.
 class test_retire_lost_tag extends ewh_retire_test;
   localparam int StuckWord = 3;
   localparam int RowWord = 2;
@@ -269,9 +268,7 @@ class test_retire_lost_tag extends ewh_retire_test;
     set_t set = set_of(line);
     way_t way;
     longint since;
-    logic [31:0] corrected, tag_uncorrected;
-    logic [DataCodeWidth-1:0] row_code;
-    logic [TagCodeWidth-1:0] clean = clean_tag_code(tag_of(line));
+    logic [31:0] corrected;
     ewh_retired_watch watch = new(env);
     ewh_script steps;
     set_t sets[$];
@@ -291,67 +288,14 @@ class test_retire_lost_tag extends ewh_retire_test;
     steps.load_on(0, word_addr(line, StuckWord));
     run_script(steps);
     env.wait_cycles(100);
+    expect_table(0, sets, ways);
 
     // two flips leave the control copy uncorrectable, one flip in the row's other word
     void'(env.backdoor.flip_tag(0, CopyControl, set, way, 3));
     void'(env.backdoor.flip_tag(0, CopyControl, set, way, 20));
     env.backdoor.flip_data_at(0, set, way, RowWord, 30);
-    steps = script(0);
-    steps.load_on(0, word_addr(line, StuckWord));
-    run_script(steps);
-    env.wait_cycles(200);
 
-    // scrubbed instead of retired: the line stays, the row's other word is corrected
-    expect_table(0, sets, ways);
-    expect_status_bit(0, RetireFull, 0, "RETIRE_FULL", "after a retire refused for its tag");
-    if (way_backdoor.line_state(0, set, way) != MesiM)
-      env.error("test", $sformatf(
-                "way %0d of set %0d in %s after the refused retire, expected M",
-                way,
-                set,
-                way_backdoor.line_state(
-                    0, set, way
-                ).name()
-                ));
-    if (write_backs_of(0, line, since) != 0)
-      env.error("test", $sformatf("line %h written back although its control tag was lost", line));
-    row_code = way_backdoor.data_code(0, set, way, RowWord);
-    if (code_syndrome(row_code) != 0 || row_code[WordWidth-1:0] != word_value(line, RowWord))
-      env.error("test", $sformatf(
-                "word %0d of the row stored as %h (syndrome %h), expected %h with a clean code",
-                RowWord,
-                row_code,
-                code_syndrome(
-                    row_code
-                ),
-                word_value(
-                    line, RowWord
-                )
-                ));
-
-    // a fill of the set meets the tag, whose scrub rewrites all three copies
-    steps = script(1);
-    steps.load(word_addr(neighbour, 0));
-    run_script(steps);
-    env.wait_cycles(50);
-    for (int copy = 0; copy < 3; copy++) begin
-      logic [TagCodeWidth-1:0] seen = way_backdoor.tag_code(0, tag_copy_e'(copy), set, way);
-      if (seen !== clean)
-        env.error("test", $sformatf(
-                  "copy %0d of way %0d of set %0d holds %h after its tag scrub, expected %h",
-                  copy,
-                  way,
-                  set,
-                  seen,
-                  clean
-                  ));
-    end
-    env.apb[0].read_value(ewh_apb_driver::ErrTagUncorrectedOffset, tag_uncorrected);
-    if (tag_uncorrected == 0)
-      env.error("test", "ERR_TAG_UNCORRECTED 0 after a lookup of the set met the lost control copy");
-    expect_table(0, sets, ways);
-
-    // the next recurrence retires the way under the rewritten tag
+    // the recurrence retires the way under load port 0's tag
     steps = script(0);
     steps.load_on(0, word_addr(line, StuckWord));
     run_script(steps);
@@ -375,17 +319,22 @@ class test_retire_lost_tag extends ewh_retire_test;
                 ));
     expect_home_line(line, 8'h00, "after the retirement");
     env.apb[0].read_value(ewh_apb_driver::ErrDataCorrectedOffset, corrected);
-    if (corrected != 3)
+    if (corrected != 2)
       env.error("test", $sformatf(
-                "ERR_DATA_CORRECTED %0d after three loads of the stuck word, expected 3", corrected));
+                "ERR_DATA_CORRECTED %0d after two loads of the stuck word, expected 2", corrected));
     expect_no_aborts(0, 0);
     expect_no_aborts(0, 1);
 
+    // the set still serves a fill and the line comes back into another way
+    steps = script(1);
+    steps.load(word_addr(neighbour, 0));
+    run_script(steps);
     steps = script(0);
     for (int w = 0; w < WordsPerLine; w++) steps.load(word_addr(line, w));
     run_script(steps);
     if (way_of(0, line, way) && way == ways[0])
       env.error("test", $sformatf("line %h refetched into its retired way", line));
+    expect_table(0, sets, ways);
     finish();
     if (watch.checks == 0) env.error("test", "the retired way was never checked");
   endtask

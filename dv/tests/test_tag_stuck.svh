@@ -4,11 +4,11 @@ virtual class ewh_tag_stuck_test extends ewh_retire_test;
   localparam line_addr_t StuckBase = line_addr_t'(40'h00_0700_0000 >> 6);
   // Interface, section Scrubbing: the way is rewritten by l+8+2 x ReserveWait when the scrub
   // takes the tag from the control copy, and a way whose stuck bit is met again by the lookup
-  // l' after the rewrite is invalidated by l'+6+ReserveWait. With a lookup of the copy in every
-  // cycle that is l+15+3 x ReserveWait.
+  // l' after the rewrite is invalidated by l'+7+ReserveWait. With a lookup of the copy in every
+  // cycle that is l+16+3 x ReserveWait.
   localparam int RewriteCycles = 8;
-  localparam int RetireCycles = 6;
-  localparam int EveryCycleRetire = 15;
+  localparam int RetireCycles = 7;
+  localparam int EveryCycleRetire = 16;
 
   ewh_tag_stuck stuck;
 
@@ -195,7 +195,7 @@ class test_tag_stuck_bound extends ewh_tag_stuck_test;
 
   // Each acceptance on the port to the set was one lookup a cycle later. The bound of the
   // Interface, section Scrubbing: the way is rewritten by l+8+2 x ReserveWait, l' is the first
-  // lookup after that, and every load accepted from l'+6+ReserveWait on completes. A lookup in
+  // lookup after that, and every load accepted from l'+7+ReserveWait on completes. A lookup in
   // the cycle of the scrub's write may take the rewritten codeword and complete before the
   // retirement, so the lookup after the last replay is the one from which every lookup
   // completes, and both are given.
