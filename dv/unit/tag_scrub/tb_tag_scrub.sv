@@ -22,6 +22,7 @@ module tb_tag_scrub;
   // design outputs
   logic take;
   logic done;
+  logic busy;
   scrub_op_t lost_op;
   ctrl_req_t req;
   logic lookup;
@@ -39,6 +40,7 @@ module tb_tag_scrub;
       .op_i(op),
       .take_o(take),
       .done_o(done),
+      .busy_o(busy),
       .lost_o(lost_op),
       .ctrl_req_o(req),
       .ctrl_gnt_i(gnt),
@@ -95,6 +97,7 @@ module tb_tag_scrub;
     bit write_granted;
     int blocks[LoadPorts];
     int steals[LoadPorts];
+    bit busy_seen[CaseCycles];
 
     errors_before = errors;
     set = set_t'($urandom_range(0, 127));
@@ -179,6 +182,8 @@ module tb_tag_scrub;
       #1;
 
       if (take !== (gnt && take_at < 0)) fail($sformatf("take %b", take));
+      if ($isunknown(busy)) fail("busy unknown");
+      busy_seen[step] = busy;
       if (gnt && take_at >= 0) begin
         write_grant = step - take_at;
         write_granted = 1;
@@ -325,6 +330,16 @@ module tb_tag_scrub;
       end
       if (lost_at != exp_lost) fail($sformatf("lost in %0d, expected %0d", lost_at, exp_lost));
       if (done_at != exp_done) fail($sformatf("done in %0d, expected %0d", done_at, exp_done));
+
+      // busy from the cycle after the take to the cycle of the done or lost decision
+      for (int step = 0; step < int'(CaseCycles); step++) begin
+        bit expect_busy;
+        expect_busy = step - take_at >= 1 && step - take_at < exp_done;
+        if (busy_seen[step] != expect_busy) begin
+          fail($sformatf("busy %b in %0d, expected %b (done in %0d)", busy_seen[step],
+                         step - take_at, expect_busy, exp_done));
+        end
+      end
     end
 
     if (errors == errors_before) begin
