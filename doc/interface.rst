@@ -434,14 +434,25 @@ Either port may also have its ready low in a cycle because
 * an agent was granted the macro for its second access slot in the previous
   cycle, or
 * a miss response has waited ``ReserveWait`` cycles for that port, which
-  holds off one load acceptance there, or
+  holds off one load acceptance there,
 * a tag scrub reads that port's tag copy in the next cycle (section
-  Scrubbing).
+  Scrubbing), or
+* a retire pass is about to ask for the control port or waits for its
+  grant (below).
 
-With no snoop, fill, eviction, store, scrub or miss response pending, ready follows
-the precedence rule alone. Ready never depends on a thread's state, on the
-MSHR file or on the load's hit or miss, so one thread's misses never hold off
-the other thread's hits. Device loads claim their macro like any other load.
+A retire pass takes the lookups of both load ports in the cycle after its
+grant (section Way retirement), so no load is accepted in the cycle of the
+grant. Both ports have their ready low in a cycle when, in the previous
+cycle, a retire pass could start and was not granted. The pass asks for the
+control port only in such a cycle of low ready, so a pass that is granted
+as soon as it asks costs each port one accepting cycle, the cycle of its
+grant, and each cycle that it waits for the grant costs one more.
+
+With no snoop, fill, eviction, store, scrub, retire or miss response
+pending, ready follows the precedence rule alone. Ready never depends on a
+thread's state, on the MSHR file or on the load's hit or miss, so one
+thread's misses never hold off the other thread's hits. Device loads claim
+their macro like any other load.
 
 Stores
 ~~~~~~
@@ -2012,7 +2023,8 @@ The port reports the lowest such way with a nonzero syndrome, one report
 per port and cycle, in the cycle after C2 (``ecc_report_t`` with ``tag``
 set, ``copy`` the port, ``set``, ``way``, the syndrome in
 ``syndrome[6:0]``, and ``line_known`` set with the line address of the
-lookup).
+lookup). The load-port lookups that a tag scrub or a retire pass takes, and
+the control-copy lookups of a tag scrub, report nothing.
 
 A lookup that finds a tag error in any counted way of its set is not used,
 because the way in error may be the one that holds the line
@@ -2065,12 +2077,11 @@ tag scrubs, so a queue full of data scrubs never keeps a tag scrub out.
 A tag scrub reads the way's tag and check bits from the control copy and
 writes the corrected codeword to all three copies. When the control copy is
 uncorrectable, the scrub reads the way from load port 0's copy, and then
-from load port 1's, taking that port's lookup for one cycle (its
-``load_ready_o`` is low in that cycle). A scrub of a way that is invalid by
-then writes nothing. A fill install writes the tags of all three copies, so
-it drops a queued tag scrub of its set and way, and a tag scrub already
-started on that way is ordered with the install so that it never writes
-back a tag read before it.
+from load port 1's, taking that port's lookup for one cycle (section Load
+port ready). A scrub of a way that is invalid by then writes nothing. A fill
+install writes the tags of all three copies, so it drops a queued tag scrub
+of its set and way, and a tag scrub already started on that way is ordered
+with the install so that it never writes back a tag read before it.
 
 The kept entry holds one way. A tag error of the way it holds is merged,
 and a tag error of another way while it is in use is counted and logged but
@@ -2101,32 +2112,33 @@ A stuck bit brings the error back after the rewrite, and the way is then
 retired (section Way retirement), so a retry on a tag error is bounded by
 one scrub and one retire. Let l' be the first lookup after the rewrite that
 finds the error again, in the copy that holds the stuck bit. The way is
-invalidated no later than cycle l'+6+``ReserveWait``, or l'+5 when the
-retire is granted at once. Every lookup of the set that reads the tags in
-the cycle of the invalidation or later leaves the way out, so a load
-accepted in the cycle before it or later, and a snoop whose lookup comes in
-it or later, complete. This holds when all of the following
-hold from cycle l'+2 until the invalidation:
+invalidated no later than cycle l'+7+``ReserveWait``, or l'+6 when the
+retire is granted as soon as it asks. Every lookup of the set that reads
+the tags in the cycle of the invalidation or later leaves the way out, so a
+load accepted in the cycle before it or later, and a snoop whose lookup
+comes in it or later, complete. This holds when all of the following hold
+from cycle l'+2 until the invalidation:
 
 - the write-back buffer has at least 4 free entries,
 - no data scrub or data retire is in flight or presented by the queue,
 - no way whose three tag copies are lost waits for the retire operation,
-- the way is not written back, or its control copy is correctable.
+- the way is not written back, or one of its three tag copies is
+  correctable.
 
 When the copy with the stuck bit is looked up in every cycle, l' is the
 cycle after the rewrite, and a way whose tag the scrub takes from the
-control copy is invalidated no later than l+15+3 × ``ReserveWait`` (l+27
+control copy is invalidated no later than l+16+3 × ``ReserveWait`` (l+28
 with the default ``ReserveWait``).
 
 These bounds do not hold for a way with the W bit of a thread that is
 draining or at its commit point. The retire pass pins such a way instead of
-invalidating it, when its control copy is correctable (section Way
-retirement). For a pass granted in cycle g, which would invalidate the way
-in g+2, every control-copy lookup of the set that reads the tags in cycle
-g+2 or later finds the way under its corrected tag, and one that reads them
-in g+1 or earlier still finds the error. The store writes, fill installs,
-WriteClean copies and snoops of the set are thus bounded as above with
-cycle g+2 in place of the invalidation, and the committed stores drain.
+invalidating it, when one of its three tag copies is correctable (section
+Way retirement). For a pass granted in cycle g, which would invalidate the
+way in g+2, every control-copy lookup of the set that reads the tags in
+cycle g+2 or later finds the way under its corrected tag, and one that reads
+them in g+1 or earlier still finds the error. The store writes, fill
+installs, WriteClean copies and snoops of the set are thus bounded as above
+with cycle g+2 in place of the invalidation, and the committed stores drain.
 After the release of the thread's W bits the error is found again, and the
 way is retired within one more scrub and one retire.
 
@@ -2139,13 +2151,12 @@ copies whose lookups reported the way. A tag error found again in a way
 whose tag was scrubbed, by a lookup of one of those copies, or an error found
 again in a row that was scrubbed, is taken as a stuck bit, and the way is
 retired instead of being scrubbed again. A stuck bit stays in its copy, so a
-tag error that another copy reports after the scrub is scrubbed again. The retire
-operation reads the way's tag from the control copy (corrected) and the
-line's 8 words (corrected). A line in M is
-written back with a WriteBack under its corrected tag, each lost word
-poisoned. Every active transaction with an R or W bit on the line aborts
-with ``CauseError`` and the line address. The way is invalidated and its set
-and way enter the retired-way table of 8 entries.
+tag error that another copy reports after the scrub is scrubbed again. The
+retire operation reads the way's tag (below) and the line's 8 words, both
+corrected. A line in M is written back with a WriteBack under that tag,
+each lost word poisoned. Every active transaction with an R or W bit on the
+line aborts with ``CauseError`` and the line address. The way is invalidated
+and its set and way enter the retired-way table of 8 entries.
 
 Victim selection never picks a retired way, and the way masks of the
 capacity mode exclude it. A retired way never holds a line again, so its
@@ -2182,9 +2193,14 @@ retire that is in flight or already presented. A tag report of another way
 that meets the kept entry in use is counted and logged but not queued, as
 for a tag scrub.
 
-A retire operation waits until the write-back buffer has at least 4 free
-entries. While it waits, the queue presents the data scrubs behind it, so a
-full write-back buffer holds back no data scrub.
+A retire pass can start when the queue presents it, no data scrub, retire
+pass or tag scrub operation is in flight, no way whose three tag copies are
+lost waits for the retire operation, and the write-back buffer has at least
+4 free entries. While a retire waits for the write-back buffer, the queue
+presents the data scrubs behind it, so a full write-back buffer holds back
+no data scrub. A pass that can start holds the ready of both load ports low
+for one cycle before it asks for the control port (section Load port
+ready).
 
 The table never takes the last way of a set that is not retired, so with
 seven ways of a set retired the eighth stays in service. A retire operation
@@ -2213,9 +2229,8 @@ The retire operation acts on the state of the way as it finds it:
      - written back and invalidated
    * - W bit of a thread that is draining or at its commit point
      - not retired yet, because the committed stores still to drain need
-       the line. A tag retire whose control copy is correctable pins the
-       way and frees its entry. Any other retire returns to the queue and
-       is tried again.
+       the line. A tag retire pins the way under its tag and frees its
+       entry. A data retire returns to the queue and is tried again.
 
 A pinned way is compared by the control copy's lookups under the corrected
 tag of the pinning pass, and its check bits do not count, as long as it
@@ -2228,12 +2243,7 @@ retired as above. The pinning pass frees the kept entry so that the tag
 scrub of another way, which the same drain may need, is not kept out. One
 way is pinned at a time and a new pin replaces the old one, so two stuck
 ways under one thread's committed stores take one more scrub and retire
-each time the drain moves from one to the other. A tag retire that finds
-such a way with an uncorrectable control copy goes back to the kept entry
-as a tag scrub, which takes the tag from a load port's copy, and the next
-recurrence pins the way. A control copy that stays uncorrectable (two stuck
-bits in it) is never pinned, and the drain of the committed stores to its
-way waits for ever.
+each time the drain moves from one to the other.
 
 Every active transaction that is not at its commit point and has an R or W
 bit on the way aborts with ``CauseError`` in the cycle after the
@@ -2241,18 +2251,21 @@ invalidation, under both conflict policies. The WriteBack leaves through
 the write-back buffer as an eviction, so a snoop of the line that follows
 the invalidation is answered from the buffer.
 
-The retire operation takes the tag from the control copy, corrected, also
-when the stuck bit is in the control copy. When the control copy is
-uncorrectable, the tag is needed only for a WriteBack. A way that is not
-written back is then retired, and the aborts carry the line address of the
-report. A way that must be written back is not retired in that pass. A data
-retire goes back to the queue as a data scrub of its row, and the tag is
-left to its own scrub. A tag retire goes back to the kept entry as a tag
-scrub, which takes the tag from a load port's copy (section Scrubbing) and
-writes it to all three copies, so the next recurrence retires the way under
-that tag. A control copy that stays uncorrectable after that write (two
-stuck bits in it) is scrubbed again at every recurrence and its way is not
-retired.
+The retire pass looks up the way's set on the control copy and on the
+copies of both load ports in the cycle after its grant. The way's tag is
+the corrected tag of the control copy. When the control copy is
+uncorrectable, it is the corrected tag of load port 0's copy, and when that
+is uncorrectable too, of load port 1's. The pin, the WriteBack and the line
+address of the aborts use that tag.
+
+When all three copies are uncorrectable in the pass, the tag is lost. A way
+that needs no WriteBack and has no W bit of a thread that is draining or at
+its commit point is then retired, and the aborts carry the line address of
+the report. Any other way is not retired in that pass, and its retire is
+demoted. A data retire goes back to the queue as a data scrub of its row,
+and the tag is left to its own scrub. A tag retire goes back to the kept
+entry as a tag scrub, which finds the three copies uncorrectable, and the
+way is invalidated as in section Uncorrectable errors.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~

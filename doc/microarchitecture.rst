@@ -263,7 +263,10 @@ precedence flop toggles every cycle, and the port without precedence yields
 when both ports would be accepted on one macro with different chunks. A
 macro that a waiting agent has reserved, or that was granted last cycle for
 an agent's second slot, drops the ready of a load that needs it. Both come
-from flops, so ready depends on no agent's request of the same cycle.
+from flops, so ready depends on no agent's request of the same cycle. The
+tag scrub and the retire operation drop a port's ready through
+``load_block_i`` of ewh_lsu, also from flops of their own, in the cycle
+before they take the port's lookup.
 A macro claimed at C0 is used at C2, so an accepted load never loses its
 data slot.
 
@@ -595,7 +598,9 @@ The reads of the scrub report nothing. Each copy is read by its own port,
 and the register files' outputs are decoded in C2 by the same decoders as a
 lookup's, so the scrub adds a way multiplexer behind each copy's decoders and
 no logic to the compare path. A stolen load-port lookup finds that port's
-pipe empty in C2, because no load was accepted in the cycle before.
+pipe empty in C2, because no load was accepted in the cycle before. The
+retire operation reads the load ports' copies through the same steal
+inputs and way multiplexers (section Way retirement).
 
 A scrub of a way that is invalid in the read pass ends there, and one whose
 way is invalid in the write pass writes nothing. A fill install of the same
@@ -628,32 +633,53 @@ ewh_retire is the retire operation. It takes the queue's op when its kind is
 ``ScrubRetire`` and ewh_scrub takes it when it is ``ScrubData``. The queue's
 busy output, which also counts a retire of the kept entry in flight, gates
 both, so only one of them has an operation in flight, and their outputs are
-ORed into ``AgentScrub`` behind the tag scrub, which goes first. A retire of
-the kept entry comes while the tag scrub is idle, because the entry holds
+ORed into ``AgentScrub`` behind the tag scrub, which goes first. ewh_retire
+is offered the op only while ewh_tag_scrub has no operation (its
+``busy_o``), so that the two do not take the load ports' copies together. A
+retire of the kept entry does not wait for this, because the entry holds
 either a tag scrub or a retire. The retire operation asks for the tag port
 and for the four macros of the set in the first slot, and only when the
 write-back buffer has at least 4 free entries. The same count is registered
-and sent to the queue as ``room_o``. It keeps the drain's
-push room low from its request to its C2, so that no WriteClean copy takes
-the entry its WriteBack needs. The 4 entries cover its own push, a push the
-drain decided before the request and two pushes of the fill path, whose own
-room check counts only its own.
+and sent to the queue as ``room_o``. It keeps the drain's push room low from
+its request to its C2, so that no WriteClean copy takes the entry its
+WriteBack needs. The 4 entries cover its own push, a push the drain decided
+before the request and two pushes of the fill path, whose own room check
+counts only its own.
 
 =========  =================================================================
 Cycle      Retire operation
 =========  =================================================================
-t          request, grant; the entry is marked busy
-C1 (t+1)   set lookup on the control tag copy; the table is asked for room
-           for the way, and its answer is registered
-C2 (t+2)   state, R and W bits of the way from the state flops, corrected
-           tag of the control copy; decision, state
-           update to I with every R and W bit cleared, table entry, and the
-           read of the line from the four macros when it is written back,
-           or the pin of a way kept for a draining thread
+t-1        the op can start; ``block_q`` is set for the next cycle
+t          both load ports' ready low (``load_block_o``); request, grant;
+           the entry is marked busy
+C1 (t+1)   set lookup on the control tag copy and on both load ports'
+           copies (``steal_o``), which report nothing; the table is asked
+           for room for the way, and its answer is registered
+C2 (t+2)   state, R and W bits of the way from the state flops, and the
+           way's tag: the corrected tag of the control copy, else of load
+           port 0's copy, else of load port 1's; decision, state update to
+           I with every R and W bit cleared, table entry, and the read of
+           the line from the four macros when it is written back, or the
+           pin of a way kept for a draining thread
 C3 (t+3)   the eight words corrected, each uncorrectable word poisoned, and
            the WriteBack pushed on port 0 of the write-back buffer; aborts
            of the holders; the outcome goes to the queue
 =========  =================================================================
+
+The op can start when it is offered, ewh_retire has no pass in flight and no
+lost way waiting, and the write-back buffer has at least 4 free entries.
+``block_q`` is set at the end of every cycle in which the op can start and
+is not granted, and drives ``load_block_o`` to both load ports. A request
+that waits for its grant therefore keeps both readies low until the grant,
+and an op that can no longer start leaves them low for one more cycle. The
+request is raised only while ``block_q`` is set, so no load is accepted in
+the grant cycle and both load pipes are empty in C1. ewh_l1d ORs the
+retire's ``steal_o`` and ``load_block_o`` with those of the tag scrub, and
+selects the retire's set in its C1 and its way (``load_way_o``) in its C2
+for ewh_tag_array, whose ``scrub_tag_o`` and ``scrub_lost_o`` then carry the
+way in each load-port copy. A tag scrub granted after the retire reads no
+copy before its own C2, which comes after the retire's C2, and an assertion
+in ewh_l1d checks that the two never steal a lookup together.
 
 The C2 decision, in order:
 
@@ -663,15 +689,15 @@ Case                                          Outcome
 the way is already in the table               done
 pin of a way kept for a draining thread       done, pin (below)
 no room in the table                          demoted, RETIRE_FULL
-write-back or kept W line, control tag lost   demoted
+write-back or kept W line, three tags lost    demoted
 W bit of a draining or committing thread      again (data entries only)
 otherwise                                     retired, done
 ============================================  ===========================
 
 A pass of the kept entry that finds the W bit of a draining or committing
 thread drives ``pin_o`` in its C2 with the thread, the set, the way and the
-corrected control tag, when that tag is correctable, and its outcome is
-done whatever the table answers. The kept entry is then free for the tag
+way's tag, when one of the three copies gives it, and its outcome is done
+whatever the table answers. The kept entry is then free for the tag
 scrubs of other ways that the drain may need. The release of the thread's
 W bits ends the pin, the stuck bit is reported again, and the queue turns
 the report into a retire as for any recurrence.
@@ -689,15 +715,15 @@ time is dropped, because the next tag scrub of the way finds it again.
 
 A demoted data entry clears its retire flag and stays queued, so its next
 pass is a data scrub of the row, and a demoted kept entry becomes a tag
-scrub of its way, which takes the tag from a load port's copy when the
-control copy is uncorrectable. "Again" leaves the entry queued as it is. The line
-is written back when it is in M and no thread that is active and not at its
-commit point holds its W bit. The holders are the threads with an R or W
-bit on the way that are active and neither draining nor at their commit
-point, and each is sent a ``CauseError`` abort with the line address from
-the corrected tag, or the report's line when that tag is uncorrectable. The
-aborts go out on ``SourceScrub``, ORed with the data scrub's, because the
-two never have a pass in flight together.
+scrub of its way, which finds the three copies lost again and hands the way
+to the lost-way pass above. "Again" leaves the entry queued as it is. The
+line is written back when it is in M and no thread that is active and not
+at its commit point holds its W bit. The holders are the threads with an R
+or W bit on the way that are active and neither draining nor at their
+commit point, and each is sent a ``CauseError`` abort with the line address
+from the way's tag, or the report's line when the tag is lost in all three
+copies. The aborts go out on ``SourceScrub``, ORed with the data scrub's,
+because the two never have a pass in flight together.
 
 The WriteBack shares push port 0 with the fill path's eviction. Both push in
 their own C3, three cycles after their grants, and only one agent is granted
@@ -706,9 +732,9 @@ the retire's C2 finds the line in the buffer or in the push of that cycle,
 as after an eviction.
 
 A recurring tag report raised in cycle r is in the kept entry in r+1 and
-presented there. Its retire is granted by r+2+``ReserveWait``, as a data
-scrub, because the scrub agent ranks first for a reservation, and
-invalidates the way in its C2, by r+4+``ReserveWait``.
+presented there. Its retire asks from r+2 and is granted by
+r+3+``ReserveWait``, because the scrub agent ranks first for a reservation,
+and invalidates the way in its C2, by r+5+``ReserveWait``.
 
 ewh_retire_table keeps its entries in flops, filled in order and cleared by
 reset only. Its room output is low when the table is full, when the way is
