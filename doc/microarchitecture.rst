@@ -636,8 +636,8 @@ both, so only one of them has an operation in flight, and their outputs are
 ORed into ``AgentScrub`` behind the tag scrub, which goes first. ewh_retire
 is offered the op only while ewh_tag_scrub has no operation (its
 ``busy_o``), so that the two do not take the load ports' copies together. A
-retire of the kept entry does not wait for this, because the entry holds
-either a tag scrub or a retire. The retire operation asks for the tag port
+retire of the kept entry never finds the tag scrub busy, because the entry
+holds either a tag scrub or a retire. The retire operation asks for the tag port
 and for the four macros of the set in the first slot, and only when the
 write-back buffer has at least 4 free entries. The same count is registered
 and sent to the queue as ``room_o``. It keeps the drain's push room low from
