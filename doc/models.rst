@@ -14,10 +14,13 @@ fill keeps its line from the thread it aborted until its retry has
 performed. One run adds bit errors in a row of the way and the data
 scrub, three add errors in the way's tag copies, the tag scrub and the
 retire operation, three follow a committed drain to a way whose control
-copy has a stuck bit, and three keep the WriteClean copy of a dirty line in
-its slot until the write-back buffer has room. The rules that the models settle are stated in the specification (chapter Interface, sections Fabric
-protocol and Conflicts). Each counterexample below is also a directed
-top-level test, except Case PIPE-13, which has none.
+copy has a stuck bit, two follow it with two stuck bits, which leave the
+control copy uncorrectable for good, and three keep the WriteClean copy of
+a dirty line in its slot until the write-back buffer has room. The rules
+that the models settle are stated in the specification (chapter Interface,
+sections Fabric protocol and Conflicts). Each counterexample below is also
+a directed top-level test, except Cases PIPE-13 and PIPE-14, which have
+none.
 
 ``make model`` runs the models outside CI. It translates each model with
 rumur, compiles the verifier with ``cc -O2 -mcx16`` and runs it with a limit
@@ -95,10 +98,26 @@ Target                        Model           Checks
                                               otherwise in the end
 ``pipe-retire-drain-lost``    ``ewh_pipe.m``  ``pipe-retire-drain`` with a second bit
                                               in the stuck copy, which the tag scrub
-                                              clears before the pin (Case PIPE-13)
+                                              clears, and a pin under load port 0's
+                                              tag while it holds (Case PIPE-13)
 ``pipe-retire-drain-fault``   ``ewh_pipe.m``  ``pipe-retire-drain`` without the pinned
                                               tag, which must stop at the check that
                                               every committed drain ends
+``pipe-retire-stuck``         ``ewh_pipe.m``  ``pipe-retire-drain`` with one or two
+                                              stuck bits in the control copy and a
+                                              lost load port 0 copy beside two: the
+                                              drain pinned under a load port's tag, a
+                                              dirty way retired with its WriteBack,
+                                              and every tag error gone after one
+                                              scrub and one retire
+``pipe-retire-stuck-remote``  ``ewh_pipe.m``  ``pipe-retire-drain-remote`` with one or
+                                              two stuck bits: every snoop retried on
+                                              the tag error answered otherwise in the
+                                              end, while pinned and after the retire
+``pipe-retire-stuck-fault``   ``ewh_pipe.m``  ``pipe-retire-stuck`` with the retire's
+                                              tag taken from the control copy alone,
+                                              which must stop at the bound of one
+                                              scrub and one retire (Case PIPE-14)
 ``pipe-copy-local``           ``ewh_pipe.m``  local conflicts under requester wins with
                                               waiting copies: no W bit outside a
                                               running or draining transaction, no mark
@@ -116,85 +135,93 @@ the build folder in ``BUILD``, the limit in ``LIMIT`` and the number of
 verifier threads in ``THREADS`` (2 by default, 0 uses every core). Each model
 is one source with constants that select the run (``Runs`` in the message
 model, and ``Scope``, ``Older``, ``Keep``, ``Interrupts``, ``Scrub``,
-``Tags``, ``Pending`` and ``Drain`` in the pipeline model), and the Makefile
-sets them in a copy placed in the build folder. The planted faults of
-``pipe-scrub-fault``, ``pipe-tagscrub-fault`` and ``pipe-copy-fault`` are
-each one line of such a copy changed by ``sed``, and
+``Tags``, ``Pending``, ``Drain`` and ``StuckBits`` in the pipeline model),
+and the Makefile sets them in a copy placed in the build folder. The planted
+faults of ``pipe-scrub-fault``, ``pipe-tagscrub-fault`` and
+``pipe-copy-fault`` are each one line of such a copy changed by ``sed``.
 ``pipe-retire-drain-fault`` sets the constant ``Pinned`` to 0 in the same
-way, as ``pipe-retire`` does to stay within the limit. A fault target
-passes only if the run stops at the named error.
+way, as ``pipe-retire`` does to stay within the limit, and
+``pipe-retire-stuck-fault`` sets ``LoadTags`` to 0. A fault target passes
+only if the run stops at the named error.
 
 Results
 -------
 
 The figures below are from ``make model`` (two runs at a time, two
 verifier threads each, limit 300 seconds), run beside other jobs on the
-8-core build machine at a one-minute load average of 5 to 14. The time is
+8-core build machine at a one-minute load average of 3 to 6. The time is
 wall-clock time, and for the runs with liveness properties it includes the
 liveness check.
 
 ============================  ==============================================  ==========  ===========  ======  ======
 Run                           Configuration                                   States      Rules fired  Time    Result
 ============================  ==============================================  ==========  ===========  ======  ======
-``msg-requester``             three caches, two lines, 5 steps                234,767     950,581      13 s    passed
-``msg-older``                 as above, budget 2, tracker of one entry,       1,001,752   3,591,377    61 s    passed
+``msg-requester``             three caches, two lines, 5 steps                234,767     950,581      11 s    passed
+``msg-older``                 as above, budget 2, tracker of one entry,       1,001,752   3,591,377    50 s    passed
                               progress bound 6
-``pipe-local``                one set, one way, two lines, two threads, one   725,402     7,270,931    100 s   passed
+``pipe-local``                one set, one way, two lines, two threads, one   725,402     7,270,931    102 s   passed
                               load pipe, tracker of one entry, no snoops,
                               loads of thread 0, plain stores of thread 1,
                               registered aborts, load beside a store,
                               ownership miss from K3, no kept lines
-``pipe-remote``               as above with snoops and no interrupts, loads   819,093     7,750,469    112 s   passed
+``pipe-remote``               as above with snoops and no interrupts, loads   819,093     7,750,469    121 s   passed
                               of thread 0 and stores of thread 1, late
                               tracker take, back-to-back snoops
-``pipe-kept-local``           as ``pipe-local`` under requester wins, with    260,276     2,575,248    60 s    passed
+``pipe-kept-local``           as ``pipe-local`` under requester wins, with    260,276     2,575,248    74 s    passed
                               kept lines
 ``pipe-kept-remote``          as ``pipe-remote`` under requester wins, with   104,545     764,677      20 s    passed
                               kept lines
-``pipe-kept-older``           as ``pipe-local`` with kept lines, no           740,646     4,780,505    130 s   passed
+``pipe-kept-older``           as ``pipe-local`` with kept lines, no           740,646     4,780,505    146 s   passed
                               interrupts other than the capacity abort, no
                               partial chunks
-``pipe-scrub``                as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   202 s   passed
+``pipe-scrub``                as ``pipe-kept-local`` without kept lines,      1,325,174   16,691,508   207 s   passed
                               with one row's bit flips and the data scrub,
                               transactions of thread 0 only
-``pipe-scrub-fault``          as ``pipe-scrub`` without the install's         135,896     1,069,027    12 s    fault
+``pipe-scrub-fault``          as ``pipe-scrub`` without the install's         106,552     752,298      10 s    fault
                               cancel                                                                           found
-``pipe-tagscrub``             as ``pipe-scrub`` without the data scrub and    747,598     4,605,494    153 s   passed
+``pipe-tagscrub``             as ``pipe-scrub`` without the data scrub and    740,514     4,533,690    139 s   passed
                               interrupts, with flips in the three tag
                               copies and the tag scrub
-``pipe-tagscrub-remote``      as ``pipe-remote`` under requester wins,        902,220     6,734,457    217 s   passed
+``pipe-tagscrub-remote``      as ``pipe-remote`` under requester wins,        902,220     6,734,457    187 s   passed
                               with single-bit flips in the control copy
                               and the tag scrub
-``pipe-tagscrub-fault``       as ``pipe-tagscrub`` without the install's      140,533     685,220      10 s    fault
+``pipe-tagscrub-fault``       as ``pipe-tagscrub`` without the install's      116,226     507,018      6 s     fault
                               cancel                                                                           found
-``pipe-retire``               as ``pipe-tagscrub`` with the retire            995,829     6,225,529    196 s   passed
+``pipe-retire``               as ``pipe-tagscrub`` with the retire            974,829     5,977,329    157 s   passed
                               operation without the pinned tag, one copy
                               in error at a time, the table's answer and a
                               tag pass held off one cycle
-``pipe-retire-drain``         as ``pipe-retire`` with the pinned tag and      13,512      49,836       2 s     passed
+``pipe-retire-drain``         as ``pipe-retire`` with the pinned tag and      15,545      57,838       2 s     passed
                               without loads, with drains that end after
                               their store write, a stuck bit as the only
                               tag error, and the table's room fixed for
                               the run
-``pipe-retire-drain-remote``  as ``pipe-tagscrub-remote`` with the retire     52,584      265,394      11 s    passed
+``pipe-retire-drain-remote``  as ``pipe-tagscrub-remote`` with the retire     57,904      295,954      8 s     passed
                               operation and the pinned tag, without loads,
                               with the drains and the stuck bit of
                               ``pipe-retire-drain`` and room in the table
-``pipe-retire-drain-lost``    as ``pipe-retire-drain`` with a second bit in   30,332      117,565      5 s     passed
+``pipe-retire-drain-lost``    as ``pipe-retire-drain`` with a second bit in   33,465      132,089      4 s     passed
                               the stuck copy
-``pipe-retire-drain-fault``   as ``pipe-retire-drain`` without the pinned     12,119      44,453       1 s     fault
+``pipe-retire-drain-fault``   as ``pipe-retire-drain`` without the pinned     14,650      53,975       2 s     fault
                               tag                                                                              found
-``pipe-copy-local``           as ``pipe-local`` under requester wins, with    258,509     2,588,218    31 s    passed
+``pipe-retire-stuck``         as ``pipe-retire-drain`` with one or two stuck  75,750      307,687      9 s     passed
+                              bits in the control copy and a lost copy of
+                              load port 0 beside two
+``pipe-retire-stuck-remote``  as ``pipe-retire-drain-remote`` with one or     127,094     658,320      21 s    passed
+                              two stuck bits
+``pipe-retire-stuck-fault``   as ``pipe-retire-stuck`` with the tag from      51,490      200,027      2 s     fault
+                              the control copy alone                                                           found
+``pipe-copy-local``           as ``pipe-local`` under requester wins, with    258,509     2,588,218    26 s    passed
                               the copy slot
-``pipe-copy-remote``          as ``pipe-remote`` under requester wins, with   125,716     930,190      12 s    passed
+``pipe-copy-remote``          as ``pipe-remote`` under requester wins, with   125,716     930,190      10 s    passed
                               the copy slot
-``pipe-copy-fault``           as ``pipe-copy-remote`` with a slot ended only  108,193     730,255      11 s    fault
+``pipe-copy-fault``           as ``pipe-copy-remote`` with a slot ended only  113,156     760,374      8 s     fault
                               by an abort                                                                      found
 ============================  ==============================================  ==========  ===========  ======  ======
 
 Every run ends with no error, every cover reached and the liveness check
-met, and the four fault runs stop at their planted faults. The pass of
-``make -j2 model`` took 1,265 seconds, compilation included, and the fault
+met, and the five fault runs stop at their planted faults. The pass of
+``make -j2 model`` took 1,280 seconds, compilation included, and the fault
 runs stop at a count that depends on the timing of the verifier threads.
 
 Message model
@@ -1473,10 +1500,13 @@ snoop                  SnpRetry, no state change and no budget used
 
 Every such lookup reports the way to the queue's tag entry in its C2 cycle,
 and a report of a way that the entry holds is merged. The tag scrub and the
-retire operation use the stages below. The control port grants a tag pass
+retire operation use the stages below. The control port grants a tag scrub
 in the first cycle in which the entry is presented, ahead of every other
 agent, and takes no other control-port operation in that cycle, except in
-``pipe-retire`` when another agent holds a reservation (see below).
+``pipe-retire`` when another agent holds a reservation (see below). A
+retire asks for the control port from the cycle after it is presented.
+From that cycle to its grant no load is accepted, so its C1 can take the
+lookups of both load ports.
 
 ==============  ============================================================
 Stage           Action in the model
@@ -1493,9 +1523,13 @@ write grant     granted in its request cycle
 write C1        lookup for the way's live state
 write C2        the corrected tag written to all three copies when the way
                 is valid and no install met the scrub, and the entry freed
+retire ask      no request, and no load accepted from the next cycle
 retire grant    entry marked busy
-retire C1       control copy read, with the tag of an install of that cycle
-retire C2       decision and state update on the live state flops
+retire C1       control copy and both load ports' copies read, with the tag
+                of an install of that cycle
+retire C2       tag taken from the control copy, else from load port 0's
+                copy, else from load port 1's, then the decision and state
+                update on the live state flops
 retire C3       outcome to the queue
 ==============  ============================================================
 
@@ -1512,12 +1546,12 @@ answer in C1 and decides in C2, in this order:
 State of the way in C2                           Retire
 ===============================================  ==========================
 W bit of a draining thread or of one at its      tag pinned and entry freed
-commit point, correctable control copy           (done)
+commit point, tag in one of the three copies     (done)
 no room in the table                             demoted
 W bit of a draining thread or of one at its      demoted
-commit point, uncorrectable control copy
+commit point, tag lost in all three copies
 M with no W bit of an active transaction and     demoted
-an uncorrectable control copy
+the tag lost in all three copies
 invalid                                          retired
 otherwise                                        written back when in M with
                                                  no W bit of an active
@@ -1532,6 +1566,10 @@ cycle after C2 the way is in the retired-way table, and every later fill
 installs into another way of the set, which the model does not follow. A
 transactional load's R bit there is kept as a signature bit.
 
+The load ports' lookups that the retire takes report nothing. The model has
+one tag operation in flight, so a retire is never taken while a tag scrub
+has a pass, and the two never take the load ports' lookups together.
+
 A demoted entry becomes a tag scrub of the way, which reads load port 0's
 copy when the control copy is uncorrectable and writes the tag to all three
 copies. The table's answer, registered in the retire's C1, can be that it
@@ -1541,9 +1579,10 @@ the block's table would not give back, which adds behaviour and leaves none
 out. An install that meets the entry
 while its retire is in flight marks it stale, and the pass then frees it
 whatever its outcome. Another agent can hold a reservation in the first
-cycle in which the entry is presented, so the read grant or the retire's
-grant waits one cycle and an ownership lookup or a drain write takes the
-control port in its place.
+cycle in which the entry asks for the control port, so the read grant or
+the retire's grant waits one cycle and an ownership lookup or a drain write
+takes the control port in its place. A retire holds the load ports in that
+cycle as well.
 
 Committed drains
 ~~~~~~~~~~~~~~~~
@@ -1562,19 +1601,24 @@ an install. The tag scrub's rewrite therefore leaves the error in place,
 and the next report of the way is taken as a retire. The stuck bit is the
 only tag error of the drain runs, except that in ``pipe-retire-drain-lost``
 the stuck copy can take a second bit, which leaves it uncorrectable until
-the next rewrite. Whether the retired-way table has room is chosen once for
-each run, because a full table stays full and a retire that finds room
-finds it at every pass. ``pipe-retire-drain`` and
-``pipe-retire-drain-lost`` are local runs without loads, in which thread 0
-makes transactions and thread 1 plain stores. ``pipe-retire-drain-remote``
-is the snoop run without loads, in which thread 1's transactions drain to
-the way with the stuck bit, and the table always has room.
+the next rewrite. In ``pipe-retire-stuck`` and ``pipe-retire-stuck-remote``
+the control copy takes one stuck bit or two. Two leave it uncorrectable
+after every write while the load ports' copies stay clean, except that in
+``pipe-retire-stuck`` load port 0's copy can also lose its tag, so that the
+scrub and the retire read load port 1's copy. Whether the retired-way table
+has room is chosen once for each run, because a full table stays full and
+a retire that finds room finds it at every pass. ``pipe-retire-drain``,
+``pipe-retire-drain-lost`` and ``pipe-retire-stuck`` are local runs without
+loads, in which thread 0 makes transactions and thread 1 plain stores.
+``pipe-retire-drain-remote`` and ``pipe-retire-stuck-remote`` are the snoop
+runs without loads, in which thread 1's transactions drain to the stuck
+way, and the table always has room.
 
 A retire pass whose C2 finds the W bit of a draining thread, or of one at
-its commit point, with a correctable control copy pins the way for that
-thread with the corrected tag of the control copy. The pass is then done
-and frees the kept entry, whatever the table answers, and the history
-keeps the earlier tag scrub of the way. From the next cycle every
+its commit point, with the tag in one of the copies pins the way for that
+thread under that corrected tag. The pass is then done and frees the kept
+entry, whatever the table answers, and the history keeps the earlier tag
+scrub of the way. From the next cycle every
 control-port lookup of the way (store write, ownership lookup, WriteClean
 copy, snoop and fill install) compares with the pinned tag and counts no
 syndrome of the way. The loads and the tag scrub read the copies as
@@ -1586,11 +1630,13 @@ the drain ends. The stuck bit is then found again by the control-port
 lookups, and the retire that their report starts finds no draining W bit
 and retires the way when the table has room.
 
-With an uncorrectable control copy the pass has no tag to pin and is
-demoted. Its tag scrub takes the tag from load port 0's copy and writes
-all three copies, which leaves only the stuck bit, so the next recurrence
-pins the way. The kept entry is therefore never presented again with the
-same retire.
+With an uncorrectable control copy the pass pins the way under load port
+0's tag, which its C1 read beside the control copy. Two stuck bits leave
+the control copy uncorrectable after every write, so this pin is what lets
+the drain end. The retire that follows the drain takes the same tag, and a
+line in M leaves with its WriteBack under it. While the pin holds, a snoop
+of the line is answered as for a clean tag, and once the way is retired it
+is answered as a miss.
 
 Rules taken
 ~~~~~~~~~~~
@@ -1615,14 +1661,21 @@ Rules taken
 5. The pin is taken in the retire's C2 and used from the next cycle. It is
    cleared at the end of the cycle in which its thread's W bit goes, so a
    lookup in K2 in that cycle still uses it.
+6. In ``pipe-retire`` a retire stops asking while a committed drain holds
+   the way, and asks again without holding the load ports once the drain
+   has ended. That cycle is counted with the wait, outside the entry's
+   bound.
 
 Left out
 ~~~~~~~~
 
-* The loss of all three copies (FATAL), tag injection and the tag entry's
-  full case. A tag pass is held off by another agent only in
-  ``pipe-retire``, for one cycle of each presentation of the entry
-  (``ReserveWait`` of 1), and the write pass is never held off.
+* The loss of all three copies (FATAL) and the retire of a way so lost,
+  tag injection and the tag entry's full case. A retire therefore always
+  finds the tag in one copy, and its demotion of a dirty or draining way
+  whose tag is lost in every copy is not reached. A tag pass is held off
+  by another agent only in ``pipe-retire``, for one cycle of each
+  presentation of the entry (``ReserveWait`` of 1), and the write pass is
+  never held off.
 * The data scrub beside the tag scrub, and retires that a recurring data
   error starts. The history of completed scrubs is the one way's, and it is
   never pushed out by other scrubs.
@@ -1636,18 +1689,20 @@ Left out
   ``pipe-tagscrub`` explored about 2,000,000 states in 150 seconds and had
   not finished its liveness check at 240 seconds (two verifier threads,
   load average about 10).
-* Load port 1, whose copy is read only by the scrub, a copy that matches the
-  other line outside load port 0's copy, and in ``pipe-retire`` a second
-  copy in error. The snoop run flips one bit of the control copy only. With
-  uncorrectable control copies as well it explored 1,650,000 states in 165
-  seconds and had not finished its liveness check at 290 seconds (three
-  verifier threads, load average about 17).
+* Loads of load port 1, whose copy is read only by the tag scrub and the
+  retire, a copy that matches the other line outside load port 0's copy,
+  and in ``pipe-retire`` a second copy in error. The retire takes load port
+  1's tag only in ``pipe-retire-stuck``. The snoop run flips one bit of the
+  control copy only. With uncorrectable control copies as well it explored
+  1,650,000 states in 165 seconds and had not finished its liveness check
+  at 290 seconds (three verifier threads, load average about 17).
 * The lines that fills install into the other ways after a retire. Their W
   bits, data and state are not followed, and snoops are not run beside a
   retire except in ``pipe-retire-drain-remote``.
-* Loads and every tag error other than the stuck bit in the drain runs. A
-  load reads only its own copy, which these runs leave clean, and neither
-  the control-port lookups nor the pin read a load port's copy. With loads,
+* Loads, and every tag error other than the stuck bits in the drain runs,
+  except the lost copy of load port 0 in ``pipe-retire-stuck``. A load
+  reads only its own copy, and neither the control-port lookups nor the pin
+  read a load port's copy. With loads,
   an earlier form of ``pipe-retire-drain`` explored 206,777 states in 67 seconds and
   ``pipe-retire-drain-lost`` 593,007 states in 268 seconds. The snoop run
   with loads and both answers of the table was stopped after 820,000
@@ -1666,9 +1721,13 @@ Left out
   retried snoops are answered, because the specification scrubs a way
   that cannot enter the table again at each recurrence, so with a stuck
   bit every snoop of the set is answered SnpRetry for good.
-* Two stuck bits in one copy, and a second way of the set. The pinning
-  pass frees the kept entry, so a tag error of another way can be queued
-  while the drain holds the pinned way, but only one way is followed.
+* Stuck bits in a load port's copy, and a second way of the set. The
+  pinning pass frees the kept entry, so a tag error of another way can be
+  queued while the drain holds the pinned way, but only one way is
+  followed.
+* The line address that the aborts of a retire carry, and the data of its
+  WriteBack. The model checks that the line written back is the way's own
+  under the tag the pass read.
 
 Properties
 ~~~~~~~~~~
@@ -1693,10 +1752,22 @@ tag scrub                                           last completed tag scrub, so
                                                     of a read made before the scrub's write
                                                     never retires a way.
 tag lost in every copy                  assertion   A scrub finds the tag in one copy.
+load port lookup taken beside a load    assertion   A tag scrub or retire takes load port
+                                                    0's lookup only in a cycle in which
+                                                    no load of that port is in C1.
+tag error outlived one scrub and one    assertion   With room in the table, a tag error
+retire                                              that a copy of a valid way still
+                                                    holds is gone after at most one scrub
+                                                    and one retire of the way. A retire
+                                                    that retires or pins the way or finds
+                                                    no room, an install, and a clean or
+                                                    invalid way end the count (retire
+                                                    runs).
 retired way holds no line               invariant   The retired way stays invalid.
 tag entry not done within the bound     assertion   The entry is freed within 11 cycles of
-                                                    its report in ``pipe-tagscrub`` and 12
-                                                    in ``pipe-retire`` and the drain runs,
+                                                    its report in ``pipe-tagscrub``, 16 in
+                                                    ``pipe-retire-stuck`` and its fault
+                                                    run, and 13 in the other retire runs,
                                                     leaving out the cycles in which a
                                                     retire waits for a committed drain in
                                                     ``pipe-retire`` and those in which a
@@ -1731,25 +1802,34 @@ scenarios                               cover       Each is reached: a load repl
                                                     write of its line, and in
                                                     ``pipe-retire`` a retire of a dirty
                                                     line, of a W line, one that aborts, one
-                                                    that waits for a drain, one demoted,
-                                                    one demoted with no room in the table,
-                                                    one beside an install in its C1, one
-                                                    met by an install, a pass held off,
-                                                    and a fill after a retire. In the
-                                                    drain runs, a retire that meets a
-                                                    committed store still to be written,
-                                                    a store write on a pinned tag, a pass
-                                                    pinned with no room in the table
-                                                    (local runs), a way retired after its
-                                                    pin, and in ``pipe-retire-drain-lost``
-                                                    a pass demoted on a committed drain
-                                                    with an uncorrectable control copy.
+                                                    that waits for a drain, one of a dirty
+                                                    line under load port 0's tag, one
+                                                    demoted with no room in the table, one
+                                                    beside an install in its C1, one met by
+                                                    an install, a load in C1 in a retire's
+                                                    grant cycle, a pass held off, and a
+                                                    fill after a retire. In the drain runs,
+                                                    a retire that meets a committed store
+                                                    still to be written, a store write on a
+                                                    pinned tag, a pass pinned with no room
+                                                    in the table (local runs), a way
+                                                    retired after its pin, and in
+                                                    ``pipe-retire-drain-lost`` and the
+                                                    two-bit runs a pass pinned under a load
+                                                    port's tag and a dirty line retired
+                                                    under it. In ``pipe-retire-stuck``, a
+                                                    retire under load port 1's tag, and in
+                                                    the drain snoop runs a snoop on a
+                                                    pinned tag and a snoop after the
+                                                    retire.
 ======================================  ==========  ========================================
 
 The bounds follow from the stages. A report in cycle r is granted in r+1,
 and the write comes in r+6, or 3 cycles later for each load-port copy read,
-so the entry is freed by r+12. A retire demoted in its C3 at r+4 is granted
-again as a scrub in r+5 with one load-port copy to read, and writes by r+13.
+so the entry is freed by r+12. A retire asks in r+1 and is granted in r+2.
+One demoted in its C3 at r+5 is granted again as a scrub in r+6, and with
+one load-port copy to read it writes by r+14, or by r+17 with both, which
+only ``pipe-retire-stuck`` reaches.
 A cycle in which a pass is held off adds one to each of these and is not
 counted. The liveness properties hold when the loads, snoops, fills and
 store writes are sent again, which the model leaves to its inputs. A count of the replays of one
@@ -1772,8 +1852,15 @@ stops at the check "tag scrub wrote back a tag read before an install".
 0, so the pass that meets the drain frees the entry without a pin. Its
 trace is Case PIPE-12 with that outcome. Each store write is retried on
 the stuck bit, its report starts a new retire and the pass is freed again,
-so the run stops at the liveness check "committed drains end". The other
-faults were run on copies that are not kept.
+so the run stops at the liveness check "committed drains end".
+``pipe-retire-stuck-fault`` is ``pipe-retire-stuck`` with ``LoadTags`` set
+to 0, so the retire takes the tag from the control copy alone and asks
+without holding the load ports, as the block did before it read the load
+ports' copies. Its trace is Case PIPE-14, and the run stops at "tag error
+outlived one scrub and one retire". With that check taken out of a copy,
+together with the three covers that only the load ports' tags reach, the
+run stops at the liveness check "committed drains end" after 68,447
+states. The other faults were run on copies that are not kept.
 
 =======================================  ======================================  ==========
 Fault                                    Check that fires                        States
@@ -1782,6 +1869,8 @@ no cancel of a tag scrub by an install   tag scrub wrote back a tag read        
 (``pipe-tagscrub-fault``)                before an install
 no pinned tag                            committed drains end                    see Results
 (``pipe-retire-drain-fault``)
+tag from the control copy alone          tag error outlived one scrub and one    see Results
+(``pipe-retire-stuck-fault``)            retire
 no bypass of an install in the retire's  retire flushed a line installed after   398,726
 C1, in ``pipe-retire``                   its tag read
 a load's tag error ignored in C2, in     load missed a line that is present      4,617
@@ -1793,6 +1882,9 @@ no wait for a committed drain, in        owned entries pinned                   
 a demoted entry turned back into a       tag entry not done within the bound     1,182,276
 retire by a recurring report
 (``Turn`` 1), in ``pipe-retire``
+a load accepted beside a store while a   load port lookup taken beside a load    69,564
+tag scrub holds load port 0, in
+``pipe-tagscrub``
 =======================================  ======================================  ==========
 
 In the second, a retire is granted for line B and line A is installed into
@@ -1801,8 +1893,12 @@ tag, so the block's C1 bypass of the control copy is what keeps a retire
 off a line installed under it. The third and fourth faults, run on an
 earlier form of ``pipe-retire``, show why a line with the W bit of an
 active transaction is not written back and why a retire waits for a
-committed drain, which the specification now states. The last is the
-design's rule for a recurring report as written (Case PIPE-11).
+committed drain, which the specification now states. The sixth is the
+design's rule for a recurring report as written (Case PIPE-11). The last
+is the model's own rule for a load beside a store before it waited for the
+cycle in which a tag pass holds the load port. Its load reached C1 in the
+cycle of the scrub's stolen lookup of load port 0's copy, which the block
+never allows.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -1889,12 +1985,42 @@ pinned tag. The run now passes, and the case has no directed test.
   PIPE-12. The run stops at "committed drains end" and "tag entries end".
   The same steps need no stuck bit, because a double-bit soft error of the
   control copy in a way that the history holds is also taken as a retire.
-* Expected: the pass is demoted, which is now the specification's rule.
-  Its tag scrub takes A's tag from load port 0's copy and writes all three
-  copies, which leaves the control copy with the stuck bit alone. The next
-  recurrence pins the way and the drain ends as in Case PIPE-12. Two stuck
-  bits leave the control copy uncorrectable after every scrub, and the
-  specification leaves that drain waiting. The model does not follow it.
+* Expected: the pass pins the way under A's tag from load port 0's copy,
+  which the retire's C1 reads beside the control copy, and the drain ends
+  as in Case PIPE-12. The first fix demoted the pass, and its tag scrub
+  rewrote the control copy so that the next recurrence could pin the way.
+  That fix left two stuck bits waiting for ever (Case PIPE-14).
+
+Case PIPE-14, two stuck bits in the control copy under a committed drain.
+Found with ``pipe-retire-stuck-fault``, which keeps the retire as it was
+designed before it read the load ports' copies (the tag from the control
+copy alone). The case has no directed test.
+
+* Initial state: line A in the way, taken by thread 0's transaction with a
+  ReadUnique fill (E with W0), its store to A still in the store buffer.
+* Two bits of the control copy stick, which leaves the copy uncorrectable
+  while the load ports' copies stay clean. The store write's lookup finds
+  the tag error and is retried, and its report queues a tag scrub.
+* The tag scrub finds the control copy uncorrectable, takes A's tag from
+  load port 0's copy and writes all three copies. The stuck bits bring the
+  error back at once, and the completed scrub enters the history.
+* The retried store write finds the error again, and its report is taken
+  into the kept entry as a retire. Thread 0 commits in the cycle of the
+  retire's C2, which finds the W bit of a thread at its commit point and
+  an uncorrectable control copy, so the pass is demoted to a tag scrub.
+* The scrub rewrites the way from load port 0's copy and the error comes
+  back. The run stops at "tag error outlived one scrub and one retire"
+  when that scrub ends. Beyond it every store write of the drain is
+  retried, each recurrence is demoted again and the drain never ends, and
+  in the block every snoop of A is answered SnpRetry. By the same rule a
+  dirty way without a W bit is demoted at every recurrence and never
+  written back.
+* Expected: the retire's C1 also reads both load ports' copies of the set,
+  and its C2 takes the control copy's corrected tag, else load port 0's,
+  else load port 1's. The pass pins the way under load port 0's tag, the
+  drain ends, and the next recurrence retires the way, with its WriteBack
+  when it is in M. The block now follows this rule, and
+  ``pipe-retire-stuck`` and ``pipe-retire-stuck-remote`` pass with it.
 
 Copy runs
 ---------

@@ -11,7 +11,8 @@ RUMURFLAGS := --colour off --deadlock-detection stuck --threads $(THREADS)
         pipe-kept-remote pipe-kept-older pipe-scrub pipe-scrub-fault pipe-tagscrub \
         pipe-tagscrub-remote pipe-tagscrub-fault pipe-retire pipe-retire-drain \
         pipe-retire-drain-remote pipe-retire-drain-lost pipe-retire-drain-fault \
-        pipe-copy-local pipe-copy-remote pipe-copy-fault clean
+        pipe-retire-stuck pipe-retire-stuck-remote pipe-retire-stuck-fault pipe-copy-local \
+        pipe-copy-remote pipe-copy-fault clean
 .SECONDARY:
 
 all: msg pipe
@@ -27,7 +28,8 @@ msg-older: $(BUILD)/ewh_msg_older
 pipe: pipe-local pipe-remote pipe-kept-local pipe-kept-remote pipe-kept-older pipe-scrub \
       pipe-scrub-fault pipe-tagscrub pipe-tagscrub-remote pipe-tagscrub-fault pipe-retire \
       pipe-retire-drain pipe-retire-drain-remote pipe-retire-drain-lost \
-      pipe-retire-drain-fault pipe-copy-local pipe-copy-remote pipe-copy-fault
+      pipe-retire-drain-fault pipe-retire-stuck pipe-retire-stuck-remote pipe-retire-stuck-fault \
+      pipe-copy-local pipe-copy-remote pipe-copy-fault
 
 pipe-local: $(BUILD)/ewh_pipe_local
 	@$(call check,ewh_pipe_local)
@@ -81,6 +83,17 @@ pipe-retire-drain-lost: $(BUILD)/ewh_pipe_retire_drain_lost
 # every committed drain ends
 pipe-retire-drain-fault: $(BUILD)/ewh_pipe_retire_drain_fault
 	@$(call check-fault,ewh_pipe_retire_drain_fault,liveness property "committed drains end" violated)
+
+pipe-retire-stuck: $(BUILD)/ewh_pipe_retire_stuck
+	@$(call check,ewh_pipe_retire_stuck)
+
+pipe-retire-stuck-remote: $(BUILD)/ewh_pipe_retire_stuck_remote
+	@$(call check,ewh_pipe_retire_stuck_remote)
+
+# the two-bit run with the retire's tag taken from the control copy alone,
+# which must stop at the bound of one scrub and one retire
+pipe-retire-stuck-fault: $(BUILD)/ewh_pipe_retire_stuck_fault
+	@$(call check-fault,ewh_pipe_retire_stuck_fault,tag error outlived one scrub and one retire)
 
 pipe-copy-local: $(BUILD)/ewh_pipe_copy_local
 	@$(call check,ewh_pipe_copy_local)
@@ -177,6 +190,26 @@ $(BUILD)/ewh_pipe_retire_drain_fault.m: ewh_pipe.m
 	$(call pipe,0,0,0,0,0,2,0,1,-e 's/^  Pinned: [0-9];$$/  Pinned: 0;/')
 	grep -q '^  Pinned: 0;$$' $@
 
+# one or two stuck bits in the control copy, two of which leave it
+# uncorrectable after every write
+stuck := -e 's/^  StuckBits: [0-9];$$/  StuckBits: 2;/'
+
+$(BUILD)/ewh_pipe_retire_stuck.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,2,0,1,$(stuck))
+	grep -q '^  StuckBits: 2;$$' $@
+
+$(BUILD)/ewh_pipe_retire_stuck_remote.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,1,0,0,1,0,2,0,1,$(stuck))
+	grep -q '^  StuckBits: 2;$$' $@
+
+$(BUILD)/ewh_pipe_retire_stuck_fault.m: ewh_pipe.m
+	@mkdir -p $(BUILD)
+	$(call pipe,0,0,0,0,0,2,0,1,$(stuck) -e 's/^  LoadTags: [0-9];$$/  LoadTags: 0;/')
+	grep -q '^  StuckBits: 2;$$' $@
+	grep -q '^  LoadTags: 0;$$' $@
+
 $(BUILD)/ewh_pipe_copy_local.m: ewh_pipe.m
 	@mkdir -p $(BUILD)
 	$(call pipe,0,0,0,1,0,0,1,0)
@@ -241,5 +274,7 @@ clean:
 	  ewh_pipe_kept_local ewh_pipe_kept_remote ewh_pipe_kept_older ewh_pipe_scrub \
 	  ewh_pipe_scrub_fault ewh_pipe_tagscrub ewh_pipe_tagscrub_remote ewh_pipe_tagscrub_fault \
 	  ewh_pipe_retire ewh_pipe_retire_drain ewh_pipe_retire_drain_remote \
-	  ewh_pipe_retire_drain_lost ewh_pipe_retire_drain_fault ewh_pipe_copy_local ewh_pipe_copy_remote ewh_pipe_copy_fault,\
+	  ewh_pipe_retire_drain_lost ewh_pipe_retire_drain_fault ewh_pipe_retire_stuck \
+	  ewh_pipe_retire_stuck_remote ewh_pipe_retire_stuck_fault ewh_pipe_copy_local \
+	  ewh_pipe_copy_remote ewh_pipe_copy_fault,\
 	  $(BUILD)/$(model) $(BUILD)/$(model).m $(BUILD)/$(model).c $(BUILD)/$(model).log)

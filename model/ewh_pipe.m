@@ -12,8 +12,11 @@ const
   Pending: 1;
   Drain: 0;
   Pinned: 1;
+  StuckBits: 1;
+  LoadTags: 1;
   ScrubBound: 11;
-  RetireBound: 12;
+  RetireBound: 13;
+  CopyRead: 3;
 
 type
   Thread: 0..1;
@@ -40,7 +43,13 @@ type
   -- control copy as the only tag error, the table's room fixed for the run
   -- and no loads. Drain 2 also lets the stuck copy take a second bit. Pinned 0
   -- leaves out the retire's pinned tag, and the pass that would pin it is
-  -- freed all the same.
+  -- freed all the same. StuckBits 2 lets the stuck control copy hold one or
+  -- two stuck bits, and two leave it uncorrectable after every write while
+  -- the load copies stay clean. LoadTags 0 takes the retire's tag from the
+  -- control copy alone, without the cycle in which a retire holds the load
+  -- ports.
+  StuckCount: 0..2;
+  PassCount: 0..2;
   EntryIndex: 0..Entries - 1;
   EntryFind: 0..Entries;
   PinCount: 0..2;
@@ -167,6 +176,7 @@ type
   -- The queue's tag entry of the way, and the tag scrub or retire operation
   -- in flight. The stage is the one that the operation is in for the
   -- cycle. err and line are the registered decode of the last copy read,
+  -- and for a retire those of the copy that gave the tag, named by source.
   -- room is the table's answer of C1, and outcome is the retire's decision
   -- of C2, which the queue takes in C3. age counts the cycles since the
   -- entry was written. stale marks a retire in flight met by an install,
@@ -177,15 +187,15 @@ type
     retire: boolean;
     stale: boolean;
     demoted: boolean;
-    age: 0..RetireBound;
+    age: 0..RetireBound + CopyRead;
   end;
 
   TagStage: enum {ReadC1, ReadC2, Hold0, Port0C1, Port0C2, Hold1, Port1C1, Port1C2,
                   WriteGrant, WriteC1, WriteC2, RetireC1, RetireC2, RetireC3};
   TagOutcome: enum {Retired, Done, Demoted};
 
-  -- the corrected control-copy tag that the retire pins for the way, and the
-  -- draining thread whose W bit keeps it
+  -- the corrected tag that the retire pins for the way, and the draining
+  -- thread whose W bit keeps it
   PinnedTag: record
     valid: boolean;
     thread: Thread;
@@ -199,6 +209,7 @@ type
     cancel: boolean;
     err: RowError;
     line: Line;
+    source: Copy;
     room: boolean;
     outcome: TagOutcome;
   end;
@@ -288,20 +299,26 @@ var
 
   -- tag copies of the way, the queue's tag entry, one tag operation in
   -- flight, the completed tag scrub that the queue remembers, the
-  -- retired-way table's entry of the way, and a tag pass held off for one
-  -- cycle by another agent's reservation
+  -- retired-way table's entry of the way, a tag pass held off for one
+  -- cycle by another agent's reservation, and a retire that holds the load
+  -- ports before its request
   copies: array[Copy] of TagCopy;
   tagEntry: TagEntry;
   tg: TagOp;
   remembered: boolean;
   retired: boolean;
   tagWaited: boolean;
+  tagBlocked: boolean;
   pin: PinnedTag;
 
-  -- a stuck bit of the control copy, which every tag write of a valid way
+  -- stuck bits of the control copy, which every tag write of a valid way
   -- leaves in error, and a retired-way table without room for the way
-  stuck: boolean;
+  stuck: StuckCount;
   tableFull: boolean;
+
+  -- tag passes ended since the way last held no error, none of which
+  -- retired, pinned or found no room
+  passes: PassCount;
 
   -- the store of the thread's owned entry is still to be written
   unwritten: array[Thread] of boolean;
@@ -651,20 +668,41 @@ begin
   return found;
 end;
 
+-- A demoted retire's scrub reads load port 1's copy only in the local
+-- two-bit run, which takes one more copy read.
+function EntryBound(): 0..RetireBound + CopyRead;
+begin
+  if Tags = 1 then
+    return ScrubBound;
+  elsif StuckBits = 2 & Scope != 1 then
+    return RetireBound + CopyRead;
+  else
+    return RetireBound;
+  end;
+end;
+
 function TagIn(s: TagStage): boolean;
 begin
   return tg.valid & tg.stage = s;
 end;
 
--- The queue presents its tag entry, which is granted in the cycle it is
--- presented. A retire claims the line's macros, so it waits for the second
--- slot of a read-merge-write granted in the cycle before. With Drain 0 it
--- also waits for a committed drain of the way to end.
-function TagReady(): boolean;
+-- The queue presents its tag entry. With Drain 0 a retire waits for a
+-- committed drain of the way to end.
+function TagAsk(): boolean;
 begin
   return Tags >= 1 & tagEntry.valid & !tagEntry.busy &
+         (tagEntry.retire -> (Drain >= 1 | !DrainHolds()));
+end;
+
+-- A tag scrub is granted in the cycle it is presented. A retire first holds
+-- the load ports for a cycle and is granted from the next one. It claims
+-- the line's macros, so it waits for the second slot of a read-merge-write
+-- granted in the cycle before.
+function TagReady(): boolean;
+begin
+  return TagAsk() &
          (tagEntry.retire ->
-          ((Drain >= 1 | !DrainHolds()) & !(k1.valid & !k1.snoop & !k1.own & k1.partial)));
+          ((tagBlocked | LoadTags = 0) & !(k1.valid & !k1.snoop & !k1.own & k1.partial)));
 end;
 
 -- the read grant, or the write pass granted in its request cycle
@@ -696,7 +734,7 @@ end;
 -- cycle before it takes the lookup
 function LoadReady(): boolean;
 begin
-  return !TagIn(Hold0);
+  return !TagIn(Hold0) & !tagBlocked;
 end;
 
 -- one clock edge
@@ -776,6 +814,9 @@ var
   fillWaits: boolean;
   drainWait: boolean;
   pinBefore: PinnedTag;
+  retireAsk: boolean;
+  passEnded: boolean;
+  passResolved: boolean;
 begin
   txAccept := tx;
   before := tracker;
@@ -801,8 +842,13 @@ begin
   end;
   copiesBefore := copies;
   tagGrant := TagReady() & !ev.hold;
+  retireAsk := LoadTags = 1 & TagAsk() & tagEntry.retire;
+
+  -- A retire that stopped asking for a committed drain asks again, without
+  -- holding the load ports, once the drain has ended. That cycle is part of
+  -- the wait.
   drainWait := Tags = 2 & Drain = 0 & tagEntry.valid & !tagEntry.busy & tagEntry.retire &
-               DrainHolds();
+               (DrainHolds() | (LoadTags = 1 & !tagBlocked & tagEntry.age > 0));
   pinBefore := pin;
   tagReport := false;
   tagWrite := false;
@@ -812,6 +858,11 @@ begin
   retireNow := false;
   writeBack := false;
   fillWaits := false;
+
+  -- a tag pass takes a load port's lookup only in a cycle without a load
+  if c1[0].valid & (TagIn(Port0C1) | (LoadTags = 1 & TagIn(RetireC1))) then
+    error "load port lookup taken beside a load";
+  end;
 
   for t: Thread do
     abortNow[t] := tx[t] = Active & abortReg[t];
@@ -937,8 +988,9 @@ begin
 
         -- A draining W bit pins the corrected tag and frees the entry,
         -- whatever the table answers, so that the drain's store write is
-        -- not retried on the error. An uncorrectable copy has no tag to pin
-        -- and goes to the tag scrub first.
+        -- not retried on the error. A tag lost in every copy read leaves
+        -- nothing to pin or write back under, and goes to the tag scrub
+        -- first.
         if KeptWrite(committing) & op.err != Lost then
           op.outcome := Done;
           writeBack := false;
@@ -1462,7 +1514,7 @@ begin
     end;
   end;
   if retireNow then
-    if !flipSinceScrub & !stuck then
+    if !flipSinceScrub & stuck = 0 then
       error "way retired without an error after its tag scrub";
     end;
     retired := true;
@@ -1784,6 +1836,12 @@ begin
 
     -- a report of the way is merged into the entry it holds
     reportMerged := tagReport & tagEntry.valid;
+
+    -- a retire that retires or pins its way, or finds no room, ends the
+    -- count of passes
+    passEnded := tg.valid & tagDone;
+    passResolved := passEnded & tg.retire & (tg.outcome != Demoted | !tg.room);
+
     if tg.valid then
       if tagDone then
         if tg.retire & tagEntry.stale then
@@ -1833,13 +1891,28 @@ begin
         end;
 
         -- A C1 read in the cycle of an install takes the new tag from the
-        -- update.
+        -- update, in every copy.
         switch tg.stage
-        case ReadC2, RetireC2:
-          if tg.stage = RetireC2 then
-            tg.room := !tableFull;
-          end;
+        case ReadC2:
           tg.err := installNow ? Good : copiesBefore[2].err;
+          undefine tg.line;
+          if tg.err != Lost then
+            tg.line := way.tag;
+          end;
+        case RetireC2:
+          tg.room := !tableFull;
+
+          -- the control copy's tag, else load port 0's, else load port 1's
+          tg.err := installNow ? Good : copiesBefore[2].err;
+          tg.source := 2;
+          if LoadTags = 1 then
+            for k: Copy do
+              if k != 2 & tg.err = Lost & copiesBefore[k].err != Lost then
+                tg.err := copiesBefore[k].err;
+                tg.source := k;
+              end;
+            end;
+          end;
           undefine tg.line;
           if tg.err != Lost then
             tg.line := way.tag;
@@ -1874,7 +1947,7 @@ begin
     -- The age counts every cycle except those in which a retire waits for a
     -- committed drain or a pass is held off.
     if tagEntry.valid & !drainWait & !ev.hold then
-      if tagEntry.age = (Tags = 2 ? RetireBound : ScrubBound) then
+      if tagEntry.age = EntryBound() then
         error "tag entry not done within the bound";
       end;
       tagEntry.age := tagEntry.age + 1;
@@ -1894,10 +1967,11 @@ begin
       tagEntry.stale := true;
     end;
     tagWaited := ev.hold;
+    tagBlocked := retireAsk & !tagGrant;
 
     -- A stuck bit shows again in every tag written to a valid way.
-    if stuck & (tagWrite | installNow) & way.state != I then
-      copies[2].err := Flip;
+    if stuck > 0 & (tagWrite | installNow) & way.state != I then
+      copies[2].err := stuck = 2 ? Lost : Flip;
       flipSinceScrub := true;
     end;
 
@@ -1912,6 +1986,20 @@ begin
     -- the errors of an invalid way no longer count
     if way.state = I then
       TagsWritten();
+    end;
+
+    -- With room in the table a tag error that one copy still holds is gone
+    -- after one scrub and one retire of its way.
+    if Tags = 2 then
+      if way.state = I | installNow | passResolved |
+         forall k: Copy do copies[k].err = Good end then
+        passes := 0;
+      elsif passEnded then
+        if passes = 2 then
+          error "tag error outlived one scrub and one retire";
+        end;
+        passes := passes + 1;
+      end;
     end;
   end;
 
@@ -2262,7 +2350,9 @@ begin
   strayMark := false;
   undefine pin;
   pin.valid := false;
-  stuck := false;
+  stuck := 0;
+  tagBlocked := false;
+  passes := 0;
   tableFull := Drain >= 1 & Scope != 1 & full;
   for t: Thread do
     unwritten[t] := false;
@@ -2410,7 +2500,7 @@ ruleset a: AbortIn do
   ruleset t: Thread; l: Line; own: boolean; partial: boolean; hold: boolean do
     rule "load and store"
       a = 2 & tx[t] = Active & (Scope = 2 | t = 0) & !k1.valid & !Overflows(t, l) & Drain = 0 &
-      CtlGrant(hold) &
+      CtlGrant(hold) & LoadReady() &
       (Interrupts = 1 | !partial) & RowFree() &
       (own -> (!partial & tx[Other(t)] = Active & !owned[Other(t)][l] &
                !Held(Other(t), l) & !Overflows(Other(t), l))) &
@@ -2511,18 +2601,20 @@ end;
 -- other line, and every other copy in error matches neither. A copy takes a
 -- second bit only after a single one. A flip starts only when every copy
 -- holds the tag and no tag operation is queued, except that in the tag
--- scrub run load port 0's copy can lose its tag beside a lost control copy,
--- which sends the pass on to load port 1's copy. The snoop run flips one
--- bit of the control copy only, and the drain runs flip only a second bit
--- of the stuck copy, with Drain 2.
+-- scrub run and the local two-bit run load port 0's copy can lose its tag
+-- beside a lost control copy, which sends the pass on to load port 1's
+-- copy. The snoop run flips one bit of the control copy only, and the other
+-- drain runs flip only a second bit of the stuck copy, with Drain 2.
 ruleset k: Copy; e: RowError; matches: boolean do
   rule "tag flip"
     Tags >= 1 & way.state != I & e != Good & copies[k].err != Lost &
     !(copies[k].err = Flip & e = Flip) & (matches -> (k = 0 & copies[k].err = Good)) &
-    (Scope = 1 -> (k = 2 & e = Flip)) & (Drain >= 1 -> (Drain = 2 & stuck & k = 2)) &
+    (Scope = 1 -> (k = 2 & e = Flip)) &
+    (Drain >= 1 -> ((Drain = 2 & stuck = 1 & k = 2) | (StuckBits = 2 & stuck = 2 & k = 0))) &
     (copies[k].err = Good ->
      ((!tagEntry.valid & forall j: Copy do copies[j].err = Good end) |
-      (Tags = 1 & k = 0 & e = Lost & copies[2].err = Lost & copies[1].err = Good)))
+      ((Tags = 1 | StuckBits = 2) & k = 0 & e = Lost & copies[2].err = Lost &
+       copies[1].err = Good)))
   ==>
   begin
     if copies[k].err = Good then
@@ -2540,16 +2632,18 @@ ruleset k: Copy; e: RowError; matches: boolean do
   end;
 end;
 
--- A stuck bit of the control copy, which a tag scrub's write leaves in error.
--- It starts like a flip and stays with the way when its line changes.
-rule "stuck bit"
-  Drain >= 1 & !stuck & way.state != I & !tagEntry.valid &
-  forall j: Copy do copies[j].err = Good end
-==>
-begin
-  stuck := true;
-  copies[2].err := Flip;
-  flipSinceScrub := true;
+-- Stuck bits of the control copy, which a tag scrub's write leaves in error.
+-- They start like a flip and stay with the way when its line changes.
+ruleset bits: 1..StuckBits do
+  rule "stuck bit"
+    Drain >= 1 & stuck = 0 & way.state != I & !tagEntry.valid &
+    forall j: Copy do copies[j].err = Good end
+  ==>
+  begin
+    stuck := bits;
+    copies[2].err := bits = 2 ? Lost : Flip;
+    flipSinceScrub := true;
+  end;
 end;
 
 -- The table's answer registered in a retire's C1 can be that it has no
@@ -2855,7 +2949,7 @@ cover "tag scrub cancelled by an install"
   Tags = 0 | (Drain >= 1 & Scope = 1) | (TagIn(WriteC2) & tg.cancel);
 
 cover "tag read from load port 0's copy"
-  Tags = 0 | Scope = 1 | Drain = 1 | TagIn(Port0C2);
+  Tags = 0 | Scope = 1 | (Drain = 1 & StuckBits = 1) | TagIn(Port0C2);
 
 cover "tag read from load port 1's copy"
   Tags != 1 | Scope = 1 | TagIn(Port1C2);
@@ -2881,8 +2975,12 @@ cover "retire of a line with the W bit of an active transaction"
 cover "retire waits for a committed drain"
   Tags < 2 | (tagEntry.valid & tagEntry.retire & DrainHolds());
 
-cover "retire demoted by a lost control copy"
-  Tags < 2 | Drain = 1 | (TagIn(RetireC2) & tg.err = Lost & way.state = M);
+cover "retire of a dirty line under a load copy's tag"
+  Tags < 2 | (Drain = 1 & StuckBits = 1) |
+  (TagIn(RetireC2) & tg.err != Lost & tg.source != 2 & dirty & !DrainHolds());
+
+cover "load in C1 in the grant cycle of a retire"
+  Tags < 2 | Drain >= 1 | (TagReady() & tagEntry.retire & c1[0].valid);
 
 cover "retire demoted with no room in the table"
   Tags < 2 | (Drain >= 1 & Scope = 1) | (TagIn(RetireC2) & !tg.room);
@@ -2912,8 +3010,18 @@ cover "pass pinned with no room in the table"
   Drain = 0 | Pinned = 0 | Scope = 1 |
   (TagIn(RetireC2) & !tg.room & tg.err != Lost & DrainHolds());
 
-cover "retire demoted on a committed drain with a lost control copy"
-  Drain != 2 | (TagIn(RetireC2) & tg.err = Lost & DrainHolds());
+cover "pass pinned under a load copy's tag"
+  Drain = 0 | Pinned = 0 | (Drain = 1 & StuckBits = 1) |
+  (TagIn(RetireC2) & tg.err != Lost & tg.source != 2 & DrainHolds());
 
 cover "way retired after its pin"
   Drain = 0 | Pinned = 0 | (retired & released);
+
+cover "snoop on a pinned tag"
+  Drain = 0 | Scope != 1 | (k2.valid & k2.snoop & k2.tagError & pin.valid & way.state != I);
+
+cover "snoop after the retire"
+  Drain = 0 | Scope != 1 | (retired & k2.valid & k2.snoop);
+
+cover "retire under load port 1's tag"
+  Tags < 2 | StuckBits = 1 | Scope = 1 | (TagIn(RetireC2) & tg.source = 1);
