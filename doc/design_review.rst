@@ -406,7 +406,8 @@ were reviewed in the same way, by one reviewer given only the requirements
 and the plan. Rows marked not built describe parts of
 the fix that this release does not contain; the README lists them as known
 issues. DR-43 was not found by the review but by a random top-level test,
-and is listed here beside the retirement findings.
+and DR-44 by a directed one, and both are listed here beside the retirement
+findings.
 
 .. list-table::
    :header-rows: 1
@@ -540,3 +541,64 @@ and is listed here beside the retirement findings.
        uncorrectable control tag); retire_random_control_drain (reduced
        build, seed 3018, and full build, seeds 2004 and 2011);
        tag_stuck_control_drain
+   * - DR-44
+     - critical
+     - A thread commits with stores still to write to a way whose control
+       tag copy has two stuck bits, so it is uncorrectable after every
+       write, while both load ports' copies hold the tag. The retire took
+       the tag from the control copy only and was demoted to a tag scrub at
+       every recurrence, so the drain wrote one store per rewrite, the way
+       was never pinned or retired, and every snoop of the line was answered
+       SnpRetry. A dirty way without a W bit was never written back for the
+       same reason.
+     - The retire pass takes both load ports' lookups of the set in its C1
+       and takes the way's tag from the control copy, else from load port
+       0's copy, else from load port 1's. The pin, the WriteBack and the
+       abort line use that tag, and only a way whose three copies are lost
+       is demoted.
+     - retire (unit, every way state against each tag source);
+       tag_lost_control_drain, tag_lost_control_snoop,
+       tag_lost_control_dirty, tag_lost_all_copies, retire_lost_control_tag;
+       pipeline model runs pipe-retire-stuck, pipe-retire-stuck-remote and
+       the planted fault pipe-retire-stuck-fault (Case PIPE-14)
+
+Tags of the retire operation
+----------------------------
+
+The retire operation's reading of the load ports' copies (DR-44) was
+reviewed by one reviewer given the requirements, the specification and the
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 34 16
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-45
+     - medium
+     - The retire pass lowers both load ports' ready in the cycle before
+       its request and keeps it low while the request waits for its grant,
+       for example behind a fill install that claimed the same macros.
+       Section Load port ready named only the tag scrub's one-cycle hold of
+       one port.
+     - Section Load port ready lists the retire pass as a cause of low
+       ready on both ports, with its exact condition. The wait is bounded by
+       the reservation of the scrub agent, and no control-port agent needs a
+       load acceptance to be granted, so nothing waits on the held ports.
+     - retire (unit, the block against the bench's own model, a block held
+       while the request waits)
+   * - DR-46
+     - medium
+     - The block cycle delays the retire's grant by one cycle, so a way is
+       invalidated in l'+6 at the earliest, not in l'+5, and a snoop looked
+       up in l'+5 is answered SnpRetry where section Scrubbing promised it
+       would complete.
+     - The bounds of section Scrubbing are l'+7+``ReserveWait`` (l'+6 with
+       an immediate grant) and l+16+3 × ``ReserveWait``, and the
+       microarchitecture's retire timing is r+5+``ReserveWait``.
+     - tag_stuck_bound_load_port0, tag_stuck_bound_load_port1,
+       tag_stuck_bound_snoop
