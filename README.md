@@ -57,7 +57,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 | error registers: ERR_STATUS with interrupt enables and err_irq_o, first-error log with line address, saturating tag and data error counters, ERR_INJECT, per-thread abort counter of cause error | built, unit tests (dv/unit/regs), top-level tests (ecc_inject_register, ecc_log_overflow, apb_registers) |
 | data scrub: a queue of 4 (one entry kept for tag scrubs), read-correct-write of a row by set and way, a clean line with an uncorrectable word dropped and refetched with every active R holder aborted with cause error, a dirty one kept with the word poisoned, install interlock | built, unit tests (scrub, scrub_queue), top-level tests (ecc_scrub_*, ecc_clean_line_*, ecc_dr40_*, lost_scrub_holder_*, and the ecc_* tests that read a scrubbed word), pipeline model run pipe-scrub |
 | tag scrub: the kept entry of the scrub queue, read from the control copy or, when it is uncorrectable, from a load port's copy, corrected codeword written to all three copies, install interlock, a stated bound on the retries of a load or snoop | built, unit tests (tag_scrub, tag_scrub_array, scrub_queue, tag_array), top-level tests (tag_control_uncorrectable, tag_two_copies_uncorrectable, tag_scrub_install, tag_inject, tag_retry_bound_load, tag_retry_bound_snoop), pipeline model runs pipe-tagscrub, pipe-tagscrub-remote and pipe-tagscrub-fault |
-| retired-way table of 8 entries: a data row whose error recurs after its scrub, or a way whose tag error recurs after its tag scrub (through the queue's kept entry), retires its way (dirty line written back with lost words poisoned, active R and W holders aborted with cause error, way invalidated and excluded from victim selection and the way masks), RETIRE_FULL, RETIRED_COUNT and RETIRED_WAY; a way whose three tag copies are uncorrectable is invalidated, its holders abort, the committed stores still to drain to it are dropped, and FATAL is set for a dirty way or one with W of a committed transaction; a tag retire that finds the W bit of a draining thread pins the way's corrected tag for the control copy's lookups until that thread's W bit is released, so the committed stores drain, and the way is retired afterwards | built, unit tests (retire_table, retire, scrub_queue, store_buffer, tag_array, regs), top-level tests (retire_data_*, retire_table_full, retire_last_way, retire_way_masks, retire_isolation, retire_registers, retire_random, retire_random_data, retire_random_control, retire_random_control_drain, retire_tag_stuck_*, retire_way_twice, retire_lost_control_tag, tag_stuck_bound_*, tag_stuck_control_drain*, tag_lost_*, tag_fatal_*), pipeline model runs pipe-retire and pipe-retire-drain* |
+| retired-way table of 8 entries: a data row whose error recurs after its scrub, or a way whose tag error recurs after its tag scrub (through the queue's kept entry), retires its way (dirty line written back with lost words poisoned, active R and W holders aborted with cause error, way invalidated and excluded from victim selection and the way masks), RETIRE_FULL, RETIRED_COUNT and RETIRED_WAY; a way whose three tag copies are uncorrectable is invalidated, its holders abort, the committed stores still to drain to it are dropped, and FATAL is set for a dirty way or one with W of a committed transaction; the retire takes the way's tag from the control copy or, when that copy is uncorrectable, from a load port's copy, whose lookups it takes in its C1; a tag retire that finds the W bit of a draining thread pins the way's tag for the control copy's lookups until that thread's W bit is released, so the committed stores drain, and the way is retired afterwards | built, unit tests (retire_table, retire, scrub_queue, store_buffer, tag_array, regs), top-level tests (retire_data_*, retire_table_full, retire_last_way, retire_way_masks, retire_isolation, retire_registers, retire_random, retire_random_data, retire_random_control, retire_random_control_drain, retire_random_control_lost*, retire_tag_stuck_*, retire_way_twice, retire_lost_control_tag, tag_stuck_bound_*, tag_stuck_control_drain*, tag_lost_*, tag_fatal_*), pipeline model runs pipe-retire, pipe-retire-drain* and pipe-retire-stuck* |
 | reduced build (32 sets, 8 MSHR entries) for layout, `REDUCED=1` | built, lint, elab and top-level tests in CI |
 
 ## Measured results
@@ -140,7 +140,7 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | CI on two cores is above its limit | The .ci/run of b8cb3f7 under `taskset -c 0,1` failed after 147 minutes, above the 90-minute aim and the 120-minute limit, while a second .ci/run used the other six cores and a layout reached 13 GB. Its one failure was mutant row M03, the first top-level row, which reached its 30-minute limit while its top-level model was still being compiled from nothing. The ccache warm-up build does not serve the top-level rows: Verilator's DFG optimizer declares numbered temporaries in the class headers that every C++ file includes, and a one-line change renumbers them, so every file of the row misses the cache. In a trial outside CI with DFG turned off for the warm-up and the row, M03 still compiled 573 of its 578 files again (1,256 s of wall clock, 1,693 s user time), because three class headers listed their members in another order than in the warm-up build, and the cause has not been found. A top-level build from nothing took about 2,400 s of CPU time in that trial (2,145 s user and 231 s system, 1,769 s of wall clock on cores 0 and 1 at a load average of 13 to 15). CI makes at least three such builds (the coverage model, the reduced model and the warm-up build), which with the suite's 3,000 s of test time fill about 85 minutes of two cores before the unit testbenches, the proofs and the mutant rows, so an idle 2-core machine is estimated at 2 to 2.5 hours. No run on an idle machine was timed. The levers left are a warm-up build invoked exactly as a row's build, cheaper builds of the reduced model and of the rows, and fewer top-level rows in CI with all of them in make mutants. |
 | An abort-storm stress test is not yet in the suite | A random test that aborts both threads by interrupt every few tens of cycles while the home node holds fills, WbAcks and the outgoing channels for hundreds of cycles (so that misses, WriteClean copies and write-backs outlive 8 or more aborts of their thread), with new checks that no R or W bit and no refusal belongs to a thread without a transaction, was written and run at 13 seeds outside this tree. Its R, W and refusal checks never fired. Seeds 401 and 412 failed the WriteClean data check with the testbench's history of 16 transactions per thread and pass with a history of 64. Seed 407 ends with a final memory byte that differs from the model (line 140878, byte 0x5021e20 holds 0x07 where 0xa1 is the only legal value), which has not been traced and may be a design fault. The test changes general checks of the core driver (the interrupt deadline and the history lengths), so it waits for a run of the whole suite and the triage of these three seeds before it joins the suite. |
 | The refusal bound of the mode tests is checked against the reset budget | coverage_modes_random and coverage_older_wins_random write BUDGET themselves without telling the testbench's configuration, so the refusal monitor checks them against the reset budget of 256 (budget + 2 and budget + 16 cycles). At their budget of 16 that bound is 240 cycles too loose, and a budget above 256 gives a false failure (seen at seed 2004 with `+budget=1024`). |
-| Limits of error protection | Two stuck bits in the control copy of a dirty way are never retired: each recurrence costs a tag scrub and a retire that is demoted, because the retire takes the tag from the control copy only (Interface, section Way retirement). Such a way with the W bit of a draining thread is never pinned either, so that thread's drain, its next BEGIN and every control-port lookup of the set wait for ever. With the retired-way table full, every recurrence of a way costs one scrub and one refused retire, so a stuck tag bit keeps every lookup of its set retrying for as long as the table is full (the pipeline model's snoop runs keep table room for this reason). The queue's history of the last 4 completed scrubs is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row or tag of a new line also retires the way. A tag error recurs only in a copy that reported the way before its scrub, so flips in two copies of one way are not taken for a stuck bit. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. The retire operation's gather of a line around ewh_line_check repeats the fill path's eviction gather. The tag tests hold ERR_TAG_CORRECTED and ERR_TAG_UNCORRECTED between bounds, because the specification does not say whether the scrub's and the retire's own reads report. tag_scrub_queued_install does not reach its case (no install lands while a tag scrub of its way is queued and not yet taken, over 48 offsets), so the drop of a queued tag scrub by an install is not exercised. The test passes on its outcome checks and prints how many offsets reached the case, and its cover bin is declared not hit (dv/coverage/known.txt). The pipeline model leaves out the write-back buffer's room, RETIRE_FULL and the loss of all three copies in its retire run (doc/models.rst). |
+| Limits of error protection | With the retired-way table full, every recurrence of a way costs one scrub and one refused retire, so a stuck tag bit keeps every lookup of its set retrying for as long as the table is full (the pipeline model's snoop runs keep table room for this reason). The queue's history of the last 4 completed scrubs is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row or tag of a new line also retires the way. A tag error recurs only in a copy that reported the way before its scrub, so flips in two copies of one way are not taken for a stuck bit. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. The retire operation's gather of a line around ewh_line_check repeats the fill path's eviction gather. The tag tests hold ERR_TAG_CORRECTED and ERR_TAG_UNCORRECTED between bounds rather than at exact counts, and the retire tests with an uncorrectable control copy do not check ERR_TAG_UNCORRECTED, because the control-port lookups that report cannot be seen from outside. tag_scrub_queued_install does not reach its case (no install lands while a tag scrub of its way is queued and not yet taken, over 48 offsets), so the drop of a queued tag scrub by an install is not exercised. The test passes on its outcome checks and prints how many offsets reached the case, and its cover bin is declared not hit (dv/coverage/known.txt). The pipeline model leaves out the write-back buffer's room, RETIRE_FULL, the loss of all three copies and the line address of the retire's aborts in its retire runs, and it has one tag operation in flight, so that a retire never meets a busy tag scrub there by construction (doc/models.rst). The checker of the stuck-bit tests (dv/tests/ewh_tag_stuck.svh) ends an error span 467 cycles after the first SnpRetry it excused. A random run with two stuck control-copy bits tripped it at seed 1 (core 1, set 75, way 4), where a resent snoop was answered while the stuck bits were still there, as for a pinned way, and after the drain nothing looked the set up until the way was retired in cycle 8,700, so retire_random_control_lost uses a checker of its own, and the same false alarm may lie in retire_random_control, which passes at its seeds. |
 | The store-buffer unit testbench misses a case at seed 3 | tb_store_buffer fails its coverage check at seed 3 (the 127-cycle grant wait it requires never happens there); seeds 1, 2 and 4 to 16 pass, and CI runs seed 1. The drain bench (tb_drain) runs seeds 1 to 8. |
 | Random error runs count loosely | ecc_flip_coherence_random and ecc_flip_tx_random flip single data bits at random, at most one per word, and tag_flip_coherence_random, tag_flip_tx_random and tag_flip_tx_random_2 flip single tag bits in all three copies, at most one per way and run, with the scoreboard unchanged. The data runs check that ERR_DATA_CORRECTED is at least 1 on each core where a hit surely read a flipped word, and zero where no flip was made. The tag runs hold ERR_TAG_CORRECTED between the loads that surely met a flip and an upper bound that adds the loads that may have met one and the cycles in which a control-copy flip may meet a snoop, fill or store of its set, because control-port lookups cannot be seen from outside. retire_random and retire_random_data make bits stuck in tags of the load ports' copies and in data, and check that every retired way names a stuck place. |
 | The MSHR split is not proved equivalent | ewh_mshr was split into ewh_mshr, ewh_mshr_entries, ewh_mshr_request, ewh_mshr_fill_buffer and ewh_mshr_comp_ack. eqy did not decide the split against the unsplit module: its partitioning ran out of memory or time at full and reduced size, and it did not accept the unchanged submodules as black boxes. The split passed lint, elab, the MSHR unit tests, 24 miss-heavy top-level tests and the MSHR mutant rows before error protection was added, and the drain split was proved equivalent by eqy (1,816 of 1,816 partitions). |
@@ -171,11 +171,12 @@ make layouts reads this table. Every unit that ewh_l1d instantiates directly mus
 | ewh_store_buffer | A miss after five attempts. The third and fourth, at 28% utilization, routed globally with no overflow and +4.9 ps of setup slack at WC (f120b70), and their detailed router was killed for memory at 10.0 and 8.9 GB. The fifth, of 8b88ab9 (32,644 cells, with the registered output), routed globally with no overflow and +0.9 ps at WC, left 11,222 violations after the first detailed-routing iteration and was stopped in the second at 12.4 GB to keep the memory for another layout. |
 | ewh_wb_buffer | Its only layout, of f900bf8 with the input delays taken from the ideal clock, stopped in clock tree synthesis at the limit of hold buffers. It has not been laid out with the input delays taken from the reference flop. |
 | ewh_fabric | Its layout of 9afa7e3 stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk gives it 30%, where no layout has reached a routed result. |
+| ewh_tag_array | The reduced build's unit met every target on 0a25519 (30% utilization), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
+| ewh_mshr | The reduced build's unit met every target on d5669f7, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_lsu | Met every target on 8b88ab9 (18% utilization, pins one track apart), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_tx_mgr | Met every target on 8b88ab9, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_apb_regs | Met every target on 8b88ab9, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_retry_pred | Met every target on 09c09ea, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_tag_scrub | Met every target on 09c09ea, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_retire_table | Met every target on 09c09ea, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_scrub_queue | Met every target on 09c09ea, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
 | ewh_scrub | Met every target on 09c09ea (12% utilization), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
