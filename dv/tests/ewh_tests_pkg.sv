@@ -27,16 +27,19 @@ package ewh_tests_pkg;
   `include "test_tag_fatal.svh"
   `include "test_tag_stuck.svh"
   `include "test_tag_stuck_drain.svh"
+  `include "test_tag_lost_control.svh"
 
   function automatic ewh_test make_test(string name, ewh_env env);
     ewh_test retire_test = make_retire_test(name, env);
     ewh_test case_test = make_retire_case_test(name, env);
     ewh_test lost_test = make_tag_lost_test(name, env);
     ewh_test drain_test = make_tag_stuck_drain_test(name, env);
+    ewh_test lost_control_test = make_tag_lost_control_test(name, env);
     if (retire_test != null) return retire_test;
     if (case_test != null) return case_test;
     if (lost_test != null) return lost_test;
     if (drain_test != null) return drain_test;
+    if (lost_control_test != null) return lost_control_test;
     case (name)
       "smoke": begin
         test_smoke test = new(env);
