@@ -289,8 +289,8 @@ endclass
 // writes the line back under that tag and retires the way. Core 1 then reads the line and gets
 // the stored data. The store comes first because a snoop whose lookup falls in the cycle of the
 // scrub's write takes the rewritten tag and is answered with the data, which would leave the
-// line clean and the error unseen until the next lookup. Core 1's read snoops core 0 only when
-// the line is still there.
+// line clean and the error unseen until the next lookup. The fence holds core 1's read back
+// until the store is written, and the read snoops core 0 only when the line is still there.
 class test_tag_lost_control_dirty extends test_tag_stuck_bound;
   localparam line_addr_t DirtyLine = line_addr_t'(40'h00_0D00_0000 >> 6) + 5;
   localparam int FirstBit = 9;
@@ -350,6 +350,7 @@ class test_tag_lost_control_dirty extends test_tag_stuck_bound;
     watch_snoops(0, line);
     steps = script(1);
     steps.store(line_base(beside), ~chunk_value(beside, 0));
+    steps.fence();
     run_script(steps, 5000);
     steps = script(2);
     steps.load_expect(word_addr(line, 3), SizeDouble, word_value(line, 3));
