@@ -759,6 +759,24 @@ predate the command register of ewh_tx_mgr.
        buffering, 0a25519
      - -32.0 (29 failing endpoints)
      - make synth
+   * - ewh_l1d cells after synthesis, with the load-port tags of the retire,
+       8e138e7
+     - 468,358
+     - make synth
+   * - ewh_l1d cell area after synthesis, 8e138e7
+     - 88,364.2
+     - make synth
+   * - ewh_l1d synthesis wall-clock time and peak memory, 8e138e7
+     - 34 min 16 s and 1.93 GB, beside two unit layouts
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, synthesized netlist,
+       8e138e7
+     - -17,732.5 (8,701 failing endpoints)
+     - make synth
+   * - ewh_l1d worst setup slack, WC, clock group, after pre-placement
+       buffering, 8e138e7
+     - -160.6 (3,268 failing endpoints)
+     - make synth
    * - ewh_l1d cells after synthesis, reduced, 021d6db
      - 296,583
      - make synth REDUCED=1
@@ -1145,6 +1163,22 @@ have no layout of 8b88ab9.
      - 0 and 0
      - met at 30 % utilization, detailed routing 1 h 50 min at 17.4 GB
        peak (make layouts)
+   * - ewh_retire
+     - 8e138e7
+     - 10,882
+     - 1,382
+     - 371.5 and 1,236.8
+     - 18.3 and 5.9
+     - 0 and 0
+     - met at 10 % utilization, 28 min, 9.3 GB peak (make layouts)
+   * - ewh_tag_scrub
+     - 8e138e7
+     - 780
+     - 129
+     - 1,442.0 and 1,646.7
+     - 24.7 and 10.5
+     - 0 and 0
+     - met, 4 min, 2.2 GB peak (make layouts)
 
 The reduced ewh_mshr was laid out again on d5669f7, whose RTL of the MSHR
 file is that of 0a25519, and met every target. Its detailed routing took
@@ -1159,6 +1193,13 @@ over the work folders ``/work/build/pnr_mshr``, ``/work/build/pnr_retire``
 and ``/work/build/pnr_tag2``. The layouts of earlier rows were read from
 work folders of earlier machines, which are not kept, so make layouts lists
 those units under their README rows.
+
+ewh_retire and ewh_tag_scrub, both changed by the retire's reading of the
+load ports' tag copies, met every target on 8e138e7, whose RTL of both
+units is that of c90f9c0. Their rows were read by make layouts over the
+work folder ``/work/build/pnr1/syn``, which holds no other layout, so the
+README lists every other unit under its row, the reduced ewh_tag_array and
+ewh_mshr among them.
 
 The rows of 09c09ea and 8b88ab9, and the units-of-ewh_l1d list of the
 README, were read by one make layouts run over the work folders below,
@@ -1449,6 +1490,27 @@ cells (ewh_tag_array 105,531, ewh_retire 10,894). They lie on the same path,
 ending at the transaction flops of ewh_age_fair (3) and the ownership-request
 flops of the two store buffers (13 and 13).
 
+Commit 8e138e7 lets the retire operation take the way's tag from a load
+port's copy. Its new logic lies in ewh_retire (the tag choice, a block flop)
+and in the glue of ewh_l1d (the stolen lookups' set and way multiplexers,
+the load ports' block), and none of it is on the failing path. Its make
+synth leaves 3,268 failing endpoints after pre-placement buffering, the
+worst at -160.6, with 468,358 cells (ewh_retire 11,242, ewh_tag_scrub 780).
+The path starts at the same registered abort of a load pipe and runs
+through the abort ranking of ewh_tx_mgr, the drain's late stage and the
+MSHR allocation, and most failing endpoints are now the target flops of
+the MSHR entries (3,177), beside the ownership-request flops of the two
+store buffers (32 and 32, -153.7) and the transaction flops of ewh_age_fair
+(27, -67.4). The RTL of every unit on it is unchanged, yet their mapping
+changed: the MSHR allocation has 4,251 cells against 4,174 on 0a25519 and
+its part of the worst path 37 cells against 28, and ewh_wb_buffer, also
+unchanged, has 38,775 cells against 40,514. make synth of db9a3ee, whose
+RTL is that of 0a25519, was run again on the same machine and gave -32.0
+over 29 endpoints, and a copy of 8e138e7 with one net of ewh_l1d renamed
+gave -160.6 over 3,268 again, so the flow is repeatable and the loss comes
+with the change. How the change reaches the mapping of those units was not
+traced. The path is to be cut in the RTL.
+
 The first layout of ewh_drain on 0de986b stopped in IO placement at 40%
 utilization (6,005 ports against 3,220 pin positions), so syn/config.mk gives
 it 11%. At 11% setup slack at WC was -56.3 after clock tree synthesis and
@@ -1641,6 +1703,20 @@ test builds and a layout.
      - both passed, 214 checks in 293 cycles, every step in the same cycle
        as on d25ac41. The Icarus compile took 56 s at 4.2 GB and the run
        1 min 47 s at 1.5 GB.
+   * - ``make -C syn synth REDUCED=1``
+     - ewh_l1d reduced, 379,358 cells, commit 8e138e7
+     - 14 min 18 s and 1.60 GB peak, beside a full synthesis. Worst setup slack at
+       WC +143.1 after pre-placement buffering with no failing endpoint.
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1``
+     - the same
+     - passed: every output other than the six payloads known after reset,
+       and no payload field X while its valid is high
+   * - ``make -C syn gate-smoke-rtl REDUCED=1`` and
+       ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1``
+     - the reduced RTL of 8e138e7, and its netlist
+     - both passed, 214 checks in 293 cycles, every step in the same cycle
+       as on 0a25519. The Icarus compile took 37 s at 4.2 GB and the run
+       1 min 5 s at 1.5 GB.
    * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1`` on a copy of
        the netlist of d25ac41 with one connection changed by sed
      - bits 10 and 11 of port 0's load response (data bits 8 and 9)
