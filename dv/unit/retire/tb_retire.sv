@@ -640,6 +640,17 @@ module tb_retire;
     end
   endtask
 
+  function automatic scrub_op_t random_op(scrub_kind_e kind);
+    scrub_op_t result = '0;
+    result.valid = 1'b1;
+    result.kind = kind;
+    result.set = set_t'($urandom);
+    result.way = way_t'($urandom);
+    result.line_known = 1'b1;
+    result.line = line_addr_t'({$urandom, $urandom});
+    return result;
+  endfunction
+
   // inputs of a random cycle
   task automatic random_inputs(int cycle);
     // the queue's op, kept while it waits and replaced after its grant; a data op goes to
@@ -647,12 +658,7 @@ module tb_retire;
     if (!op.valid || grant || op.kind != ScrubRetire) begin
       op = '0;
       if (chance(50)) begin
-        op.valid = 1'b1;
-        op.kind = chance(85) ? ScrubRetire : ScrubData;
-        op.set = set_t'($urandom);
-        op.way = way_t'($urandom);
-        op.line_known = 1'b1;
-        op.line = line_addr_t'({$urandom, $urandom});
+        op = random_op(chance(85) ? ScrubRetire : ScrubData);
         // a recurring tag error comes from the kept entry, numbered after the data entries
         op_entry = chance(30) ? ScrubEntryWidth'(KeptEntry) :
             ScrubEntryWidth'($urandom_range(ScrubDataEntries - 1));
@@ -684,27 +690,14 @@ module tb_retire;
     end
     others_busy = chance(30);
     lost_in = '0;
-    if (chance(3)) begin
-      lost_in.valid = 1'b1;
-      lost_in.kind = ScrubTag;
-      lost_in.set = set_t'($urandom);
-      lost_in.way = way_t'($urandom);
-      lost_in.line_known = 1'b1;
-      lost_in.line = line_addr_t'({$urandom, $urandom});
-    end
+    if (chance(3)) lost_in = random_op(ScrubTag);
     random_way_state();
   endtask
 
   // directed case inputs
   task automatic case_inputs(bit first);
     if (first) begin
-      op = '0;
-      op.valid = 1'b1;
-      op.kind = ScrubRetire;
-      op.set = set_t'($urandom);
-      op.way = way_t'($urandom);
-      op.line_known = 1'b1;
-      op.line = line_addr_t'({$urandom, $urandom});
+      op = random_op(ScrubRetire);
       op_entry = (current.situation inside {WayDirtyKeptEntry, WayPinned, WayActiveWriter}) ?
           ScrubEntryWidth'(KeptEntry) : ScrubEntryWidth'($urandom_range(ScrubDataEntries - 1));
     end else if (grant) begin
