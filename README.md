@@ -62,7 +62,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 
 ## Measured results
 
-Figures of the top-level tests come from the suite of the .ci/run of 3f5700e (216 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of b8cb3f7 and of c46a7cd, and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness run was repeated on 8b88ab9 and stopped after its first six tests, because the others could not end in the time available. Those six (the five every-counter runs with the retry predictor at budget 16 and the one at budget 1,024 with seed 61) gave the same figures as on 8896978. The other make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry, the drop of a miss response taken in its thread's abort cycle and the pinned control-copy way. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from the suite of the .ci/run of c90f9c0 (232 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of 3f5700e, b8cb3f7 and c46a7cd, apart from the stuck tag bit's bound on the load ports (below), and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness run was repeated on 8b88ab9 and stopped after its first six tests, because the others could not end in the time available. Those six (the five every-counter runs with the retry predictor at budget 16 and the one at budget 1,024 with seed 61) gave the same figures as on 8896978. The other make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry, the drop of a miss response taken in its thread's abort cycle, the pinned control-copy way and the retire's reading of the load ports' tag copies. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -74,7 +74,7 @@ Figures of the top-level tests come from the suite of the .ci/run of 3f5700e (21
 | explicit and interrupt abort latency | 4 cycles | 3 and 2 cycles | make test (perf_tx_latency) |
 | snoop conflict abort latency, snoop acceptance to abort response | none | 6 cycles | make test (hazard_snoop_commit) |
 | cycles from the first lookup that meets a single-bit tag error to the rewrite of the way, with ReserveWait 4 | the specification's bound: 16 from the control copy, 19 or 22 from a load port's copy (Interface, section Scrubbing) | 9 after a load's lookup and 5 to 6 after a snoop's, over 8 trials each | make test (tag_retry_bound_load, tag_retry_bound_snoop) |
-| cycles from the first lookup that meets a stuck single-bit tag error to the first lookup from which every lookup of the set completes (one tag scrub, then one retire), with a lookup every cycle and ReserveWait 4 | the specification's bound: the way invalidated by l+15+3 × ReserveWait (l+27), so every lookup completes from l+28 (Interface, section Scrubbing) | 18 on load port 0 and on load port 1; a snoop completes 20 cycles after the first was accepted, after 2 SnpRetry | make test (tag_stuck_bound_load_port0, tag_stuck_bound_load_port1, tag_stuck_bound_snoop) |
+| cycles from the first lookup that meets a stuck single-bit tag error to the first lookup from which every lookup of the set completes (one tag scrub, then one retire), with a lookup every cycle and ReserveWait 4 | the specification's bound: the way invalidated by l+16+3 × ReserveWait (l+28), so every lookup completes from l+29 (Interface, section Scrubbing) | 15 on load port 0 and on load port 1 (18 on 3f5700e, before the retire's block cycle); a snoop completes 20 cycles after the first was accepted, after 2 SnpRetry | make test (tag_stuck_bound_load_port0, tag_stuck_bound_load_port1, tag_stuck_bound_snoop) |
 | fairness, one counter, budget 16, worst of 5 seeds: lowest over highest commit count | 0.8 | 0.921 (seed 63) | make test (fairness_single_16_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 16: most conflict aborts of one transaction | 16 | 5 | make test (fairness_single_16_1) and make fairness (_1 to _5) |
 | fairness, one counter, budget 1,024, worst of 5 seeds: commit ratio | 0.8 | 0.914 (seed 64) | make test (fairness_single_1024_1) and make fairness (_1 to _5) |
@@ -95,11 +95,11 @@ Figures of the top-level tests come from the suite of the .ci/run of 3f5700e (21
 | reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on 8e138e7, whose RTL is that of this tree: 379,358 cells after a synthesis of 14 min 18 s at 1.6 GB peak, with no failing endpoint after pre-placement buffering (+143.1 ps) | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
 | reduced netlist passes one top-level test | smoke passes | passed on the netlist of 8e138e7 (379,358 cells), 214 checks in 293 cycles, every step in the same cycle as on its RTL; Icarus compile 37 s at 4.2 GB and run 1 min 5 s. A copy of the d25ac41 netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 checks of its port 0 load data. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1, and make -C syn gate-smoke-rtl REDUCED=1 |
 | worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -160.6 ps over 3,268 failing endpoints, missed (known issues); -32.0 ps over 29 on 0a25519, -36.1 ps over 30 on 59d3ed7, -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (8e138e7, the RTL of this tree) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.4% and 98.5% (779 of 792, 1,030 of 1,046) | make coverage, in the .ci/run of 3f5700e |
-| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of 3f5700e |
-| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 3f5700e |
+| RTL line and branch coverage (Verilator points) | 90% | 98.4% and 98.5% (782 of 795, 1,040 of 1,056) | make coverage, in the .ci/run of c90f9c0 |
+| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of c90f9c0 |
+| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of c90f9c0 |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 23 runs on the model of this tree: the 18 checks pass and the planted-fault runs of the data scrub's and the tag scrub's install cancel, of a WriteClean copy slot ended only by an abort, of the retire without the pinned control-copy way and of the retire that takes the tag from the control copy only stop at their checks. The longest are pipe-scrub (1,325,174 states, 207 s), pipe-tagscrub-remote (902,220 states, 187 s) and pipe-retire (974,829 states, 157 s), two runs at a time with two verifier threads each at a load average of 3 to 6. pipe-retire leaves out the pin, which took it past five minutes, and the pipe-retire-drain and pipe-retire-stuck runs carry it, with committed drains that end only after their store write and one or two stuck bits in the control copy; in the stuck runs the retire takes the tag from a load port's copy (doc/models.rst). Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs (pipe-copy-local, pipe-copy-remote, pipe-copy-fault) carry the pending WriteClean copy slot | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 77 rows: 75 run, of which 71 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold, and M56 with the line that raised the error abort of a poisoned fill replay when the response register was loaded | make mutants (dv/mutants/run.sh), in the .ci/run of 3f5700e |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 76 rows: 74 run, of which 70 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold, M56 with the line that raised the error abort of a poisoned fill replay when the response register was loaded, and M80 with the retire's condition on a dirty way with a lost control tag, which now reads the tag of all three copies | make mutants (dv/mutants/run.sh), in the .ci/run of c90f9c0 |
 
 ## Documents
 
@@ -129,8 +129,8 @@ Figures of the top-level tests come from the suite of the .ci/run of 3f5700e (21
 | make synth, make pnr, make layouts | ASAP7 synthesis of the block, unit layouts and their table (outside CI), see doc/physical.rst |
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
-CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and three top-level tests and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals. A test named in dv/tests/known_failures.txt is reported as KNOWN only when every ERROR line it prints matches the expected error given there. Any other failure of it is FAIL, and a listed test that passes is reported as passing.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `bash .ci/run` on a clean clone of 3f5700e, on eight cores beside a layout of the reduced ewh_tag_array that reached 16.7 GB and a make synth, passed (1,173 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 6,233 s (104 minutes). `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7 failed after 8,803 s (147 minutes), above the 90-minute aim and the 120-minute limit (known issues), while a second .ci/run used the other six cores: mutant row M03, the first top-level row, reached its 30-minute limit while its top-level model was still being built, and every other check passed (1,158 passed). Its suite ended at 44 minutes, the unit testbenches at 59 and the coverage report at 101. On six cores the same row built and was killed in 725 s. No run on an otherwise idle machine was timed.
+CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and the top-level tests of dv/tests/reduced.list and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals. A test named in dv/tests/known_failures.txt is reported as KNOWN only when every ERROR line it prints matches the expected error given there. Any other failure of it is FAIL, and a listed test that passes is reported as passing.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `bash .ci/run` with an empty HOME on a clean clone of c90f9c0, on eight cores with little else running, passed (1,217 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 2,053 s (34 minutes). On 3f5700e, beside a layout that reached 16.7 GB and a make synth, it took 6,233 s (104 minutes). `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7 failed after 8,803 s (147 minutes), above the 90-minute aim and the 120-minute limit (known issues), while a second .ci/run used the other six cores: mutant row M03, the first top-level row, reached its 30-minute limit while its top-level model was still being built, and every other check passed (1,158 passed). Its suite ended at 44 minutes, the unit testbenches at 59 and the coverage report at 101. On six cores the same row built and was killed in 725 s. No run on an otherwise idle machine was timed.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
