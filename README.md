@@ -130,14 +130,14 @@ Figures of the top-level tests come from the suite of the .ci/run of c90f9c0 (23
 | make -C syn gate, make -C syn gate-smoke, make -C syn gate-smoke-rtl | the reset check of a synthesized netlist and a directed program on the ewh_l1d netlist, both from X under Icarus, and the same program on the RTL under Verilator (outside CI), see doc/physical.rst |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`, the reduced build's lint, elab and the top-level tests of dv/tests/reduced.list and `make cfg`, prints one line per check, counts the known failures below apart, and ends with the totals. A test named in dv/tests/known_failures.txt is reported as KNOWN only when every ERROR line it prints matches the expected error given there. Any other failure of it is FAIL, and a listed test that passes is reported as passing.
-In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `bash .ci/run` with an empty HOME on a clean clone of c90f9c0, on eight cores with little else running, passed (1,217 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 2,053 s (34 minutes). On 3f5700e, beside a layout that reached 16.7 GB and a make synth, it took 6,233 s (104 minutes). `taskset -c 0,1 bash .ci/run` on a clean clone of b8cb3f7 failed after 8,803 s (147 minutes), above the 90-minute aim and the 120-minute limit (known issues), while a second .ci/run used the other six cores: mutant row M03, the first top-level row, reached its 30-minute limit while its top-level model was still being built, and every other check passed (1,158 passed). Its suite ended at 44 minutes, the unit testbenches at 59 and the coverage report at 101. On six cores the same row built and was killed in 725 s. No run on an otherwise idle machine was timed.
+In CI the top-level tests run once, on the coverage model, longest first: the instrumentation changes no result, so that one run gives both the test results and the coverage figures. Lint, elaboration, the configuration sweep and the proofs run beside it from the start, and the reduced build, the unit testbenches and the mutant rows run at lower priority. The mutant runner takes the top-level and unit results of the same run as its unchanged runs when the tree and the test list have not changed since the builds began, and it leaves out the two waived rows. Each mutant row builds at one fixed path under ccache, which .ci/run installs, and the unit testbenches and a plain top-level model build at that path first, so that a row compiles again only the files that its line reaches. One test may take up to 1,200 s of wall clock (dv/tests/run_tests.sh). The every-counter fairness runs in their 1,000,000 and 1,500,000-cycle windows, the every-counter runs without the predictor and the requester-wins contrast run are measurement runs of make fairness, which alone checks the every-counter commit floor and ratio. CI keeps one every-counter run with the predictor at each budget in a 200,000-cycle window, which checks the counters, the scoreboard and the bound of 16 conflict aborts of one transaction, and seed 1 of each one-counter run. `bash .ci/run` with an empty HOME on a clean clone of c90f9c0, on eight cores with little else running, passed (1,217 passed, 0 failed, 1 known failure: the cover bin of a queued tag scrub dropped by an install) in 2,053 s (34 minutes). On 3f5700e, beside a layout that reached 16.7 GB and a make synth, it took 6,233 s (104 minutes). `taskset -c 0,1 bash .ci/run` with an empty HOME on a clean clone of db0b86d, with the other six cores idle, passed (1,217 passed, 0 failed, the same known failure) in 6,392 s (107 minutes), within the 120-minute limit and above the 90-minute aim (known issues). Its suite ended at 28 minutes, the unit testbenches at 32, the coverage report at 74 and the mutant rows at 107.
 Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys); rumur comes from Debian's packages.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| CI on two cores is above its limit | The .ci/run of b8cb3f7 under `taskset -c 0,1` failed after 147 minutes, above the 90-minute aim and the 120-minute limit, while a second .ci/run used the other six cores and a layout reached 13 GB. Its one failure was mutant row M03, the first top-level row, which reached its 30-minute limit while its top-level model was still being compiled from nothing. The ccache warm-up build does not serve the top-level rows: Verilator's DFG optimizer declares numbered temporaries in the class headers that every C++ file includes, and a one-line change renumbers them, so every file of the row misses the cache. In a trial outside CI with DFG turned off for the warm-up and the row, M03 still compiled 573 of its 578 files again (1,256 s of wall clock, 1,693 s user time), because three class headers listed their members in another order than in the warm-up build, and the cause has not been found. A top-level build from nothing took about 2,400 s of CPU time in that trial (2,145 s user and 231 s system, 1,769 s of wall clock on cores 0 and 1 at a load average of 13 to 15). CI makes at least three such builds (the coverage model, the reduced model and the warm-up build), which with the suite's 3,000 s of test time fill about 85 minutes of two cores before the unit testbenches, the proofs and the mutant rows, so an idle 2-core machine is estimated at 2 to 2.5 hours. No run on an idle machine was timed. The levers left are a warm-up build invoked exactly as a row's build, cheaper builds of the reduced model and of the rows, and fewer top-level rows in CI with all of them in make mutants. |
+| CI on two cores is above its 90-minute aim | `taskset -c 0,1 bash .ci/run` on a clean clone of db0b86d, with the other cores of the machine idle, passed in 107 minutes, within the 120-minute limit but above the 90-minute aim. The suite took 28 minutes and the coverage report ended at 74, and the mutant rows took the remaining 33 minutes. The slowest row, M03, took 1,473 s of its 30-minute limit, because a top-level row compiles its model again, so a slower 2-core machine may fail the row. The ccache warm-up build does not serve the top-level rows: Verilator's DFG optimizer declares numbered temporaries in the class headers that every C++ file includes, and a one-line change renumbers them, so every file of the row misses the cache. The earlier run of b8cb3f7 under `taskset -c 0,1`, beside a second .ci/run on the other six cores and a 13 GB layout, failed after 147 minutes when mutant row M03 reached its 30-minute limit while its model was still building. The levers left are a warm-up build invoked exactly as a row's build, cheaper builds of the reduced model and of the rows, and fewer top-level rows in CI with all of them in make mutants. |
 | An abort-storm stress test is not yet in the suite | A random test that aborts both threads by interrupt every few tens of cycles while the home node holds fills, WbAcks and the outgoing channels for hundreds of cycles (so that misses, WriteClean copies and write-backs outlive 8 or more aborts of their thread), with new checks that no R or W bit and no refusal belongs to a thread without a transaction, was written and run at 13 seeds outside this tree. Its R, W and refusal checks never fired. Seeds 401 and 412 failed the WriteClean data check with the testbench's history of 16 transactions per thread and pass with a history of 64. Seed 407 ends with a final memory byte that differs from the model (line 140878, byte 0x5021e20 holds 0x07 where 0xa1 is the only legal value), which has not been traced and may be a design fault. The test changes general checks of the core driver (the interrupt deadline and the history lengths), so it waits for a run of the whole suite and the triage of these three seeds before it joins the suite. |
 | The refusal bound of the mode tests is checked against the reset budget | coverage_modes_random and coverage_older_wins_random write BUDGET themselves without telling the testbench's configuration, so the refusal monitor checks them against the reset budget of 256 (budget + 2 and budget + 16 cycles). At their budget of 16 that bound is 240 cycles too loose, and a budget above 256 gives a false failure (seen at seed 2004 with `+budget=1024`). |
 | Limits of error protection | With the retired-way table full, every recurrence of a way costs one scrub and one refused retire, so a stuck tag bit keeps every lookup of its set retrying for as long as the table is full (the pipeline model's snoop runs keep table room for this reason). The queue's history of the last 4 completed scrubs is not cleared by installs, so that a stuck bit follows its way, and a second, unrelated soft error in a recently scrubbed row or tag of a new line also retires the way. A tag error recurs only in a copy that reported the way before its scrub, so flips in two copies of one way are not taken for a stuck bit. The data scrub, the tag scrub and the retire operation share one control-port agent slot, the tag scrub first. The data scrub is a control-port agent rather than an operation of the store drain, so that its request, reservation and C2 decision never wait behind or hold back drain work, at the cost of its own pair of decoders and encoders. The retire operation's gather of a line around ewh_line_check repeats the fill path's eviction gather. The tag tests hold ERR_TAG_CORRECTED and ERR_TAG_UNCORRECTED between bounds rather than at exact counts, and the retire tests with an uncorrectable control copy do not check ERR_TAG_UNCORRECTED, because the control-port lookups that report cannot be seen from outside. tag_scrub_queued_install does not reach its case (no install lands while a tag scrub of its way is queued and not yet taken, over 48 offsets), so the drop of a queued tag scrub by an install is not exercised. The test passes on its outcome checks and prints how many offsets reached the case, and its cover bin is declared not hit (dv/coverage/known.txt). The pipeline model leaves out the write-back buffer's room, RETIRE_FULL, the loss of all three copies and the line address of the retire's aborts in its retire runs, and it has one tag operation in flight, so that a retire never meets a busy tag scrub there by construction (doc/models.rst). The checker of the stuck-bit tests (dv/tests/ewh_tag_stuck.svh) ends an error span 467 cycles after the first SnpRetry it excused. A random run with two stuck control-copy bits tripped it at seed 1 (core 1, set 75, way 4), where a resent snoop was answered while the stuck bits were still there, as for a pinned way, and after the drain nothing looked the set up until the way was retired in cycle 8,700, so retire_random_control_lost uses a checker of its own, and the same false alarm may lie in retire_random_control, which passes at its seeds. |
