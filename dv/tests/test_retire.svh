@@ -115,11 +115,13 @@ virtual class ewh_retire_test extends ewh_lost_word_test;
                 ));
   endtask
 
-  function int write_backs_of(int core, line_addr_t line, longint since);
+  // WriteBacks of the line from cycle since on, and up to cycle last when it is not negative
+  function int write_backs_of(int core, line_addr_t line, longint since, longint last = -1);
     int count = 0;
     foreach (env.home.request_log[core][i])
     if (env.home.request_log[core][i].cycle >= since && env.home.request_log[core][i].line == line &&
-        env.home.request_log[core][i].op == ReqWriteBack)
+        env.home.request_log[core][i].op == ReqWriteBack &&
+        (last < 0 || env.home.request_log[core][i].cycle <= last))
       count++;
     return count;
   endfunction

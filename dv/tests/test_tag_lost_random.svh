@@ -320,17 +320,6 @@ class test_retire_random_control_lost extends ewh_retire_test;
     end
   endtask
 
-  function int write_backs_near(int core, line_addr_t line, longint at);
-    int count = 0;
-    foreach (env.home.request_log[core][i]) begin
-      ewh_request_note note = env.home.request_log[core][i];
-      if (note.op == ReqWriteBack && note.line == line && note.cycle >= at - 2 &&
-          note.cycle <= at + WriteBackCycles)
-        count++;
-    end
-    return count;
-  endfunction
-
   // new table entries must name a stuck way, and join the watch
   task poll_table(ewh_retired_watch watch);
     for (int c = 0; c < Cores; c++) begin
@@ -434,8 +423,9 @@ class test_retire_random_control_lost extends ewh_retire_test;
                   place.way,
                   state.name()
                   ));
-      if (place.write_back_due && write_backs_near(
-              place.core, place.retired_line, place.retired_at
+      if (place.write_back_due && write_backs_of(
+              place.core, place.retired_line, place.retired_at - 2,
+              place.retired_at + WriteBackCycles
           ) == 0)
         env.error("test", $sformatf(
                   "core %0d set %0d way %0d retired in cycle %0d with line %h in M and no live write set, but no WriteBack of the line followed within %0d cycles",
