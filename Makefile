@@ -69,8 +69,9 @@ model:
 synth:
 	$(MAKE) --no-print-directory -C syn BUILD=$(BUILD)$(BUILD_SUB)/syn REDUCED=$(REDUCED) synth
 
+# every unit, ewh_tag_array and ewh_mshr from the reduced build, whatever REDUCED says
 pnr:
-	$(MAKE) --no-print-directory -C syn BUILD=$(BUILD)$(BUILD_SUB)/syn REDUCED=$(REDUCED) pnr
+	$(MAKE) --no-print-directory -C syn BUILD=$(BUILD)/syn REDUCED_BUILD=$(BUILD)/reduced/syn pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -6,20 +6,21 @@ TIME ?= /usr/bin/time
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 CONFIG := $(SYN_DIR)/config.mk
 TOP := ewh_l1d
-# stand-alone units below the 40,000-cell limit of a layout, and the two laid out from the reduced build
-ifeq ($(REDUCED),1)
-  PNR_UNITS ?= ewh_tag_array ewh_mshr
-endif
+# Every unit of the top is laid out alone. ewh_tag_array and ewh_mshr are above the
+# 40,000-cell limit of a layout at full size, so they are laid out from the reduced build.
 PNR_UNITS ?= ewh_store_buffer ewh_wb_buffer ewh_lsu ewh_signature ewh_snoop ewh_age_fair \
              ewh_drain ewh_fill ewh_fabric ewh_apb_regs ewh_tx_mgr ewh_retire_table ewh_retry_pred \
-             ewh_tag_scrub ewh_scrub ewh_retire ewh_scrub_queue
+             ewh_tag_scrub ewh_scrub ewh_retire ewh_scrub_queue ewh_data_array ewh_rst_sync
+PNR_REDUCED_UNITS ?= ewh_tag_array ewh_mshr
+REDUCED_BUILD ?= $(abspath $(BUILD)/../reduced/syn)
 
 export TMPDIR := /tmp
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 $(shell mkdir -p $(BUILD))
 
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(BUILD)
+ORFS_IN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(1)
+ORFS = $(call ORFS_IN,$(BUILD))
 RESULTS = $(BUILD)/results/asap7/$(1)/base
 REPORTS = $(BUILD)/reports/asap7/$(1)/base
 
@@ -27,7 +28,7 @@ REPORT := python3 $(SYN_DIR)/report.py
 WC_LIBS = $$($(ORFS) DESIGN_NAME=$(TOP) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 CELLS_NETLIST ?= $(call RESULTS,$(TOP))/1_2_yosys.v
 CELLS_REPORT ?= $(BUILD)/$(TOP)_cells_by_unit.txt
-LAYOUT_BUILDS ?= $(BUILD)
+LAYOUT_BUILDS ?= $(BUILD) $(REDUCED_BUILD)
 
 # gate-level checks of one netlist, outside CI
 GATE_UNIT ?= ewh_store_buffer
@@ -92,20 +93,29 @@ cells:
 
 # layout of each unit in turn, then timing of the routed unit at both corners
 pnr:
-	@mkdir -p $(BUILD)
+	@mkdir -p $(BUILD) $(REDUCED_BUILD)
 	$(file >$(BUILD)/pnr_signoff.tcl,$(PNR_SIGNOFF_TCL))
-	@failed=0; for unit in $(PNR_UNITS); do \
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
-	  $(ORFS) DESIGN_NAME=$$unit finish && \
-	  $(ORFS) DESIGN_NAME=$$unit RUN_SCRIPT=$(BUILD)/pnr_signoff.tcl RUN_LOG_NAME_STEM=7_signoff run || \
+	  $(ORFS) REDUCED=0 DESIGN_NAME=$$unit finish && \
+	  $(ORFS) REDUCED=0 DESIGN_NAME=$$unit RUN_SCRIPT=$(BUILD)/pnr_signoff.tcl RUN_LOG_NAME_STEM=7_signoff run || \
 	  { echo "pnr: $$unit did not finish"; failed=1; }; \
 	done; \
-	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) layouts && [ $$failed -eq 0 ]
+	for unit in $(PNR_REDUCED_UNITS); do \
+	  echo "pnr: $$unit, reduced build"; \
+	  $(call ORFS_IN,$(REDUCED_BUILD)) REDUCED=1 DESIGN_NAME=$$unit finish && \
+	  $(call ORFS_IN,$(REDUCED_BUILD)) REDUCED=1 DESIGN_NAME=$$unit \
+	    RUN_SCRIPT=$(BUILD)/pnr_signoff.tcl RUN_LOG_NAME_STEM=7_signoff run || \
+	  { echo "pnr: $$unit did not finish"; failed=1; }; \
+	done; \
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile BUILD=$(BUILD) REDUCED_BUILD=$(REDUCED_BUILD) \
+	  layouts && [ $$failed -eq 0 ]
 
 # cells, area, slack, unrouted nets and drc violations of every layout in LAYOUT_BUILDS, and
-# a check that every unit of the top has a layout there or a reason in the README
+# a check that every unit of the top has a finished layout there that meets every target
 layouts:
-	$(REPORT) layouts --strict --top $(TOP) --filelist $(ROOT)/rtl/$(TOP).f --readme $(ROOT)/README.md \
+	$(REPORT) layouts --strict --top $(TOP) --filelist $(ROOT)/rtl/$(TOP).f \
 	  $(LAYOUT_BUILDS) | tee $(BUILD)/layouts.txt
 
 # a netlist simulated from X with the platform's cell models and the macro models

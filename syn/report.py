@@ -177,7 +177,6 @@ def number(text, what, log):
 
 def layouts(args):
     children = child_modules(args.filelist, args.top)
-    reasons = readme_reasons(args.readme)
     rows = []
     laid_out = {}
     unfinished = {}
@@ -187,16 +186,16 @@ def layouts(args):
         designs = args.designs or sorted(
             os.path.basename(os.path.dirname(os.path.dirname(path)))
             for path in glob.glob(os.path.join(logs, "*", "base", "2_1_floorplan.log")))
-        if not designs:
-            fail(f"no layout under {logs}")
         for design in designs:
             row, met, finished = layout_row(args, build, logs, design)
             rows.append(row)
             if finished:
-                laid_out.setdefault(design, build)
+                laid_out.setdefault(design, []).append((build, met))
                 failed |= not met
             else:
                 unfinished.setdefault(design, build)
+    if not rows:
+        fail(f"no layout under {' '.join(args.builds)}")
 
     # an unfinished layout fails only if no folder holds a finished one of the same unit
     failed |= any(design not in laid_out for design in unfinished)
@@ -209,30 +208,21 @@ def layouts(args):
         print("  ".join(field.rjust(width) if index else field.ljust(width)
                         for index, (field, width) in enumerate(zip(row, widths))))
 
-    # every unit of the top needs a layout here or a reason in the README
+    # every unit of the top needs a finished layout that meets every target
     print()
     print(f"units of {args.top}")
-    width = max(len(unit) for unit in children + list(reasons))
+    width = max(len(unit) for unit in children)
     missing = False
     for child in children:
         if child in laid_out:
-            status = f"laid out in {laid_out[child]}"
-            if child in reasons:
-                status += f", though the README gives a reason: {reasons[child]}"
-        elif child in reasons:
-            status = "not laid out: " + reasons[child]
+            status = "; ".join(f"{'met' if met else 'FAILED'} in {build}" for build, met in laid_out[child])
+        elif child in unfinished:
+            status = f"MISSING: unfinished layout in {unfinished[child]}"
+            missing = True
         else:
-            status = "MISSING: no layout and no reason in the README"
+            status = "MISSING: no layout"
             missing = True
-        if child not in laid_out and child in unfinished:
-            status += f" (unfinished layout in {unfinished[child]})"
         print(f"{child:{width}}  {status}")
-    for unit in reasons:
-        if unit not in children:
-            print(f"{unit:{width}}  NOT A UNIT: the README gives a reason, but {args.top} has no instance of it")
-            missing = True
-    if missing:
-        print(f"reasons are read from the table under the heading '{REASONS_HEADING}' of {args.readme}")
     failed |= missing
     if failed and args.strict:
         sys.exit(2)
@@ -262,34 +252,6 @@ def child_modules(filelist, top):
     if not children:
         fail(f"no unit instance found in {top}")
     return children
-
-
-# one table row per unit under the README heading: | unit | reason |
-REASONS_HEADING = "Units without a layout"
-
-
-def readme_reasons(readme):
-    if not os.path.isfile(readme):
-        fail(f"{readme} is missing")
-    reasons = {}
-    inside = False
-    with open(readme) as text:
-        for line in text:
-            if line.startswith("#"):
-                inside = line.lstrip("#").strip() == REASONS_HEADING
-                continue
-            if not inside or not line.startswith("|"):
-                continue
-            cells = [cell.strip() for cell in line.strip().strip("|").split("|")]
-            unit = cells[0].strip("`")
-            if unit in ("unit", "") or set(unit) <= set("-: "):
-                continue
-            if len(cells) < 2 or not cells[1]:
-                fail(f"{readme}: {unit} has no reason")
-            if unit in reasons:
-                fail(f"{readme}: {unit} has two rows")
-            reasons[unit] = cells[1]
-    return reasons
 
 
 def layout_row(args, build, logs, design):
@@ -372,7 +334,6 @@ command.add_argument("--strict", action="store_true")
 command.add_argument("--designs", nargs="+")
 command.add_argument("--top", default="ewh_l1d")
 command.add_argument("--filelist", default=os.path.join(ROOT, "rtl", "ewh_l1d.f"))
-command.add_argument("--readme", default=os.path.join(ROOT, "README.md"))
 command.add_argument("builds", nargs="+")
 command.set_defaults(run=layouts)
 args = parser.parse_args()
