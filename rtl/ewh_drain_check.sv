@@ -80,14 +80,24 @@ module ewh_drain_check
   for (genvar lane = 0; lane < WordsPerChunk; lane++) begin : g_merge
     logic [WordBytes-1:0] mask;
     logic [WordIndexWidth-1:0] word;
+    logic [WordWidth-1:0] keep;
+    logic [WordWidth-1:0] raw;
+    logic [WordWidth-1:0] flip;
     logic [WordWidth-1:0] data;
     payload_t payload;
+    check_t store_check;
+    check_t kept_check;
     check_t check;
 
     assign mask = store_mask_i[WordBytes*lane+:WordBytes];
     assign word = {chunk_i, 1'(lane)};
+    assign raw  = line_rdata_i[chunk_i][WordWidth*lane+:WordWidth];
 
     always_comb begin
+      for (int index = 0; index < WordWidth; index++) begin
+        keep[index] = !mask[index/8];
+        flip[index] = syndrome[word] == DataCodeColumns[index];
+      end
       for (int index = 0; index < WordBytes; index++) begin
         data[8*index+:8] = mask[index] ? store_data_i[WordWidth*lane+8*index+:8]
                                        : corrected[word][8*index+:8];
@@ -97,14 +107,30 @@ module ewh_drain_check
     // a word the store covers is clean again, any other keeps its poison
     assign payload = {(mask != '1) && line_poison_o[word], data};
 
+    // The check bits are encoded from the store bytes and the raw kept bytes, and a corrected
+    // flip in a kept bit adds its column, which is the syndrome. The code is linear, so this
+    // equals the code of the merged word and keeps the decoder out of the encoder's input.
     ewh_secded_enc #(
         .PayloadWidth(DataPayloadWidth),
         .CheckWidth  (DataCheckWidth),
         .Columns     (DataCodeColumns)
-    ) u_encode (
-        .payload_i(payload),
-        .check_o  (check)
+    ) u_store_code (
+        .payload_i({1'b0, store_data_i[WordWidth*lane+:WordWidth] & ~keep}),
+        .check_o  (store_check)
     );
+
+    ewh_secded_enc #(
+        .PayloadWidth(DataPayloadWidth),
+        .CheckWidth  (DataCheckWidth),
+        .Columns     (DataCodeColumns)
+    ) u_kept_code (
+        .payload_i({1'b0, raw & keep}),
+        .check_o  (kept_check)
+    );
+
+    assign check = store_check ^ kept_check ^
+        ((flip & keep) != '0 ? syndrome[word] : '0) ^
+        (payload[WordWidth] ? DataCodeColumns[WordWidth] : '0);
 
     assign merged_o[WordWidth*lane+:WordWidth] = data;
     assign merged_meta_o[lane] = meta_of(payload, check);

@@ -54,9 +54,11 @@ endif
 ifeq ($(DESIGN_NAME),ewh_retire)
   export CORE_UTILIZATION ?= 10
 endif
-# ewh_drain has 6,005 ports, more than the 3,220 pin positions on the edge of a die at 40 %
+# ewh_drain has 6,005 ports, more than the 3,220 pin positions on the edge of a die at 40 %,
+# so pins go one track apart on a die at 30 %
 ifeq ($(DESIGN_NAME),ewh_drain)
-  export CORE_UTILIZATION ?= 11
+  export CORE_UTILIZATION ?= 30
+  export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 endif
 # ewh_lsu has 9,977 ports, more than the 3,840 pin positions on the edge of a die at 40 %,
 # so pins go one track apart on a die at 18 %
