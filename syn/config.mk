@@ -61,6 +61,13 @@ ifeq ($(DESIGN_NAME),ewh_drain)
   export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
   export PRE_IO_PLACEMENT_TCL ?= $(EWH_ROOT)/syn/clock_pin.tcl
 endif
+# ewh_fill has 6,459 ports, more than the 3,024 pin positions on the edge of a die at 40 %,
+# so pins go one track apart on a die at 25 %
+ifeq ($(DESIGN_NAME),ewh_fill)
+  export CORE_UTILIZATION ?= 25
+  export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+  export PRE_IO_PLACEMENT_TCL ?= $(EWH_ROOT)/syn/clock_pin.tcl
+endif
 # ewh_lsu has 9,977 ports, more than the 3,840 pin positions on the edge of a die at 40 %,
 # so pins go one track apart on a die at 18 %
 ifeq ($(DESIGN_NAME),ewh_lsu)
