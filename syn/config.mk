@@ -74,6 +74,12 @@ endif
 ifeq ($(DESIGN_NAME),ewh_tag_array)
   export CORE_UTILIZATION ?= 30
 endif
+# ewh_rst_sync is two flops, too small for a die from utilization, so a 10 um core leaves room for the rings and straps of the power grid
+ifeq ($(DESIGN_NAME),ewh_rst_sync)
+  export DIE_AREA ?= 0 0 14 14
+  export CORE_AREA ?= 2 2 12 12
+  export CORE_UTILIZATION :=
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
