@@ -14,9 +14,17 @@ foreach flop [all_registers -cells -edge_triggered] {
     lappend flop_names [get_full_name $flop]
   }
 }
+# a unit whose only clocked cells are macros takes the clock pin of a macro instead
+set clock_pin CLK
+if {[llength $flop_names] == 0} {
+  foreach macro [get_cells -hierarchical -filter "ref_name =~ fake*"] {
+    lappend flop_names [get_full_name $macro]
+  }
+  set clock_pin clk
+}
 set reference {}
 if {[llength $flop_names] > 0} {
-  set reference [list -reference_pin [get_pins [lindex [lsort $flop_names] 0]/CLK]]
+  set reference [list -reference_pin [get_pins [lindex [lsort $flop_names] 0]/$clock_pin]]
 }
 
 # port delays
