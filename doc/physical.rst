@@ -39,23 +39,25 @@ gate-smoke-rtl are targets of ``syn/Makefile`` only, so they are run as, for exa
        select another netlist and report file.
    * - make pnr
      - the whole flow (floorplan, placement, clock tree, routing, final
-       reports) for each unit in ``PNR_UNITS`` in turn, then a timing run
-       of the routed unit with extracted parasitics at both corners, then
-       make layouts. The timing run writes
+       reports) for each unit in ``PNR_UNITS`` in turn, in ``build/syn``,
+       then for each unit in ``PNR_REDUCED_UNITS`` from the reduced build,
+       in ``build/reduced/syn`` (``REDUCED_BUILD``). Every routed unit gets
+       a timing run with extracted parasitics at both corners, and make
+       layouts ends the run. The timing run writes
        ``logs/asap7/<unit>/base/7_signoff.log``, which gives the worst setup
        and hold slack per corner, the unrouted nets and the router DRC
-       violations.
+       violations. make pnr fails when a unit's flow stops or when make
+       layouts fails.
    * - make layouts
      - one table of every layout in the work folders of ``LAYOUT_BUILDS``
-       (``BUILD`` by default), written to ``layouts.txt``, with the cells
-       after synthesis, the routed area, the setup and hold slack at WC and
-       BC, the unrouted nets and the router DRC violations, followed by the
-       list of units of ewh_l1d (Unit layouts, below). A layout without a
-       signoff log is listed as unfinished. It fails on a missing log, a
-       missing line or a value that is not a number, on any finished layout
-       that misses a target, on an unfinished layout of a unit that has no
-       finished one in another folder, and on any unit of ewh_l1d that has
-       neither a finished layout nor a stated reason.
+       (``BUILD`` and ``REDUCED_BUILD`` by default), written to
+       ``layouts.txt``, with the cells after synthesis, the routed area, the
+       setup and hold slack at WC and BC, the unrouted nets and the router
+       DRC violations, followed by the list of units of ewh_l1d (Unit
+       layouts, below). A layout without a signoff log is listed as
+       unfinished. It fails on a missing log, a missing line or a value
+       that is not a number, on any finished layout that misses a target,
+       and on any unit of ewh_l1d without a finished layout.
    * - make gate
      - the reset check of one netlist under Icarus (Gate-level check, below)
    * - make gate-smoke
@@ -65,11 +67,10 @@ gate-smoke-rtl are targets of ``syn/Makefile`` only, so they are run as, for exa
      - the same program on the RTL under Verilator
 
 A single unit is laid out with, for example,
-``make pnr PNR_UNITS=ewh_store_buffer``. The table at the end of such a run
-fails unless every other unit has a layout in ``LAYOUT_BUILDS`` or a stated
-reason, so the work folders of earlier runs are named there, as in
-``make pnr PNR_UNITS=ewh_store_buffer LAYOUT_BUILDS="<this folder> <earlier
-folders>"``.
+``make -C syn pnr PNR_UNITS=ewh_store_buffer PNR_REDUCED_UNITS=``. The table
+at the end of such a run fails unless every other unit has a finished layout
+in ``LAYOUT_BUILDS``, so the work folders of earlier runs are named there.
+``NUM_CORES`` sets the threads of each step (all cores by default).
 
 make synth runs the synthesis step under ``/usr/bin/time -v`` and keeps its
 output in ``synth_time.txt`` of the report folder
@@ -107,8 +108,11 @@ Flow configuration
      - 2 µm by 2 µm
    * - ``CORE_UTILIZATION``
      - 40 %. The die is made larger for the port count of ewh_fabric
-       (30 %), ewh_snoop (28 %), ewh_scrub (12 %), ewh_drain (11 %) and
-       ewh_retire (10 %), and for the routing of ewh_store_buffer (28 %).
+       (30 %), ewh_drain (30 %, pins one track apart), ewh_snoop (28 %),
+       ewh_lsu (18 %, pins one track apart), ewh_scrub (12 %) and
+       ewh_retire (10 %), for the routing of ewh_store_buffer (28 %) and for
+       the clock tree of the reduced ewh_tag_array (30 %). ewh_rst_sync and
+       ewh_data_array have a fixed die (Unit layouts, below).
    * - ``PLACE_DENSITY``
      - 0.55, and 0.45 for ewh_store_buffer
 
@@ -133,7 +137,8 @@ All times are in picoseconds. There is no timing exception.
    * - clock uncertainty
      - 50 setup, 20 hold
    * - input delay on every input but ``clk_i``
-     - 625 maximum, 50 minimum, from the clock at the reference flop
+     - 625 maximum, 50 minimum, from the clock at the reference flop (a
+       macro in ewh_data_array)
    * - output delay on every output
      - 625 maximum, 0 minimum, from the ideal clock
 
@@ -142,7 +147,8 @@ the two flops of the reset synchronizer.
 
 The input delays are taken from the clock pin of one flop of the design
 (``set_input_delay -reference_pin``), the flop of the DFF cells whose name
-sorts first. In the block every input of a unit is driven by flops on the
+sorts first. ewh_data_array has no flop, so its inputs take the clock pin of
+the macro whose name sorts first. In the block every input of a unit is driven by flops on the
 same clock tree as the unit's own flops, so an input changes about one clock
 insertion delay after the ideal edge. Timed from the ideal clock, every path
 from an input straight into a flop of a unit laid out alone failed hold by
@@ -189,8 +195,8 @@ build folder).
      - Verilator, slang and Yosys on the reduced build
    * - ``make -C dv REDUCED=1 TESTS=<list> test``
      - the top-level testbench on the reduced build
-   * - ``make synth REDUCED=1``, ``make pnr REDUCED=1``
-     - the flow on the reduced build
+   * - ``make synth REDUCED=1``
+     - synthesis of the reduced block
 
 Cells by unit
 -------------
@@ -435,77 +441,32 @@ and u_mshr at the cell counts of the release netlist.
 Unit layouts
 ------------
 
-A layout is made of a unit that has about 40,000 cells or fewer after
-synthesis. At full size ewh_tag_array and ewh_mshr are above that and are
-laid out from the reduced build only (``make pnr REDUCED=1``, whose default
-units they are). The other units are laid out one at a time from the
-full-size build, each with its own floorplan sized by
-``CORE_UTILIZATION``. The ports of a unit are placed by the flow, with no
-pin constraint.
+The block is above the 40,000 cells of one layout, so it is laid out unit by
+unit. Every module that ewh_l1d instantiates directly is laid out alone, as
+make layouts reads them from ``rtl/ewh_l1d.sv``, with its own floorplan from
+``syn/config.mk`` and its ports placed by the flow. ewh_tag_array and
+ewh_mshr are above 40,000 cells at full size, so they are laid out from the
+reduced build (Reduced build, above). ewh_fill, which sits inside ewh_mshr,
+is also laid out alone at full size. The whole block is not placed or
+routed.
 
-The units are the modules that ewh_l1d instantiates directly, as make
-layouts reads them from ``rtl/ewh_l1d.sv``. ewh_fill is laid out on its own
-although it sits inside ewh_mshr. ewh_rst_sync (two flops) and
-ewh_data_array (the 16 data and 16 check macros with their error-injection
-gating) are not laid out alone. The retired-way table, the retry predictor,
-the tag scrub, the data scrub, the retire operation and the scrub queue are
-in the full-size list only. None of them holds an array sized by the set
-count or the MSHR count, so the reduced build changes no more than the set
-and tag fields of their ports and entries, by two bits each, and a reduced
-layout would add nothing.
+The units that are not sized by the set or MSHR count are laid out at full
+size only. The reduced build changes no more than two bits of the set and
+tag fields in their ports and entries.
 
-A unit without a finished layout in the folders that make layouts reads
-must have a row in the README table under the heading "Units without a
-layout", with the module name in the first column and its reason in the
-second. make layouts reads that table, lists each unit of ewh_l1d with its
-layout folder or its reason, and fails for a unit that has neither or for a
-row that names no unit of ewh_l1d.
+ewh_data_array holds the 16 data and 16 check macros, which the flow's
+macro placer places on a die sized at 40 % utilization, and the
+error-injection gating of their write data. It has no flop, so its input
+delays are taken from the clock pin of a macro (Constraints, above). Timed
+from the ideal clock, its 2,656 macro inputs failed hold by up to 710 ps
+after clock tree synthesis, more than the hold repair may buffer.
 
-The flow repairs hold violations with delay buffers after clock tree
-synthesis and stops with an error when the buffers it needs exceed 20 % of
-the instances. While the input delays were taken from the ideal clock, every
-path from an input straight into a flop of a unit laid out alone started
-with a hold violation of about the clock insertion delay. ewh_wb_buffer,
-whose 4,096 line-data flops are written from its inputs, then needed more
-buffers than the flow allows. With the input delays taken from the
-reference flop (Constraints, above) these violations are gone. The table
-gives the hold repair after clock tree synthesis under both constraint sets.
+ewh_rst_sync has a fixed die of 14 µm by 14 µm with a 10 µm core, because a
+die sized for two flops leaves no room for the power grid.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 14 14 12 24
-
-   * - Unit
-     - Input delays from
-     - Hold endpoints after CTS
-     - Worst hold slack before repair
-     - Hold buffers
-     - Result of the repair
-   * - ewh_store_buffer
-     - ideal clock
-     - 3,098
-     - -229.1
-     - 2,555
-     - repaired
-   * - ewh_signature
-     - ideal clock
-     - 861
-     - -179.7
-     - 921
-     - repaired
-   * - ewh_wb_buffer
-     - ideal clock
-     - 4,852
-     - -278.5
-     - 8,368
-     - stopped at the buffer limit with -216.7 left (error RSZ-0060), so
-       the layout ended in clock tree synthesis
-   * - ewh_store_buffer
-     - reference flop
-     - 0
-     - no violation
-     - 0
-     - nothing to repair
+The input delays are taken from a reference flop (Constraints, above), so
+an input-to-flop path of a unit laid out alone needs no hold buffers for the
+clock insertion delay.
 
 Results
 -------
@@ -827,412 +788,155 @@ predate the command register of ewh_tx_mgr.
      - 0 and 0
      - make pnr PNR_UNITS=ewh_tx_mgr
 
-The unit layouts below were made with ``make pnr PNR_UNITS=<unit>
-NUM_CORES=4`` (``REDUCED=1`` for ewh_tag_array), each in a work folder of
-its own, and read with ``make layouts LAYOUT_BUILDS="<work folders>"``.
-The RTL column gives the commit laid out. The rows of f900bf8 and 5dc2594
-were laid out with the input delays taken from the ideal clock, the rows of
-021d6db and 9afa7e3 with the constraints of this tree. Cells are counted
-after synthesis and the area is the routed design area. The time is the sum
-of the flow's step logs, as make layouts gives it, on a machine shared with
-test and synthesis runs (load average 15 to 30 on 8 cores). The ewh_tx_mgr
-layout of 9afa7e3 ran with the flow's default of 8 threads, the others with
-``NUM_CORES=4``.
+The table gives the latest layout of each unit. Figures are in picoseconds,
+cells are counted after synthesis, and the time is the sum of the flow's
+step logs as make layouts gives it, with the peak memory of the largest
+step where it was recorded. The layouts of this tree were made from commits
+whose RTL of the unit and whose settings for it are those of this tree, and
+were read by one make layouts run over their work folders, on a machine of
+8 cores where several layouts and a CI run ran at once with ``NUM_CORES`` of
+2 to 4. The other units were not laid out again on this tree. Their RTL and
+their settings are those of the commit named, and the flow is repeatable:
+ewh_retry_pred, ewh_retire_table, ewh_scrub_queue and ewh_scrub of
+09c09ea and ewh_retire and ewh_tag_scrub of 8e138e7, laid
+out again on this tree, gave the same slack to 0.1 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 9 9 9 14 14 11 18
+   :widths: 18 10 9 16 16 31
 
    * - Unit
      - RTL
      - Cells
-     - Area
      - Setup WC, BC
      - Hold WC, BC
-     - Unrouted, DRC
-     - Result
-   * - ewh_tx_mgr
-     - 9afa7e3
-     - 2,041
-     - 291
-     - 983.9 and 1,438.2
-     - 6.3 and 17.2
-     - 0 and 0
-     - met, 37 min (make layouts)
-   * - ewh_apb_regs
-     - 9afa7e3
-     - 3,518
-     - 597
-     - 738.3 and 1,342.1
-     - 21.0 and 27.0
-     - 0 and 0
-     - met, 29 min (make layouts)
-   * - ewh_fabric
-     - 9afa7e3
-     - 8,504
-     - none
-     - none
-     - none
-     - none
-     - missed, stopped in IO placement at 40 % utilization (Misses,
-       below)
-   * - ewh_store_buffer
-     - 021d6db
-     - 32,454
-     - 4,236 after global routing
-     - 0.3 at WC after global routing
-     - 30.4 at WC after global routing
-     - no overflow in global routing, 9,811 violations at 40 % of the
-       second detailed-routing iteration
-     - missed after two attempts, stopped by hand (Misses, below)
-   * - ewh_store_buffer
-     - f900bf8
-     - 32,447
-     - 4,407 after global routing
-     - 107.0 at WC after global routing
-     - no violation after global routing
-     - 12,615 violations after the first detailed-routing iteration
-     - stopped by hand (Misses, below)
-   * - ewh_store_buffer
-     - a revision of error protection that is not kept
-     - 32,454
-     - 4,150 at 28 % utilization after placement
-     - +5.0 at WC after global routing
-     - no violation after global routing
-     - no overflow in global routing, 0 violations at 20 % of the first
-       detailed-routing iteration
-     - not finished, detailed router killed by the kernel at 10.0 GB
-       (Misses, below)
-   * - ewh_wb_buffer
-     - f900bf8
-     - 39,563
-     - none
-     - none
-     - -216.7 during repair
-     - none
-     - missed, stopped in clock tree synthesis (Unit layouts, above)
-   * - ewh_signature
-     - 5dc2594
-     - 15,833
-     - 2,326
-     - 1,099.1 and 1,822.7
-     - 64.5 and 27.6
-     - 0 and 0
-     - met, 76 min (make layouts)
-   * - ewh_tag_array, reduced
-     - 5dc2594
-     - 25,502
-     - none
-     - none
-     - none
-     - none
-     - no result recorded (Misses, below)
-   * - ewh_fabric
-     - 5dc2594
-     - 8,504
-     - none
-     - none
-     - none
-     - none
-     - synthesized only (Misses, below)
-
-The retired-way table, the retry predictor, the tag scrub, the data scrub,
-the retire operation and the scrub queue were laid out on 09c09ea in one
-make pnr run of the six units, in a work folder of its own, with the flow's
-default of 8 threads. ewh_scrub and ewh_retire stopped there in IO
-placement at 40 % utilization (error PPL-0024), ewh_scrub with 3,259 ports
-against 1,988 pin positions and ewh_retire with 4,073 against 2,308. Both
-were laid out again from the same commit in a second work folder, with
-``NUM_CORES=4``, at the 12 % and 10 % that ``syn/config.mk`` now gives them,
-where the pin placer finds 3,544 and 4,516 slots. No other unit was laid
-out on 09c09ea. Both runs shared the machine with a make synth and test
-runs (load average 5 to 18).
-
-The worst setup path of ewh_scrub at WC runs from the macro read data
-(``macro_rdata_i``) through the SECDED decoder and encoder of one word
-straight to the row write on ``access_o``. It is timed from the reference
-flop at the input and from the ideal clock at the output, so it pays the
-clock insertion delay of 110.3 once (Constraints, above). After global
-routing it was at -0.3, and the routed layout has +46.0.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 9 9 9 14 14 11 18
-
-   * - Unit
-     - RTL
-     - Cells
-     - Area
-     - Setup WC, BC
-     - Hold WC, BC
-     - Unrouted, DRC
-     - Result
-   * - ewh_retry_pred
-     - 09c09ea
-     - 591
-     - 93
-     - 1,322.4 and 1,591.4
-     - 32.0 and 11.3
-     - 0 and 0
-     - met, 6 min (make layouts)
-   * - ewh_tag_scrub
-     - 09c09ea
-     - 780
-     - 128
-     - 1,353.8 and 1,609.9
-     - 23.9 and 6.8
-     - 0 and 0
-     - met, 7 min (make layouts)
-   * - ewh_retire_table
-     - 09c09ea
-     - 917
-     - 133
-     - 1,037.6 and 1,467.7
-     - 30.3 and 17.1
-     - 0 and 0
-     - met, 5 min (make layouts)
-   * - ewh_scrub_queue
-     - 09c09ea
-     - 3,403
-     - 512
-     - 809.5 and 1,363.2
-     - 17.9 and 9.4
-     - 0 and 0
-     - met, 30 min (make layouts)
-   * - ewh_scrub
-     - 09c09ea
-     - 7,893
-     - none
-     - none
-     - none
-     - none
-     - stopped in IO placement at 40 % utilization
-   * - ewh_retire
-     - 09c09ea
-     - 10,850
-     - none
-     - none
-     - none
-     - none
-     - stopped in IO placement at 40 % utilization
-   * - ewh_scrub at 12 % utilization
-     - 09c09ea
-     - 7,893
-     - 1,074
-     - 46.0 and 977.0
-     - 29.0 and 0.5
-     - 0 and 0
-     - met, 44 min (make layouts)
-   * - ewh_retire at 10 % utilization
-     - 09c09ea
-     - 10,850
-     - 1,366
-     - 314.4 and 1,227.5
-     - 12.2 and 5.7
-     - 0 and 0
-     - met, 37 min (make layouts)
-
-The units of 8b88ab9 were laid out with ``NUM_CORES=2``, each make pnr run
-in a work folder of its own. ewh_lsu was laid out alone. It has 9,977 ports,
-and at 40 % utilization it stopped in IO placement (error PPL-0024) with
-3,840 pin positions. The pin placer asked for a die perimeter of 957.8 µm in
-place of 374.6 µm, which is about 6 % utilization. A second layout in the
-same folder sets 18 % utilization and places pins one track apart
-(``PLACE_PINS_ARGS``, syn/config.mk), which leaves room for about 11,000
-pins. It met every target, after a detailed routing that left 18,432
-violations after its first iteration at 13.7 GB and cleared them in later
-iterations.
-
-The reduced ewh_tag_array and ewh_mshr were laid out in one run
-(``make pnr REDUCED=1``). ewh_tag_array stopped in clock tree synthesis,
-because the detailed placer found no site for one of the dummy loads that
-clock tree synthesis adds to balance the tree (clkload4, error DPL-0036).
-Its worst setup slack at WC after detailed placement was +391.9.
-ewh_mshr, with 55,347 cells above the 40,000 of a unit layout even when
-reduced, routed globally with no overflow and +16.8 of setup slack at WC.
-Its run was stopped at 60 % of the first detailed-routing iteration, with
-7,439 violations at 13.7 GB, so it has no routed result.
-
-ewh_store_buffer, with its new registered output, was laid out alone at
-28 % utilization. It routed globally with no overflow and +0.9 of setup slack
-at WC, and the first detailed-routing iteration took 39 min and left 11,222
-violations at 11.9 GB. The run was stopped in the second iteration at
-12.4 GB, when less than 2 GB of the machine's memory was left and the
-detailed router of ewh_mshr was still growing.
-
-ewh_tx_mgr, ewh_apb_regs, ewh_age_fair, ewh_signature and ewh_snoop were
-to be laid out in turn in one run. Their RTL is that of c026056, where each
-of them last met every target. ewh_tx_mgr and ewh_apb_regs met every target
-again, and the run was stopped in the detailed routing of ewh_age_fair to
-keep the memory for a CI run, so ewh_age_fair, ewh_signature and ewh_snoop
-have no layout of 8b88ab9.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 9 9 9 14 14 11 18
-
-   * - Unit
-     - RTL
-     - Cells
-     - Area
-     - Setup WC, BC
-     - Hold WC, BC
-     - Unrouted, DRC
      - Result
    * - ewh_lsu
      - 8b88ab9
      - 28,887
-     - none
-     - none
-     - none
-     - none
-     - stopped in IO placement at 40 % utilization, after 3 min
-   * - ewh_lsu
-     - 8b88ab9
-     - 28,887
-     - 3,899
      - 429.2 and 1,239.4
      - 6.6 and 7.2
-     - 0 and 0
-     - met at 18 % utilization with pins one track apart (make layouts)
-   * - ewh_tag_array, reduced
-     - 8b88ab9
-     - 35,841
-     - 8,607 after placement
-     - +391.9 at WC after placement
-     - none
-     - none
-     - stopped in clock tree synthesis at 40 % utilization, after 14 min
-   * - ewh_mshr, reduced
-     - 8b88ab9
-     - 55,347
-     - 7,225 after global routing
-     - +16.8 at WC after global routing
-     - none
-     - no overflow in global routing, 7,439 violations at 60 % of the
-       first detailed-routing iteration
-     - stopped in detailed routing at 13.7 GB, after 119 min
-   * - ewh_store_buffer
-     - 8b88ab9
-     - 32,644
-     - 4,288 after global routing
-     - +0.9 at WC after global routing
-     - none
-     - no overflow in global routing, 11,222 violations after the first
-       detailed-routing iteration
-     - stopped by hand in detailed routing at 12.4 GB, after 89 min
-   * - ewh_tx_mgr
-     - 8b88ab9
-     - 2,782
-     - 359
-     - 847.9 and 1,382.9
-     - 16.8 and 10.8
-     - 0 and 0
-     - met, 23 min (make layouts), 1.9 GB
-   * - ewh_apb_regs
-     - 8b88ab9
-     - 6,565
-     - 1,220
-     - 496.9 and 1,185.1
-     - 6.2 and 11.4
-     - 0 and 0
-     - met, 40 min (make layouts)
-   * - ewh_mshr, reduced
-     - d5669f7
-     - 55,347
-     - 7,225
-     - 18.5 and 970.9
-     - 17.2 and 5.2
-     - 0 and 0
-     - met at 40 % utilization, 3 h 47 min, detailed routing 1 h 56 min at
-       19.9 GB peak (make layouts)
-   * - ewh_retire
-     - 0a25519
-     - 10,909
-     - 1,374
-     - 466.4 and 1,244.3
-     - 13.0 and 6.3
-     - 0 and 0
-     - met at 10 % utilization, 43 min, 9.3 GB peak (make layouts)
+     - met at 18 % utilization, pins one track apart, 13.7 GB
    * - ewh_tag_array, reduced
      - 0a25519
      - 37,041
-     - 8,790
      - 115.5 and 981.5
      - 28.7 and 23.6
-     - 0 and 0
-     - met at 30 % utilization, detailed routing 1 h 50 min at 17.4 GB
-       peak (make layouts)
+     - met at 30 % utilization, 17.4 GB
+   * - ewh_data_array
+     - this tree
+     - 2,838
+     - 539.9 at WC after clock tree synthesis
+     - met at WC after clock tree synthesis, with 1,503 hold buffers
+     - no routed result: global routing was still removing overflow (iteration 17 of 30) when this was written, so make pnr fails for it (README, Known issues)
+   * - ewh_mshr, reduced
+     - d5669f7
+     - 55,347
+     - 18.5 and 970.9
+     - 17.2 and 5.2
+     - met, 3 h 47 min, 19.9 GB
+   * - ewh_fill
+     - this tree
+     - 16,498
+     - 258.7 at WC after global routing
+     - met at WC after clock tree synthesis
+     - no routed result: at 25 % utilization with pins one track apart it passed IO placement and global routing, and its detailed routing (3,802 violations after the first iteration) had not ended when this was written (README, Known issues)
+   * - ewh_wb_buffer
+     - this tree
+     - 39,972
+     - 385.6 and 1,125.0
+     - 9.3 and 16.3
+     - met, 110 min, 13.6 GB
+   * - ewh_store_buffer
+     - this tree
+     - 32,644
+     - 29.5 and 929.5
+     - 17.0 and 21.7
+     - met at 28 % utilization, 102 min, 13.4 GB
+   * - ewh_drain
+     - this tree
+     - 23,085
+     - 23.1 and 958.0
+     - 18.7 and 3.5
+     - met at 30 % utilization, pins one track apart, 131 min, 9.1 GB
+   * - ewh_fabric
+     - this tree
+     - 8,586
+     - 1,268.8 and 1,551.7
+     - 18.1 and 21.0
+     - met at 30 % utilization, 27 min, 5.0 GB
    * - ewh_retire
-     - 8e138e7
+     - this tree
      - 10,882
-     - 1,382
      - 371.5 and 1,236.8
      - 18.3 and 5.9
-     - 0 and 0
-     - met at 10 % utilization, 28 min, 9.3 GB peak (make layouts)
+     - met at 10 % utilization, 55 min, 7.4 GB
+   * - ewh_scrub
+     - this tree
+     - 7,893
+     - 46.0 and 977.0
+     - 29.0 and 0.5
+     - met at 12 % utilization, 43 min, 5.2 GB
+   * - ewh_scrub_queue
+     - this tree
+     - 3,403
+     - 809.5 and 1,363.2
+     - 17.9 and 9.4
+     - met, 18 min
    * - ewh_tag_scrub
-     - 8e138e7
+     - this tree
      - 780
-     - 129
      - 1,442.0 and 1,646.7
      - 24.7 and 10.5
-     - 0 and 0
-     - met, 4 min, 2.2 GB peak (make layouts)
-
-The reduced ewh_mshr was laid out again on d5669f7, whose RTL of the MSHR
-file is that of 0a25519, and met every target. Its detailed routing took
-four iterations and 19.9 GB, so it needs most of the machine's memory.
-ewh_retire and the reduced ewh_tag_array, both changed by the pinned
-control-copy way, met every target on 0a25519. syn/config.mk lays the
-reduced ewh_tag_array out at 30 % utilization, where clock tree synthesis
-placed every dummy load. Its first detailed routing was killed by the
-kernel's out-of-memory handler at 16.6 GB, beside a CI run, and the flow was
-resumed from global routing. The rows of d5669f7 and 0a25519 were read by make layouts
-over the work folders ``/work/build/pnr_mshr``, ``/work/build/pnr_retire``
-and ``/work/build/pnr_tag2``. The layouts of earlier rows were read from
-work folders of earlier machines, which are not kept, so make layouts lists
-those units under their README rows.
-
-ewh_retire and ewh_tag_scrub, both changed by the retire's reading of the
-load ports' tag copies, met every target on 8e138e7, whose RTL of both
-units is that of c90f9c0. Their rows were read by make layouts over the
-work folder ``/work/build/pnr1/syn``, which holds no other layout, so the
-README lists every other unit under its row, the reduced ewh_tag_array and
-ewh_mshr among them.
-
-The rows of 09c09ea and 8b88ab9, and the units-of-ewh_l1d list of the
-README, were read by one make layouts run over the work folders below,
-given in this order in ``LAYOUT_BUILDS``. A unit counts as laid out only if
-one of them holds a finished layout of it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 56
-
-   * - Work folder
-     - RTL
-     - Units
-   * - ``/work/build/pnr6``
-     - 09c09ea
-     - the six units of 09c09ea, ewh_scrub and ewh_retire unfinished at
-       40 % utilization
-   * - ``/work/build/flow/pnr``
-     - 09c09ea
-     - ewh_scrub at 12 % and ewh_retire at 10 % utilization
-   * - ``/work/build/pnr7``
+     - met, 5 min
+   * - ewh_retire_table
+     - this tree
+     - 917
+     - 1,037.6 and 1,467.7
+     - 30.3 and 17.1
+     - met, 7 min
+   * - ewh_retry_pred
+     - this tree
+     - 591
+     - 1,322.4 and 1,591.4
+     - 32.0 and 11.3
+     - met, 4 min
+   * - ewh_rst_sync
+     - this tree
+     - 5
+     - 2,266.7 and 2,365.3
+     - 16.3 and 13.8
+     - met, fixed 14 µm die, 2 min
+   * - ewh_tx_mgr
      - 8b88ab9
-     - ewh_lsu
-   * - ``/work/build/pnr7r``
-     - 8b88ab9, reduced
-     - ewh_tag_array and ewh_mshr
-   * - ``/work/build/lay/pnr8``
+     - 2,782
+     - 847.9 and 1,382.9
+     - 16.8 and 10.8
+     - met, 1.9 GB
+   * - ewh_apb_regs
      - 8b88ab9
-     - ewh_tx_mgr, ewh_apb_regs, ewh_age_fair, ewh_signature and ewh_snoop
-   * - ``/work/build/lay/pnr9``
-     - 8b88ab9
-     - ewh_store_buffer
-
+     - 6,565
+     - 496.9 and 1,185.1
+     - 6.2 and 11.4
+     - met
+   * - ewh_signature
+     - c026056
+     - not recorded
+     - 1,152.6 at WC
+     - 17.2 at WC
+     - met
+   * - ewh_age_fair
+     - c026056
+     - not recorded
+     - 1,111.1 at WC
+     - 19.0 at WC
+     - met
+   * - ewh_snoop
+     - c026056
+     - not recorded
+     - 489.9 at WC
+     - 29.5 at WC
+     - met at 28 % utilization
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
 logic depth. make synth therefore also times the netlist after OpenROAD's
@@ -1509,17 +1213,21 @@ RTL is that of 0a25519, was run again on the same machine and gave -32.0
 over 29 endpoints, and a copy of 8e138e7 with one net of ewh_l1d renamed
 gave -160.6 over 3,268 again, so the flow is repeatable and the loss comes
 with the change. How the change reaches the mapping of those units was not
-traced. The path is to be cut in the RTL.
+traced. make synth of 7031d41, whose only RTL change is the drain's check-bit
+encoding, gave 470,488 cells and -187.8 over 3,586 endpoints on the same
+path (3,492 at the MSHR entries, 32 in each store buffer and 30 in
+ewh_age_fair), in 35 min 57 s at 1.93 GB beside layouts. The path is to be
+cut in the RTL.
 
-The first layout of ewh_drain on 0de986b stopped in IO placement at 40%
-utilization (6,005 ports against 3,220 pin positions), so syn/config.mk gives
-it 11%. At 11% setup slack at WC was -56.3 after clock tree synthesis and
--60.8 after global routing, on the path from ``macro_rdata_i`` through the
-read-merge-write's decode, merge and encode to ``access_o``. Each of its ends
-takes a fifth of the period for the port delays, and the die sized for the
-pins makes the wires long. The run was stopped at 80% of the first
-detailed-routing iteration with 3,817 router violations and 13 GB, so it has
-no routed result.
+The read-merge-write of ewh_drain runs from ``macro_rdata_i`` straight to
+``access_o``, so each of its ends takes a fifth of the period for the port
+delays, and the input end also pays the clock insertion delay (Constraints,
+above). The check bits of the merged word are encoded from the store bytes
+and the raw kept bytes, with the syndrome added where the decoder corrects a
+kept bit. The code is linear, so this gives the code of the merged word, and
+the decoder's correction no longer feeds the encoder (the two forms of
+ewh_drain_check were proved equal by Yosys's equiv_induct). In the layout of this tree at 30 % utilization
+this path has +23.1 of setup slack at WC.
 
 Gate-level check
 ----------------
@@ -1717,6 +1425,18 @@ test builds and a layout.
      - both passed, 214 checks in 293 cycles, every step in the same cycle
        as on 0a25519. The Icarus compile took 37 s at 4.2 GB and the run
        1 min 5 s at 1.5 GB.
+   * - ``make -C syn synth REDUCED=1``
+     - ewh_l1d reduced, 380,327 cells, commit 7031d41
+     - 26 min 5 s and 1.60 GB peak, beside layouts and a CI run. Worst
+       setup slack at WC +143.2 after pre-placement buffering with no
+       failing endpoint.
+   * - ``make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1``,
+       ``make -C syn gate-smoke-rtl REDUCED=1`` and
+       ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1``
+     - the same, and the reduced RTL of 7031d41
+     - the reset check passed, and both smoke runs passed, 214 checks in
+       293 cycles, every step in the same cycle as on 8e138e7. The Icarus
+       compile took 58 s at 4.3 GB and the run 1 min 40 s at 1.5 GB.
    * - ``make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1`` on a copy of
        the netlist of d25ac41 with one connection changed by sed
      - bits 10 and 11 of port 0's load response (data bits 8 and 9)
@@ -1730,85 +1450,3 @@ test builds and a layout.
        swapped where the load pipe's response register meets the output
      - passed, so not caught: every load of the program is answered
        ``LoadOk`` with data bit 0 clear, so the swap changes nothing seen
-
-Misses
-------
-
-ewh_store_buffer was laid out a third time on a revision of the error protection that is not kept, at 28 % utilization
-and a placement density of 0.45 (syn/config.mk). Global routing used 19 % of
-the routing resources (37 % on M2, 36 % on M3) with no overflow, and setup
-and hold were met after its timing repair (+5.0 at WC). The detailed router
-reported no violation at 10 % and 20 % of its first iteration, against
-12,239 after the whole first iteration at 40 %, but it had reached 8.5 GB
-after 4.4 minutes and was killed by the kernel's out-of-memory handler at
-10.0 GB, 17 minutes into the step, while test builds and a synthesis ran on
-the same machine. So this run gives no routed result either.
-
-A fourth layout, of the store buffer of f120b70 (unchanged since 00fc282),
-ran with the same settings: 32,239 cells, global routing with no overflow
-(37 % of M2 and 36 % of M3 used) and +4.9 ps of setup slack at WC after
-global routing, with no hold violation. The detailed router again reported
-no violation at 10 % and 20 % of its first iteration, but its memory grew
-from 3.8 GB to 7.4 GB between those two points, and the kernel's
-out-of-memory handler killed it at 8.9 GB, 44 minutes into the step, while
-top-level test builds ran beside it. The store buffer's layout is therefore
-a miss, with global routing as its best result.
-
-The two earlier attempts are recorded as a miss. Both attempts were stopped by hand in detailed routing to free
-memory for test runs, so the timing log that make layouts reads was never
-written. The layout of 021d6db ran with ``NUM_CORES=4`` on a machine shared
-with test and synthesis runs (load average about 24 on 8 cores). Global
-routing had no overflow on any layer and used 24 % of the routing
-resources, 45 % on M2 and 43 % on M3, so congestion is not the cause of the
-slow detailed routing and no flow setting was changed. The router's pin
-access took 21 minutes in global routing and 12 minutes again in detailed
-routing. The first router iteration took 27 minutes and ended with 12,239
-violations, with a peak of 10.4 GB. Most are on M2 at the cell pins (5,703
-end-of-line keep-out, 1,116 shorts, 1,075 end-of-line spacing). The second
-iteration had 9,811 violations at 40 % when it was stopped, which is the
-best figure of either attempt. The layout of f900bf8 was stopped after its
-first iteration with 12,615 violations at 10.9 GB. The run before it left
-no log.
-
-The worst setup path after global routing runs from hold_line_i straight to
-lookup_o. It is timed from the reference flop at the input and from the
-ideal clock at the output, so it carries the clock insertion delay of
-246 ps, and the repair after global routing left it at 0.3 ps. Should the
-routed parasitics make it negative, the outputs are to be timed from the
-same reference flop as the inputs, which gives the path the insertion delay
-back.
-
-Every unit that has no finished layout on the RTL of this tree has a row in
-the README table "Units without a layout", which make layouts reads (Unit
-layouts, above).
-
-The ewh_fabric layout of 9afa7e3 stopped in IO placement. The unit has
-2,500 ports, and at 40 % utilization its die (59.8 µm square) offers 2,428
-pin positions (error PPL-0024). ``syn/config.mk`` now sets
-``CORE_UTILIZATION`` to 30 % for ewh_fabric, which gives a 68.5 µm die, and
-with it the flow passed floorplan and IO placement (the flow's
-``3_2_place_iop.odb`` target). A second layout at 30 % (the RTL of ewh_fabric
-is unchanged since 9afa7e3) found no setup or hold violation after global
-routing and ended its first detailed-routing iteration with 2,432
-violations. It was still routing when this was written.
-
-The ewh_age_fair layout of 9afa7e3 (11,463 cells) had no overflow in
-global routing, using 22 % of the routing resources (44 % on M2 and 37 % on
-M3), and no setup or hold violation after global routing, with 1,090 ps of
-clock slack at WC. Its first detailed-routing iteration took 11 minutes and
-ended with 4,120 violations at a peak of 4.7 GB. That run was stopped in its
-second iteration, and a second run resumed from global routing. Its
-detailed-routing iterations ended with 4,120, 824, 525, 26, 5 and 5
-violations, and it was still in its later iterations with 5 violations when
-this was written, so its timing log was not yet written.
-
-ewh_wb_buffer stopped in clock tree synthesis under the ideal clock, when
-its hold repair needed more buffers than the flow allows. That failure had
-the same cause as the 3,098 hold endpoints that ewh_store_buffer showed
-under the ideal clock, which are gone with the reference flop, but the unit
-has not been laid out with the reference flop.
-
-The netlist has passed one directed program only (make gate-smoke on the
-reduced netlist of ee678b7, before the data scrub). The top-level tests of dv have not run on any
-netlist, the full-size netlist has not run the program, and no laid-out
-netlist has been simulated.

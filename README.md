@@ -62,7 +62,7 @@ This is release 1.2. The VERSION register reads 0x0000_0102.
 
 ## Measured results
 
-Figures of the top-level tests come from the suite of the .ci/run of c90f9c0 (232 passed, no known failure), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of 3f5700e, b8cb3f7 and c46a7cd, apart from the stuck tag bit's bound on the load ports (below), and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness run was repeated on 8b88ab9 and stopped after its first six tests, because the others could not end in the time available. Those six (the five every-counter runs with the retry predictor at budget 16 and the one at budget 1,024 with seed 61) gave the same figures as on 8896978. The other make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry, the drop of a miss response taken in its thread's abort cycle, the pinned control-copy way and the retire's reading of the load ports' tag copies. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
+Figures of the top-level tests come from the suite of the .ci/run of c90f9c0 (232 passed, no known failure; the .ci/run of 48d6ff7, whose RTL is that of this tree, passed the same 232 tests with the same load-throughput figures, and its other test figures were not compared), which gives the same figures as `make test`, with the seed of dv/tests/tests.list, unless a row says otherwise. Each figure of this table that the suite measures equals that of the .ci/run of 3f5700e, b8cb3f7 and c46a7cd, apart from the stuck tag bit's bound on the load ports (below), and each load, latency, isolation and write-clean figure also that of 8896978. The make fairness run was repeated on 8b88ab9 and stopped after its first six tests, because the others could not end in the time available. Those six (the five every-counter runs with the retry predictor at budget 16 and the one at budget 1,024 with seed 61) gave the same figures as on 8896978. The other make fairness figures were measured on 8896978 and were not measured again on this tree, whose RTL changes since lie in the scrub queue, the retire operation, the drain's drop of a lost line's stores, the end of a WriteClean copy slot with its entry, the drop of a miss response taken in its thread's abort cycle, the pinned control-copy way and the retire's reading of the load ports' tag copies. In the CI runs of this tree the one-counter seed-1 runs gave 0.934 and 0.939 at budgets 16 and 1,024 (5 conflict aborts each), so the worst-of-five figures below may change when make fairness is run again. Synthesis figures name the commit that was synthesized.
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
@@ -90,16 +90,16 @@ Figures of the top-level tests come from the suite of the .ci/run of c90f9c0 (23
 | load hit latency, loads per cycle, commit and abort latency with the retry predictor on at its reset values | as above | every hit 4 cycles, 1.914 and 1.910 loads per cycle, commit 2 cycles, explicit and interrupt abort 3 and 2 cycles, on 8896978 (these tests take no conflict abort, so no hold is drawn) | perf_load_throughput_small, perf_load_throughput_full and perf_tx_latency run with `+predictor` through dv/tests/run_tests.sh (no list holds these runs) |
 | thread 0 capacity aborts, 24 KiB write sets with way masks while thread 1 streams 1 MiB | 0 | 0 (18 with shared ways, no target) | make test (isolation_way_masks, isolation_shared_ways) |
 | cycles from the last of 16 stores to lines dirty before BEGIN to COMMIT acceptance | none | 51.75 mean, 60 most | make test (write_clean_commit) |
-| cells after synthesis, with error protection, the data and tag scrubs, way retirement, the pinned control-copy way and the retire's load-port tags (tag array 105,685, MSHR 77,858, drain 21,580, store buffers 32,806 and 32,733, load pipes 28,307) | none | 468,358 | make synth (8e138e7, the RTL of this tree) |
-| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | ewh_retire (10% utilization) and ewh_tag_scrub met on 8e138e7, whose RTL of both is that of this tree (WC setup +371.5 and +1,442.0 ps, WC hold +18.3 and +24.7 ps, BC setup +1,236.8 and +1,646.7 ps, BC hold +5.9 and +10.5 ps); these are the layouts that make layouts reads. The reduced ewh_tag_array (30%) met on 0a25519 (WC setup +115.5 ps, WC hold +28.7 ps) and the reduced ewh_mshr on d5669f7 (WC setup +18.5 ps, WC hold +17.2 ps). ewh_retry_pred, ewh_retire_table, ewh_scrub_queue and ewh_scrub (12%) met on 09c09ea (WC setup +1,322.4, +1,037.6, +809.5 and +46.0 ps, WC hold +32.0, +30.3, +17.9 and +29.0 ps), ewh_tx_mgr, ewh_apb_regs and ewh_lsu (18%, pins one track apart) met on 8b88ab9 (WC setup +847.9, +496.9 and +429.2 ps, WC hold +16.8, +6.2 and +6.6 ps), and ewh_signature, ewh_age_fair and ewh_snoop (28%) met on c026056 (WC setup +1,152.6, +1,111.1 and +489.9 ps, WC hold +17.2, +19.0 and +29.5 ps). The RTL of each of these units is unchanged since, but their layouts are not in the work folders that make layouts reads. ewh_drain and ewh_store_buffer are misses after two and five attempts, and ewh_wb_buffer and ewh_fabric have no layout on this RTL, for the reasons under Units without a layout, so the target is missed | make pnr, make layouts |
-| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on 8e138e7, whose RTL is that of this tree: 379,358 cells after a synthesis of 14 min 18 s at 1.6 GB peak, with no failing endpoint after pre-placement buffering (+143.1 ps) | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
-| reduced netlist passes one top-level test | smoke passes | passed on the netlist of 8e138e7 (379,358 cells), 214 checks in 293 cycles, every step in the same cycle as on its RTL; Icarus compile 37 s at 4.2 GB and run 1 min 5 s. A copy of the d25ac41 netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 checks of its port 0 load data. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1, and make -C syn gate-smoke-rtl REDUCED=1 |
-| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -160.6 ps over 3,268 failing endpoints, missed (known issues); -32.0 ps over 29 on 0a25519, -36.1 ps over 30 on 59d3ed7, -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (8e138e7, the RTL of this tree) |
-| RTL line and branch coverage (Verilator points) | 90% | 98.4% and 98.5% (782 of 795, 1,040 of 1,056) | make coverage, in the .ci/run of c90f9c0 |
-| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of c90f9c0 |
-| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of c90f9c0 |
+| cells after synthesis, with error protection, the data and tag scrubs, way retirement, the pinned control-copy way and the retire's load-port tags (tag array 106,061, MSHR 77,858, drain 23,334, store buffers 32,806 and 32,733, load pipes 28,307) | none | 470,488 | make synth (7031d41, the RTL of this tree) |
+| unit layouts: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | missed: ewh_data_array and ewh_fill have no routed layout (known issues). Every other unit meets every target: ewh_drain, ewh_wb_buffer, ewh_store_buffer, ewh_fabric, ewh_retire, ewh_scrub, ewh_scrub_queue, ewh_tag_scrub, ewh_retire_table, ewh_retry_pred and ewh_rst_sync in layouts of this tree, and the eight units not laid out again on the earlier commits named under Unit layouts, with their RTL unchanged since. ewh_drain (WC setup +23.1 ps, hold +18.7 ps) and ewh_wb_buffer (+385.6 ps, +9.3 ps) have their first routed layouts | make pnr, make layouts |
+| reduced netlist leaves reset with every control output known, from X under Icarus | every output | passed on 7031d41, whose RTL is that of this tree: 380,327 cells after a synthesis of 26 min 5 s at 1.6 GB peak, with no failing endpoint after pre-placement buffering (+143.2 ps) | make -C syn synth REDUCED=1, then make -C syn gate GATE_UNIT=ewh_l1d REDUCED=1 |
+| reduced netlist passes one top-level test | smoke passes | passed on the netlist of 7031d41 (380,327 cells), 214 checks in 293 cycles, every step in the same cycle as on its RTL; Icarus compile 58 s at 4.3 GB and run 1 min 40 s. A copy of the d25ac41 netlist with data bits 8 and 9 of the port 0 load response swapped failed 6 checks of its port 0 load data. A copy of the ee678b7 netlist with the high status bit and data bit 0 swapped passed, because the program never drives them apart (Physical design, section Gate-level check) | make -C syn gate-smoke GATE_UNIT=ewh_l1d REDUCED=1, and make -C syn gate-smoke-rtl REDUCED=1 |
+| worst setup slack at 320 MHz, slow corner, after pre-placement buffering | 0 ps | -187.8 ps over 3,586 failing endpoints, missed (known issues); -160.6 ps over 3,268 on 8e138e7, -32.0 ps over 29 on 0a25519, -36.1 ps over 30 on 59d3ed7, -42.6 ps over 34 on 09c09ea, and +14.3 ps with no failing endpoint on 8896978 | make synth (7031d41, the RTL of this tree) |
+| RTL line and branch coverage (Verilator points) | 90% | 98.4% and 98.5% (783 of 796, 1,040 of 1,056) | make coverage, in the .ci/run of 48d6ff7 |
+| test plan cover points (covergroup bins) | every reachable bin | 146 of 147, 1 bin declared unreachable; the bin of a queued tag scrub dropped by an install is not hit (known issues) | make coverage, in the .ci/run of 48d6ff7 |
+| SymbiYosys proofs and their Verilator runs | every proof | 12 of 12: age_fair_refusal, retry_pred_hold, secded_data, secded_tag, secded_tag_reduced, tag_array_flash and tx_mgr_abort proved unbounded, and their five Verilator runs of 50,000 cycles pass | make formal, in the .ci/run of 48d6ff7 |
 | Murphi models of the messages and of the state-array pipeline | every run passes within five minutes | 23 runs on the model of this tree: the 18 checks pass and the planted-fault runs of the data scrub's and the tag scrub's install cancel, of a WriteClean copy slot ended only by an abort, of the retire without the pinned control-copy way and of the retire that takes the tag from the control copy only stop at their checks. The longest are pipe-scrub (1,325,174 states, 207 s), pipe-tagscrub-remote (902,220 states, 187 s) and pipe-retire (974,829 states, 157 s), two runs at a time with two verifier threads each at a load average of 3 to 6. pipe-retire leaves out the pin, which took it past five minutes, and the pipe-retire-drain and pipe-retire-stuck runs carry it, with committed drains that end only after their store write and one or two stuck bits in the control copy; in the stuck runs the retire takes the tag from a load port's copy (doc/models.rst). Three pipeline runs carry the kept lines of DR-34, and those with snoops or interrupts use requester wins. Three runs (pipe-copy-local, pipe-copy-remote, pipe-copy-fault) carry the pending WriteClean copy slot | make model |
-| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 76 rows: 74 run, of which 70 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold, M56 with the line that raised the error abort of a poisoned fill replay when the response register was loaded, and M80 with the retire's condition on a dirty way with a lost control tag, which now reads the tag of all three copies | make mutants (dv/mutants/run.sh), in the .ci/run of c90f9c0 |
+| mutants killed or proved equivalent (deliberate test bugs, dv/mutants/mutants.tsv) | every row | 76 rows: 74 run, of which 70 killed and M36, M39, M47 and M68 proved equivalent by eqy. M22 and M60 are waived and not run (known issues). M71 to M82 are drawn on the lines of the tag scrub, the retired-way table, the tag checks, the retire operation and the scrub queue, and are all killed by unit benches. M70 left the table with the line of the scrub queue's hold, M56 with the line that raised the error abort of a poisoned fill replay when the response register was loaded, and M80 with the retire's condition on a dirty way with a lost control tag, which now reads the tag of all three copies | make mutants (dv/mutants/run.sh), in the .ci/run of 48d6ff7 |
 
 ## Documents
 
@@ -148,8 +148,10 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | The every-counter fairness runs miss the conflict-abort target and the 200-commit floor | With the retry predictor off, fairness_all_16_1 to _5 and fairness_all_1024_1 to _5 (every transaction increments all 8 counters) give up to 66 and 33 conflict aborts of one transaction against 16, and 14 to 47 commits for the lowest thread in the 200,000-cycle window, so the commit ratio (0.93 to 1.00) is no measurement. make fairness on the RTL of this tree gave the same figures at every seed. Every transaction needs all 8 lines, so transactions run one at a time and the oldest takes about 450 cycles for its 16 dependent accesses. A younger transaction waiting behind it aborts each time it is refused for good, and retries at once. The retry predictor is the mechanism for this workload (next row). dv/tests/known_failures.txt accepts only the commit-floor and conflict-abort errors from these runs, so any other error fails make fairness. |
 | K resets to 4, not to 1 or 2 | With the retry predictor at its reset values (K 4, HOLD_CAP 512 cycles), every-counter runs at both budgets meet all three targets on all five seeds (Measured results). The former reset values (K 5, HOLD_CAP 4,096) gave ratios of 0.446 to 0.717, because of the capture effect of exponential back-off. A thread that commits begins again at once while every thread that lost to it sits out a hold that grows with its run, and a held thread holds no line, so the winner runs unopposed, although the thread that has lost most often carries the oldest timestamp. The reset values were chosen from runs at seed 61 in the 200,000-cycle window with `+backoff_limit` and `+hold_cap`, given here as ratio and most conflict aborts. At budget 16, K 1 with a cap of 512 gave 0.955 and 35, K 2 with 512 gave 0.808 and 22, K 3 with 512 gave 0.868 and 16, K 3 with 768 gave 0.738 and 18, and K 4 with 512 gave 0.814 and 13. At budget 1,024, K 1 with 512 gave 0.963 and 24 and K 2 with 512 gave 0.969 and 15. A hold that falls short of the winner's transaction lets the loser meet it again, which adds conflict aborts at budget 16, so K is 4 rather than 1 or 2, and the cap of 512 cycles (about two and a half units of this workload) keeps every hold near one winner's transaction. The lowest thread commits about 53 transactions per 200,000 cycles at budget 16 and 33 at budget 1,024, so the windows are longer than the 800,000 and 1,250,000 cycles first estimated. |
 | fairness_all_requester_wins fails its commit floor and cycle limit | The requester-wins contrast of the every-counter workload has no target, and requester wins gives no progress guarantee. At seed 61 no thread committed a transaction in the 200,000-cycle window (1,499 to 2,619 conflict aborts per thread), so the run fails the 200-commit floor that every fairness run checks. Because its programs never finish, it ends at its 600,000-cycle limit and its counters are not checked. It is a run of make fairness, outside CI, and dv/tests/known_failures.txt accepts only those two errors from it. |
-| Timing at 320 MHz is missed before placement | make synth on 8e138e7, whose RTL is that of this tree, leaves 3,268 failing endpoints after pre-placement buffering (-160.6 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the target flops of the MSHR entries, the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. The same path failed by -32.0 ps over 29 endpoints on 0a25519 (and again on db9a3ee on this machine), by -36.1 ps on 59d3ed7 and by -42.6 ps on 09c09ea, and had +14.3 ps on 8896978. The retire's reading of the load ports' copies adds no logic to the path, whose units have unchanged RTL, but their mapping changed with it (the MSHR allocation's share of the worst path grew from 28 to 37 cells), and how was not traced (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
-| Layout is unit by unit and partial | Of the 20 units of ewh_l1d, 2 meet every layout target in the layouts that make layouts reads (ewh_retire and ewh_tag_scrub), 12 more met it on earlier commits with the RTL they have now (Measured results), ewh_rst_sync and ewh_data_array are not laid out alone, ewh_drain and ewh_store_buffer are misses, and ewh_wb_buffer and ewh_fabric have no finished layout. Each unit without a layout in those folders has a row under Units without a layout, below, which make layouts reads, and make layouts fails for a unit with neither a layout nor a row there. The whole block is not placed or routed. |
+| Timing at 320 MHz is missed before placement | make synth on 7031d41, whose RTL is that of this tree, leaves 3,586 failing endpoints after pre-placement buffering (-187.8 ps), all on the path from a load pipe's registered abort through the abort ranking of ewh_tx_mgr, the drain's late stage and the MSHR allocation to the target flops of the MSHR entries, the ownership-request flops of the store buffers and the transaction flops of ewh_age_fair. The same path failed by -160.6 ps over 3,268 endpoints on 8e138e7, by -32.0 ps over 29 on 0a25519 (and again on db9a3ee on this machine), by -36.1 ps on 59d3ed7 and by -42.6 ps on 09c09ea, and had +14.3 ps on 8896978. Neither the retire's reading of the load ports' copies (8e138e7) nor the drain's new check-bit encoding (7031d41) adds logic to the path, whose units have unchanged RTL, but their mapping changed with each (on 8e138e7 the MSHR allocation's share of the worst path grew from 28 to 37 cells), and how was not traced (doc/physical.rst). The path is to be cut in the RTL. The whole block is not placed or routed, so wire delay after placement is not measured. |
+| ewh_data_array has no routed layout, so make pnr fails | ewh_data_array holds the 32 data and check macros and no flop. Its first two layouts, with the inputs timed from the ideal clock, stopped in clock tree synthesis at the flow's limit of hold buffers, because its 2,656 macro inputs failed hold by up to 710 ps (one with the flow's macro placement at 40 % utilization, one with a hand placement of the macros on a larger die). With the inputs timed from a macro's clock pin, as every other unit's are from a flop's, the third layout met setup (+539.9 ps) and hold at WC after clock tree synthesis with 1,503 hold buffers, and its global routing on the 270 µm die was still removing overflow (iteration 17 of 30 after about an hour) when this was written. make layouts fails until the unit has a finished layout that meets every target. |
+| ewh_fill has no routed layout, so make pnr fails | ewh_fill, laid out alone although it sits inside ewh_mshr, has 6,459 ports and stopped in IO placement at 40 % utilization. At 25 % with pins one track apart and the clock pin kept clear (syn/config.mk) its layout of this tree passed IO placement, clock tree synthesis and global routing (+258.7 ps at WC), and its detailed routing, killed once for memory beside other layouts and resumed, had not ended when this was written. |
+| Not every unit was laid out again on this tree | ewh_lsu, ewh_tx_mgr, ewh_apb_regs, ewh_signature, ewh_age_fair, ewh_snoop and the reduced ewh_tag_array and ewh_mshr were not laid out again. Their RTL and settings are those of the layouts named under Unit layouts, and the units that were laid out again with unchanged RTL gave the same slack to 0.1 ps. make pnr was not run as one run on this tree, so its wall-clock time is not measured. Its layouts run one after another, and the longest, the reduced ewh_mshr, took 3 h 47 min and 19.9 GB alone. |
 | The netlist has run one directed program only | make -C syn gate-smoke runs the gate-level smoke program (syn/gate_smoke_tb.sv) on the reduced netlist of make synth REDUCED=1 under Icarus, from X. It drives thread 0 of one ewh_l1d with a scripted home node and covers misses, hits, a partial store, an eviction with WriteBack, a snoop, a committed and an explicitly aborted transaction and APB reads. On the netlists of d25ac41, 0a25519 and 8e138e7 it passes its 214 checks, and every step begins in the same cycle as on the RTL (make -C syn gate-smoke-rtl REDUCED=1). A copy of that netlist with two data bits of the port 0 load response swapped failed 6 checks of its port 0 load data. No error is injected, so the error paths, poison, the scrubs and way retirement are not exercised on the netlist. The top-level tests of dv have not run on a netlist, because their Verilator build with the reduced netlist did not finish (still in verilation after 40 minutes at 8.1 GB on 9afa7e3). Thread 1, conflicts, older wins, device accesses and interrupts are not exercised on the netlist, the full-size netlist has not run the program, and Icarus runs the cells without delays. |
 | The pipeline model is cut down | The model carries the registered aborts of the load, drain, fill, snoop and interrupt decisions, and the lines kept for a winner's retry (DR-34) in three runs of their own, which leave out older wins with snoops or interrupts (they outran five minutes) and do not tell the winner's operations apart. Each run loads from one thread only, the snoop run has no interrupts (it outran five minutes with them), and budgets never run out by time. Explicit, capacity, nesting and disallowed-access causes, Cancel, the ranking of causes, the abort response and its latency, two loads accepted in one cycle and a load beside a transactional drain write are left out (doc/models.rst). The message model checks that the oldest transaction commits within a bound of 6 coherent requests, but a transaction beaten by a plain request or an interrupt is not required to commit. The data scrub run (pipe-scrub) leaves out snoops, reports from line reads, more than one queue entry, the reservation and its bound, older wins, kept lines and plain loads, and lets thread 1 make plain stores only (doc/models.rst). The pending WriteClean copy slot is in the three copy runs only, which leave out older wins and kept lines (they reached the 300 s limit at about 400,000 states), and the other pipeline runs make the copy in the ownership lookup itself (doc/models.rst). |
 | Equal timestamps are ordered by core and thread | Threads that begin in the same cycle keep tied timestamps through their conflict retries, so the lower core, then thread 0, wins every conflict between them until one commits. In the every-counter runs at seed 61 this happens only at the start (three threads took the same timestamp in cycle 59), and no BEGIN in the measurement window took the timestamp of another thread's transaction, so ties are not a cause of the spread. |
@@ -159,27 +161,32 @@ Tools come from the machine image (Verilator 5.052, slang, Yosys with read_slang
 | A winning load's line is let go when its own thread aborts | A load that aborts the other thread keeps the line until the same load returns data or has its miss taken. The core may drop a load that is replayed while its thread is in the aborted state, so the line is also let go when the winning thread aborts (corner_same_core_conflict_2, seed 111, hung without this). The aborted thread can then take one more conflict abort from the same load after the winner's ACK. A core that never sends a replayed load again, outside the aborted state, would keep the line from the other thread's transactional accesses, which doc/interface.rst forbids. |
 | Abort-cycle entries are not aligned for every source | abort_cycle_entries, abort_cycle_entries_device, abort_cycle_entries_capacity and abort_cycle_ownership present a store and a nested BEGIN in the abort cycle of the snoop, load-pipe, drain, fill, interrupt, device-load and capacity aborts, and an ownership request falling due in it for the snoop, load-pipe, drain, fill and interrupt aborts. In the drain case the abort is decided by the other thread's store write, which waits behind a store whose fill the test holds, because a lookup of the other thread would need the one store port in the cycle of the entry's store. The entry's lookup then asks for the control port in the cycle of that write and wins the round-robin unless a lookup of the victim was served in the cycle before, so abort_cycle_ownership aligns 3 of its 9 drain attempts (seed 83 and 8 other seeds), each of them with such a lookup. The ownership request of the device-load and capacity aborts, and every entry of the Cancel and device-store aborts, have no case. An abort by the thread's own ABORT or eighth BEGIN cannot meet a store or BEGIN in its abort cycle, because the core presents nothing else on the thread while its command awaits a response. |
 
-### Units without a layout
+### Unit layouts
 
-make layouts reads this table. Every unit that ewh_l1d instantiates directly must have a finished layout in the work folders it reads or a row here.
+ewh_l1d is above the 40,000 cells of one layout, so make pnr lays out every unit that it instantiates directly, and ewh_fill from inside ewh_mshr, one at a time, each with its own floorplan from syn/config.mk and the one SDC, syn/constraints.sdc. ewh_tag_array and ewh_mshr are above 40,000 cells at full size and are laid out from the reduced build (32 sets, 8 MSHR entries); every other unit is laid out at full size. make layouts fails unless each of these units has a finished layout that meets every target. doc/physical.rst (Unit layouts) gives each unit's figures.
 
-| unit | reason |
-| --- | --- |
-| ewh_rst_sync | Two flops, too small for a layout of their own. |
-| ewh_data_array | It contains the 16 data and 16 check macros and only the error-injection gating of their write data, so its layout would be a macro placement, which belongs to a floorplan of the whole block. |
-| ewh_drain | A miss after two layouts of this RTL (0de986b). The first stopped in IO placement at 40% utilization with 6,005 ports, and the second ran at 11%. Setup slack at WC was -56.3 ps after clock tree synthesis and -60.8 ps after global routing, on the input-to-output path from macro_rdata_i through the read-merge-write's decode and encode to access_o, and the run was stopped in the first detailed-routing iteration (3,817 router violations at 80%, 13 GB) to keep the memory for two CI runs, so it has no routed result. |
-| ewh_store_buffer | A miss after five attempts. The third and fourth, at 28% utilization, routed globally with no overflow and +4.9 ps of setup slack at WC (f120b70), and their detailed router was killed for memory at 10.0 and 8.9 GB. The fifth, of 8b88ab9 (32,644 cells, with the registered output), routed globally with no overflow and +0.9 ps at WC, left 11,222 violations after the first detailed-routing iteration and was stopped in the second at 12.4 GB to keep the memory for another layout. |
-| ewh_wb_buffer | Its only layout, of f900bf8 with the input delays taken from the ideal clock, stopped in clock tree synthesis at the limit of hold buffers. It has not been laid out with the input delays taken from the reference flop. |
-| ewh_fabric | Its layout of 9afa7e3 stopped in IO placement at 40% utilization (2,500 ports against 2,428 pin positions). syn/config.mk gives it 30%, where no layout has reached a routed result. |
-| ewh_tag_array | The reduced build's unit met every target on 0a25519 (30% utilization), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_mshr | The reduced build's unit met every target on d5669f7, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_lsu | Met every target on 8b88ab9 (18% utilization, pins one track apart), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_tx_mgr | Met every target on 8b88ab9, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_apb_regs | Met every target on 8b88ab9, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_retry_pred | Met every target on 09c09ea, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_retire_table | Met every target on 09c09ea, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_scrub_queue | Met every target on 09c09ea, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_scrub | Met every target on 09c09ea (12% utilization), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_signature | Met every target on c026056, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_age_fair | Met every target on c026056, whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
-| ewh_snoop | Met every target on c026056 (28% utilization), whose RTL of this unit is unchanged (Measured results). That layout is not in the work folders that make layouts reads. |
+| unit | build | laid out on | WC setup and hold (ps) | result |
+| --- | --- | --- | --- | --- |
+| ewh_lsu | full size | 8b88ab9, RTL unchanged since | 429.2 and 6.6 | met at 18 % utilization |
+| ewh_tag_array | reduced | 0a25519, RTL unchanged since | 115.5 and 28.7 | met at 30 % utilization |
+| ewh_data_array | full size | this tree | 539.9 and 0.03 after clock tree synthesis | no routed layout (known issues) |
+| ewh_mshr | reduced | d5669f7, RTL unchanged since | 18.5 and 17.2 | met |
+| ewh_fill | full size | this tree | 258.7 after global routing | no routed layout (known issues) |
+| ewh_wb_buffer | full size | this tree | 385.6 and 9.3 | met |
+| ewh_store_buffer | full size | this tree | 29.5 and 17.0 | met at 28 % utilization |
+| ewh_drain | full size | this tree | 23.1 and 18.7 | met at 30 % utilization, pins one track apart |
+| ewh_fabric | full size | this tree | 1,268.8 and 18.1 | met at 30 % utilization |
+| ewh_retire | full size | this tree | 371.5 and 18.3 | met at 10 % utilization |
+| ewh_scrub | full size | this tree | 46.0 and 29.0 | met at 12 % utilization |
+| ewh_scrub_queue | full size | this tree | 809.5 and 17.9 | met |
+| ewh_tag_scrub | full size | this tree | 1,442.0 and 24.7 | met |
+| ewh_retire_table | full size | this tree | 1,037.6 and 30.3 | met |
+| ewh_retry_pred | full size | this tree | 1,322.4 and 32.0 | met |
+| ewh_rst_sync | full size | this tree | 2,266.7 and 16.3 | met |
+| ewh_tx_mgr | full size | 8b88ab9, RTL unchanged since | 847.9 and 16.8 | met |
+| ewh_apb_regs | full size | 8b88ab9, RTL unchanged since | 496.9 and 6.2 | met |
+| ewh_signature | full size | c026056, RTL unchanged since | 1,152.6 and 17.2 | met |
+| ewh_age_fair | full size | c026056, RTL unchanged since | 1,111.1 and 19.0 | met |
+| ewh_snoop | full size | c026056, RTL unchanged since | 489.9 and 29.5 | met at 28 % utilization |
+
+The units laid out on this tree were read by one make layouts run over their work folders. The others were not laid out again after their last change of RTL or settings; their rows name the commit of that layout.
