@@ -937,6 +937,7 @@ out again on this tree, gave the same slack to 0.1 ps.
      - 489.9 at WC
      - 29.5 at WC
      - met at 28 % utilization
+
 Yosys leaves nets with hundreds of loads unbuffered, so the slack of the
 synthesized netlist measures wire-load delays on those nets rather than
 logic depth. make synth therefore also times the netlist after OpenROAD's
